@@ -1,0 +1,499 @@
+Microarchitecture
+=================
+
+A job in Givors-VENC is one slice. The block walks the slice's 32x32 coding tree units (CTUs) in raster
+order, picks for every CTU the quadtree split and the prediction of each coding unit (CU) that give the
+lowest rate-distortion cost, arithmetic-codes that choice and appends the bytes to a circular bitstream
+buffer (the ring) in memory. The reconstructed samples go back to memory as well, where they serve as the
+motion-estimation engine's reference for the following frame and as the image that the testbench checks
+against the decoder.
+
+All logic runs from ``i_clk`` (320 MHz on ASAP7, slow corner) and is reset by the synchronous active-low
+``i_rst_n``. APB4, AXI4 and the candidate stream share that clock, so the design has no clock-domain
+crossing.
+
+Units
+-----
+
+``gve_top`` only instantiates and connects the eleven units listed below. Building blocks that several units
+use (FIFOs, skid buffers, RAM wrappers) sit in a common folder. A unit whose logic grows past roughly 600
+lines is divided into submodules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Unit
+     - Module
+     - Owns
+   * - Job and register unit
+     - ``gve_regs``
+     - APB4 register file, job queue of eight entries, completion FIFO, both interrupts, sequencing of abort
+       and errors
+   * - Fetch unit
+     - ``gve_fetch``
+     - source CTU reads over AXI4, source buffer, candidate stream parser, candidate buffer, read ports of
+       both buffers
+   * - Neighbor store
+     - ``gve_nbr``
+     - top line, left column, recon plane, reference sample fetch with availability, recon stream to the
+       packer
+   * - Intra unit
+     - ``gve_intra``
+     - pre-selection, forward and reconstruction prediction cores, SATD pre-selection, most-probable-mode
+       (MPM) derivation
+   * - Transform and quantizer
+     - ``gve_xfm``
+     - residual, forward transform, quantizer, trimming of isolated trailing ones
+   * - Inverse path
+     - ``gve_inv``
+     - dequantizer, inverse transform, reconstruction, sum of squared differences (SSD)
+   * - Rate estimator
+     - ``gve_rate``
+     - cost engine, context banks, luma and chroma replay lanes
+   * - Decision controller
+     - ``gve_dec``
+     - job scheduling, cost comparison, commit, level slots, syntax FIFO
+   * - Binarizer
+     - ``gve_bin``
+     - conversion of committed CU records into bins
+   * - Arithmetic coder
+     - ``gve_cabac``
+     - bin coding, carry handling
+   * - Packer
+     - ``gve_pack``
+     - slice header, byte packing, AXI4 writes of the bitstream and the recon
+
+CTU pipeline
+------------
+
+Once the pipeline is full, it works on three CTUs at a time. Decision runs on CTU n. CTU n+1 is read into the
+source buffer and goes through intra pre-selection. CTU n-1 leaves the syntax FIFO for binarization, coding
+and packing. Nothing stops these three CTUs from coming from three different jobs.
+
+For that reason a job index is attached to each CTU when its fetch starts. It consists of the queue entry
+number of the job and two flags for the first and the last CTU of the slice. Fetch, decision, the syntax
+FIFO, the coder and the packer pass the index along with the CTU's data. Whenever a unit needs the QP, frame
+type, slice range or a buffer address, it looks it up in the queue entry that the index points to, and no
+unit holds a private copy of "the current job". The entry is released only after the job's completion record
+is written. This lets the packer read the header fields of a job whose last CTU it is packing while a later
+job is already in decision.
+
+Mode decision
+-------------
+
+The candidates costed for one CU depend on its size. A CU receives its inter candidates on the stream, and
+it may receive none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CU
+     - Intra candidates
+     - Inter candidates
+     - Chroma of the luma winner
+   * - 8x8
+     - 3
+     - 0 to 2
+     - 4x4
+   * - 16x16
+     - 2
+     - 0 to 2
+     - 8x8
+   * - 32x32
+     - 2
+     - 0 to 2
+     - 16x16
+
+Each candidate is sent by ``gve_dec`` into the RDO pipe as a job, and jobs never overtake one another in the
+pipe. The predicted block is produced by the intra forward core, or read from the candidate buffer for an
+inter candidate. ``gve_xfm`` forms the residual against the source, transforms it and quantizes it. Its
+levels feed ``gve_rate`` and ``gve_inv``, and also ``gve_dec`` for jobs whose levels are kept. In
+``gve_inv`` the levels are dequantized and inverse-transformed, the same prediction is added back (now from
+the intra reconstruction core or the candidate buffer), the sum is clipped, and the SSD with the source is
+accumulated. ``gve_dec`` writes a job descriptor into a FIFO in front of each pipe unit when it issues the
+job, and each unit pops its own. Rate and distortion arrive at ``gve_dec`` tagged and in the order of
+issue. ``gve_dec`` combines them into the cost J with the per-QP lambda that the format specification
+defines in its section Cost.
+
+What a job keeps depends on its mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Mode
+     - Jobs
+     - What is kept
+   * - Store
+     - 8x8 luma candidates and the chroma of 8x8 CUs
+     - A level slot in ``gve_dec`` receives the levels and a recon slot in the recon plane the samples. The
+       luma winner's slots are then part of the split path.
+   * - Cost only
+     - 16x16 and 32x32 candidates and their chroma
+     - The cost and nothing else.
+   * - Regenerate
+     - a 16x16 or 32x32 winner that beats its split
+     - ``gve_dec`` first moves the syntax FIFO's write side back to the node's mark, then reruns the winner
+       for luma and chroma. This time the levels are written to the syntax FIFO and the samples to the recon
+       plane.
+
+There are four or more level slots and as many recon slots. ``gve_dec`` does not issue a store job until one
+slot of each kind is free. A losing candidate returns its slots at once, and a winner returns them after
+the commit.
+
+Split-path schedule
+-------------------
+
+``gve_dec`` evaluates the split path of a CTU quadrant by quadrant. The four 8x8 CUs of a quadrant are decided
+one after the other in coding order, since intra prediction of each one needs the recon of those already
+decided. A 16x16 candidate in quadrant q only needs recon from earlier quadrants and from outside the CTU, and
+a 32x32 candidate only needs recon from outside the CTU. After the fourth 8x8 decision of a quadrant,
+``gve_dec`` adds up the four 8x8 costs and the cost of the split flag and sets the total against the cheapest
+16x16 candidate. If the 16x16 candidate is cheaper, it is regenerated. The same test at 32x32 closes the CTU,
+after which the CTU is committed.
+
+Whenever several jobs have their inputs ready, the scheduler takes the first one in this list:
+
+#. chroma of a CU already decided
+#. regeneration
+#. a candidate of the 8x8 CU now in decision
+#. an inter candidate of the 8x8 CU after it
+#. a 16x16 candidate of the quadrant now in decision
+#. a 32x32 candidate
+
+The pipe is in order, so a job stuck in it blocks every job behind it. Two rules prevent a cycle of such
+waits. If you change the scheduler, keep both.
+
+* Split-path luma goes into the pipe in coding order. Until every luma job of one 8x8 CU has been issued, no
+  luma job of the next 8x8 CU is issued, and chroma jobs are issued in the order in which their CUs were
+  decided.
+* The pipe does not look ahead across a quadrant or CTU boundary. Quadrant q+1 gets no job into the pipe
+  until quadrant q has its decision and any regeneration jobs have been issued, and CTU n+1 gets none until
+  CTU n has its 32x32 decision and regeneration. Only cost-only 16x16 and 32x32 jobs of the current quadrant
+  and CTU can be issued while such a boundary is pending.
+
+Some cost fields depend on neighbors that are known only once the previous CU is decided (the motion vector
+predictor and the context increments of the split flag). ``gve_dec`` hands those fields for the following
+CU to ``gve_rate`` at each CU decision, and ``gve_rate`` applies them to that CU's candidates, which are held
+there anyway until the previous CU's replay is done. An inter candidate thus gets the same cost whether the
+stream delivers it early or late.
+
+Early stop
+~~~~~~~~~~
+
+No cost is negative, so once the partial cost of a split path exceeds the best unsplit cost of its node,
+the split path has lost. ``gve_dec`` can then abandon the path by a cancel:
+
+* ``gve_rate`` lets go of the abandoned path's jobs that are held for a replay, and ``gve_dec`` drops their
+  results by tag as they come back.
+* ``gve_fetch`` frees the candidate blocks of each CU that is skipped, and drops records of skipped CUs that
+  are still to come on the stream.
+
+Early stop is switched off in the first release. It never changes the decision, and the reference model has
+no equivalent of it.
+
+Intra pre-selection
+-------------------
+
+Pre-selection has its own prediction core and works one CTU ahead of decision. Its reference samples are
+source samples within the CTU and across its left edge, and top-line recon samples across its upper edge. A
+mode is scored by its 8x8 Hadamard SATD, to which a fixed estimate of the mode's bits, scaled by a SATD
+lambda, is added. The search per CU size is:
+
+* 8x8: planar, DC and one angular mode in four, then refinement steps of two and one around the best angle.
+  That is 15 modes, and the best 3 are kept.
+* 16x16: planar, DC and the best mode of each of the four 8x8 children (6 modes at most). The best 2 are
+  kept.
+* 32x32: as for 16x16 with the best modes of the 16x16 children, evaluated on a grid subsampled 2:1. The
+  best 2 are kept.
+
+Two CUs are interleaved on the core, so a refinement round that waits for its SATD does not leave the core
+idle.
+
+At the end of pre-selection of CTU n, the unit copies the rightmost source column of CTU n and the top-line
+sample above that column into a small register store. Pre-selection of CTU n+1 reads its left references and
+its above-left corner from that store and from nowhere else. Because CTU n cannot be final until its own
+pre-selection is over, neither its source slot nor that top-line sample has been replaced at the time of the
+copy, and the outcome is the same for any memory latency. For the first CTU of a row the copy is not used,
+since its left neighbors are outside the picture.
+
+If the CTU above or above-right is not final yet, pre-selection of a CTU is held back. Only pictures one or
+two CTUs wide can run into this. MPMs are derived later, during decision, from neighbors that have been
+decided.
+
+Rate estimator
+--------------
+
+Apart from the coder's own contexts, three banks of contexts live in ``gve_rate``. A candidate is costed
+against the bank whose contents match what the coder will hold if the candidate is chosen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Contents
+     - Costs
+   * - CTU bank
+     - contexts as of the CTU start
+     - 32x32 candidates
+   * - Quadrant bank
+     - contexts as of the start of the current quadrant
+     - 16x16 candidates
+   * - Working bank
+     - contexts following the split path
+     - 8x8 candidates
+
+No probability changes while a candidate is being costed. The cost engine takes two cycles per 4x4
+coefficient group, and gets fractional bit costs from a constant table addressed by probability.
+
+The luma and the chroma syntax of a CU use disjoint halves of the context set (format specification, section
+Contexts), so each bank is split into a luma half and a chroma half. Writing a CU record to the syntax FIFO
+starts two replays: the luma lane applies the record's luma syntax to the luma half of the working bank, and
+the chroma lane applies its chroma syntax to the chroma half. Both lanes reuse the binarizer's logic, ignore
+bypass bins and advance by one context bin per cycle or faster. A luma candidate is held only until the
+previous CU in coding order has finished its luma replay, and a chroma job only until that CU's chroma replay
+is done.
+
+The banks follow these rules:
+
+* Before a 16x16 winner is replayed after its regeneration, the working bank is restored from the quadrant
+  bank. For a 32x32 winner it is restored from the CTU bank.
+* A half of the quadrant bank is copied from the working bank as soon as the last replay of the previous
+  quadrant into that half is done. The CTU bank is refreshed in the same way, half by half, when a CTU
+  starts.
+* A job that costs against a snapshot is held until the half it reads has been copied.
+* When a slice starts, a half of the banks returns to the initial contexts only after the previous slice's
+  last replay into that half has finished or has been cancelled. Jobs of the new slice that read that half
+  are held until it has been reset.
+* ``gve_cabac`` resets its own contexts as it begins to code the first CTU of a slice.
+
+Syntax FIFO and coding back end
+-------------------------------
+
+The syntax FIFO sits in ``gve_dec``. It stores CU records, whose 12-bit levels are grouped by coefficient
+group. While a CTU is in decision its records are tentative. ``gve_dec`` marks the FIFO position at the
+start of the CTU and of each quadrant, and a regeneration rewinds the write side to the mark of its node. A
+final 32x32 decision commits the CTU, and only committed records are visible to ``gve_bin``. The FIFO is
+large enough for the largest possible CTU, so decision can complete a CTU even when the coder has stopped.
+
+Per cycle, ``gve_bin`` emits either one context-coded bin or as many as four bypass bins, each with its
+context index. It holds no neighbor state, because decision stores every neighbor-dependent value in the
+record. ``gve_cabac`` sustains one context-coded bin per cycle, with the updated context forwarded when the
+next bin uses the same context, and codes up to four bypass bins per cycle. The LPS range is computed by a
+small multiplier from the range and the probability, and renormalization brings the range back into its
+bounds after each bin. A counter of practically unlimited width tracks pending 0xFF bytes, and a resolved
+run reaches the packer as one byte value with a repeat count.
+
+``gve_pack`` takes the slice header fields from the job's queue entry, assembles 64-bit words and writes them
+as bursts into the ring as long as the ring has room below the host read pointer.
+
+Neighbor store
+--------------
+
+For the CTU row above the one in decision, the top line keeps the last recon row (1920 luma and 1920 chroma
+samples) and, per 8 luma columns, depth, prediction type and either intra mode or motion vector. The left
+column keeps the same kind of state for the rightmost edge of the CTU to the left. The recon plane contains
+the split-path recon of the CTU being decided and the 8x8 recon slots.
+
+On request, the store returns the left, above-left and above reference samples of a block, each with an
+availability bit. A sample is unavailable outside the picture or the slice, past the edge of a partial CTU,
+or when it has not been reconstructed yet in coding order.
+
+When a CTU is final, the store saves the top-line sample above the CTU's rightmost column (the next CTU's
+above-left sample) before anything else. It then writes the CTU's last row to the top line and its last
+column to the left column, and sends the recon to the packer quadrant by quadrant. A single CTU fits in the
+plane, so the next CTU may overwrite a quadrant only once the write-out has read it. Recon writes are never
+held back by a full ring.
+
+RAMs
+----
+
+Any array above 4,096 bits is a one-port macro without write masks behind the RAM wrapper. The transposes
+use small macros behind the same wrapper, and everything smaller is built from flip-flops. The peak column
+states how many 8-byte accesses per cycle a buffer has to serve. Each buffer is organized (banked, with
+prefetch) so that one-port macros reach that rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 40 20 8
+
+   * - RAM
+     - Unit
+     - Contents
+     - Peak accesses
+     - Kbit
+   * - Source buffer
+     - fetch
+     - luma and chroma of two CTUs
+     - 2 reads, fetch writes in between
+     - 32
+   * - Candidate buffer
+     - fetch
+     - 48 blocks of 64 bytes, allocated from a free list
+     - 1 write, 2 reads
+     - 24
+   * - Top line samples
+     - nbr
+     - last recon row of the CTU row above
+     - low
+     - 32
+   * - Top line information
+     - nbr
+     - depth, type, mode or motion vector for every 8 columns
+     - low
+     - 8
+   * - Recon plane
+     - nbr
+     - split-path recon of one CTU, 8x8 recon slots
+     - 1 write, 1 read
+     - 16
+   * - Forward transpose
+     - xfm
+     - 16-bit intermediates in eight 64x20 banks
+     - 8 samples each way
+     - 10
+   * - Inverse transpose
+     - inv
+     - 16-bit intermediates in eight 64x20 banks
+     - 8 samples each way
+     - 10
+   * - Syntax FIFO
+     - dec
+     - CU records, 12-bit levels
+     - low
+     - 24
+   * - Total
+     -
+     -
+     -
+     - 156
+
+The macros add up to 156 Kbit, under the specification's limit of 160 Kbit.
+
+Each cycle a transpose writes a row of 8 samples and reads a column of 8. The banks are skewed, with a sample
+at (row, column) placed in bank (row + column) mod 8, so a row and a column each hit all eight banks once.
+Blocks of 8x8 and smaller skip the macros and use a ping-pong buffer of flip-flops, which runs back-to-back
+8x8 blocks at 16 cycles per block.
+
+The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all),
+the level slots (3 Kbit), the quantizer's level block (3 Kbit) and the job queue.
+
+Candidate stream
+----------------
+
+Inter frames send one packet per CTU on the stream, in the layout given in the interface specification,
+section Candidate stream. The order of the records inside a packet is what the hardware relies on: each
+quadrant sends its 16x16 record and then its four 8x8 records, and the 32x32 record ends the packet. Blocks
+of 64 bytes are taken from the candidate buffer's free list as data arrives and are returned as soon as
+nothing can read them any more:
+
+* a candidate that loses, at the decision of its CU
+* an 8x8 winner, once its chroma job has read it
+* a 16x16 or 32x32 inter winner, at the decision of its node, or after the regeneration if it wins there
+* every candidate of a CU that an early stop skips, at the cancel
+
+Blocks freed in quadrant 3 make room for the 32x32 record before the CTU is decided. The chroma of the 32x32
+record is treated differently. ``gve_fetch`` stops the stream (``o_cand_tready`` low) at the first 32x32
+chroma beat and waits for ``gve_dec`` to name the 32x32 luma winner. It then keeps the chroma of that
+candidate and throws away the chroma of the others. The buffer never needs more than 3 KB this way, and
+``gve_dec`` can name the winner from data that has already been accepted.
+
+At the first beat of a packet, the parser looks up the job tag in the queue:
+
+* The tag names an inter job in flight. The packet is checked and accepted.
+* The tag names an allocated entry whose job has not started to fetch. The parser keeps ``o_cand_tready``
+  low at this beat until that fetch starts, so packets of a queued job are never lost.
+* The tag names no allocated entry, or an intra job. The parser throws the whole packet away.
+
+Following a flush, a reset or a malformed packet, the parser ignores every beat until it sees one with
+``i_cand_tuser`` set.
+
+Flow control
+------------
+
+Units talk to each other through valid/ready handshakes and drive their outputs from registers. A stall at
+the ring travels back towards the source one stage at a time: the packer stops, then the coder and the
+binarizer, then the syntax FIFO fills and decision stops. Fetch stops once both source slots are occupied
+and the candidate buffer is full, and the stream is then held. No data is lost along the way. To keep one
+stalled consumer from stopping another, no unit keeps a shared resource while it waits. That is why the
+three prediction cores are kept apart and each read port of a buffer prefetches on its own.
+
+On AXI4, every read uses ID 0 and the data returns in order. Bitstream writes use ID 0, and recon writes ID 1.
+The packer sends an AW only after the full data of that burst is in its buffer, so a stall can never leave a
+burst with only part of its data written.
+
+Errors, abort and reset
+-----------------------
+
+The completion FIFO receives exactly one record for each job that was accepted into the queue. A push is
+refused when the queue is full or the job's parameters are invalid. The refusal sets a sticky status bit and
+raises the error interrupt. Lack of space in the ring only stalls the block and is never reported as an
+error.
+
+An AXI error response and a malformed stream packet both start the abort sequence, which ends all jobs in
+flight. The status written for the job that ran into the error names the error. Every other job in flight
+is reported as aborted, and every job still in the queue as discarded. The codes are listed in the interface
+specification, section Status codes. An abort requested by the host runs the same sequence:
+
+#. Stop new AXI requests and stop accepting stream beats.
+#. Wait until every outstanding read beat and write response has arrived.
+#. Pulse the flush that sends every unit back to idle.
+#. Write the completion records.
+
+No AXI state survives a reset of the block, and a reset may cut a read or write burst short. When you
+integrate the block, reset the instance's port on the interconnect together with it. That port must
+complete or discard the instance's outstanding transactions before it accepts new ones. While the block is
+in reset, none of its ports accepts a transfer (interface specification, section Reset).
+
+Cycle budget
+------------
+
+Averaged over a slice at QP 22 to 37 with no memory stalls, the decision of a CTU must take no more than
+5,200 cycles. The table lists the work of one inter-frame CTU in the worst case. Transform figures include
+both passes at 8 samples per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Resource
+     - Work per CTU
+     - Cycles
+   * - Forward transform, luma candidates
+     - 80 of 8x8, 16 of 16x16, 4 of 32x32
+     - 3,072
+   * - Forward transform, chroma of winners
+     - 21 CUs
+     - 384
+   * - Forward transform, regenerations
+     - up to four 16x16 and one 32x32
+     - 704
+   * - Inverse transform
+     - same jobs as forward
+     - 4,160
+   * - Pre-selection core
+     - 15, 6 and 6 modes per CU
+     - 2,880
+   * - Forward core, reconstruction core
+     - intra candidates, chroma, regenerations
+     - 1,472 each
+   * - Luma replay lane
+     - context bins of all luma records written
+     - 4,000 dense, much less at QP 22 to 37
+   * - Chroma replay lane
+     - context bins of all chroma records written
+     - 2,700 dense
+   * - Coder
+     - context bins of the committed CTU
+     - 1 per bin
+
+No single resource exceeds the budget. The CTU period is set instead by the chain of dependent steps. Within
+a quadrant the four 8x8 CUs run one after the other, and each adds 48 cycles of intra candidates, less than
+80 cycles from first prediction sample to cost, and whatever remains of its luma replay after the 40 or so
+cycles until the next CU's first candidate arrives at ``gve_rate``. A quadrant then adds its decision and,
+if 16x16 wins, a regeneration followed by its luma replay. At the end of the CTU, the 32x32 decision and a
+possible regeneration come on top. Inter candidates of the next CU and cost-only 16x16 and 32x32 jobs fill
+the gaps. With the dense residuals of low QP the chain is longer than the period, so the target is stated for
+QP 22 to 37 only. Should measurement show the chain too long, the remedies to try first are a
+two-bin-per-cycle luma replay lane and early stop.

@@ -1,0 +1,183 @@
+Design review
+=============
+
+The plan of this block was reviewed before design work began, by reviewers who had not written it. They
+worked concrete cases through it step by step, recomputed its budgets, and reported only faults they could
+demonstrate with a failing case. The plan was then fixed, and the microarchitecture document describes the
+fixed design. The tables below keep the result. None of the tests named here has landed yet, and the test
+names are those of the verification plan.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 8 26 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Inter issue order
+     - CU 0 of quadrant 1 is waiting for quadrant 0's regenerated recon, so the scheduler issues the inter
+       candidates of CU 0 and CU 1. The CU 1 candidate is held in ``gve_rate`` for CU 0's luma replay, and
+       CU 0's intra candidates are stuck behind it in the in-order pipe. Decision never resumes.
+     - high
+     - Split-path luma enters the pipe in coding order. A quadrant or CTU boundary is crossed only after the
+       node has been decided and its regeneration jobs issued.
+     - not landed yet: ``top_inter_latency_sweep``
+   * - Predictor of an early inter candidate
+     - CU 2 is still in the pipe when the inter candidates of CU 3 arrive and are costed. Their MVD cost
+       then rests on a predictor that depends on the outcome of CU 2, which is not known yet. Whether CU 3 picks
+       inter, and so the bitstream, depends on when the stream delivered the candidates.
+     - high
+     - Each CU decision hands the following CU's neighbor-dependent fields from ``gve_dec`` to ``gve_rate``,
+       which applies them to the candidates it is holding.
+     - not landed yet: ``top_inter_stream_timing``
+   * - Look-ahead across a quadrant
+     - The inter candidates that open quadrant 1 go into the pipe while quadrant 0's last CU is running. They
+       are costed against the working bank, and a 16x16 regeneration of quadrant 0 restores that bank
+       afterwards, so their costs are wrong. Keeping them in ``gve_rate`` until quadrant 0 is decided does not
+       help, because quadrant 0's chroma jobs are then stuck behind them.
+     - high
+     - The pipe never looks ahead across a quadrant or CTU boundary. Cost-only 16x16 and 32x32 jobs are the
+       only filler while a boundary is pending.
+     - not landed yet: ``top_inter_regen_quadrant``
+   * - Job parameters across jobs
+     - Job A (intra, QP 22) covers CTUs up to 59, job B (inter, QP 37) starts at 60, and job C follows. With
+       CTU 59 in the coder, CTU 60 in decision and C in fetch, the packer takes the QP of B's header from C.
+       If an abort comes during CTU 59, B gets no completion record.
+     - high
+     - A job index travels with every CTU, and its queue entry is released only at completion. Each
+       accepted push yields a single completion record, and errors and aborts terminate all jobs in
+       flight.
+     - not landed yet: ``top_back_to_back_jobs``, ``top_abort_mid_frame``, ``top_axi_error_read``,
+       ``top_axi_error_write``
+   * - Recon plane overwritten
+     - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
+       its first quadrant lands in the single recon plane over data that was not yet written out. Memory
+       then holds a wrong reference frame, and nothing reports it.
+     - high
+     - The recon leaves the plane one quadrant at a time, and the following CTU may reuse a quadrant once it
+       has been read out. Ring space never gates a recon write.
+     - not landed yet: ``top_ring_full``, ``top_two_instances``
+   * - Parser restart mid-packet
+     - An abort during the 32x32 chroma hold, a reset or a malformed packet stops the parser mid-packet. It
+       restarts expecting a first beat, reads a chroma beat as job tag and CTU address, and may match the
+       next job.
+     - medium
+     - The first beat of a packet carries ``i_cand_tuser``. A parser coming out of a flush, a reset or a bad
+       packet skips beats up to the next marked one and checks its tag before accepting the packet.
+     - not landed yet: ``top_abort_during_hold``, ``top_reset_mid_packet``, ``top_malformed_packet``
+   * - Chroma lost in a snapshot
+     - The quadrant bank for quadrant 1 is copied while the chroma replay of quadrant 0's last CU is still
+       pending. When a 16x16 regeneration in quadrant 1 later restores the working bank from that copy, those
+       chroma updates disappear, and every chroma cost to the end of the slice is off.
+     - medium
+     - Banks are split into luma and chroma halves. A half is copied only after its own last replay, and a
+       job is held until the half it needs is ready.
+     - not landed yet: ``top_bank_snapshot_check``
+   * - Pre-selection references replaced
+     - On noisy intra content at QP 22, pre-selection of CTU n+1 is still running when CTU n is decided. CTU
+       n+2 is then fetched into CTU n's source slot, and CTU n's recon goes into the top line, so the left
+       column and above-left sample under pre-selection change beneath it.
+     - medium
+     - Pre-selection latched both when it started a CTU. That fix was itself too late and was replaced by
+       the pre-selection case of the second reading.
+     - not landed yet: ``top_slow_fetch_preselect``
+   * - Candidate buffer freed in order
+     - If candidates are kept in a ring that frees from its tail only, the 32x32 luma (2 KB) finds no room
+       until quadrant 3 has been decided. Each CTU then ends with about 890 cycles of almost serial work.
+     - medium
+     - The candidate buffer is managed as 48 blocks of 64 bytes through a free list, and a candidate's
+       blocks return to the list as soon as nothing can read them.
+     - not landed yet: ``top_cycles_inter``
+   * - Replay load
+     - Dense residuals make a CTU replay as many as 6,771 context bins. A single lane at one bin per cycle,
+       doing luma and then chroma, lengthens each 8x8 step until the worst chain is about 5,580 cycles, above
+       the budget.
+     - high
+     - Separate luma and chroma replay lanes that skip bypass bins. The chain is in the cycle budget, with a
+       two-bin luma lane and early stop as remedies.
+     - not landed yet: ``top_cycles_qp_sweep``
+   * - Transpose in one macro
+     - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it
+       writes and eight for the column it reads, while the macro gives one.
+     - high
+     - Each transpose uses eight skewed single-port 64x20 banks, and blocks up to 8x8 go through a
+       ping-pong buffer of flip-flops. This brings the SRAM total to 156 Kbit.
+     - not landed yet: ``unit_xfm``, ``synth_sram_total``
+   * - Pre-selection load
+     - If a parent tries all modes its children kept, a 16x16 CU has up to 14 modes and a 32x32 CU up to 10.
+       Together with the idle cycles of the 8x8 refinement rounds, pre-selection takes about 4,990 cycles
+       per CTU.
+     - low
+     - A parent tries planar, DC and its children's best modes only (6 at most), and the core alternates
+       between two CUs.
+     - not landed yet: ``top_cycles_inter``
+   * - Buffer read ports
+     - Two readers take 8 samples per cycle each from the source buffer, and the candidate buffer has a
+       writer and two readers. Neither rate fits a single-port macro that moves one 8-byte word per cycle.
+     - medium
+     - The RAM table states each buffer's peak accesses per cycle, and each buffer is organized to reach
+       them.
+     - not landed yet: ``top_cycles_inter``
+
+Second reading
+--------------
+
+A later reading of the fixed plan found five more cases. The microarchitecture document contains their
+fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 8 26 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Packet of a queued job
+     - An intra job runs while an inter job waits in the queue, and the motion-estimation engine sends the
+       inter job's first packet early. Its tag belongs to no job in flight, so the parser discards it, and
+       the inter job later waits for that CTU's candidates forever.
+     - high
+     - A first beat whose tag belongs to an allocated entry whose fetch has not started is held with
+       ``o_cand_tready`` low. Only packets whose tag matches no allocated entry are discarded.
+     - not built yet: ``top_queued_packet_held``
+   * - Reset during AXI traffic
+     - A reset arrives during a source read. Beats of the old burst return after reset and are taken as the
+       next job's source. A reset during a write burst leaves the burst without its last beats, and the
+       interconnect waits for them.
+     - high
+     - The instance's interconnect port is reset with the block, and it completes or discards the
+       instance's outstanding transactions before it accepts new ones. The block keeps no AXI state across
+       its reset.
+     - not built yet: ``top_reset_mid_read``, ``top_reset_mid_write``
+   * - Pre-selection references under slow fetch
+     - With slow reads, CTU n becomes final before CTU n+1 has been fetched. Its bottom row has already
+       replaced the top-line sample above its right column, and the fetch of CTU n+2 can reuse its source
+       slot, so pre-selection of CTU n+1 latches a wrong left column and corner. The chosen modes then
+       depend on memory latency.
+     - medium
+     - When pre-selection of CTU n ends, it saves CTU n's right source column and the top-line sample above
+       it, and pre-selection of CTU n+1 reads only those.
+     - not built yet: ``top_slow_fetch_preselect``
+   * - Bank reset at a slice start
+     - The previous slice's last chroma replay is still running when the new slice resets the banks. The
+       replay then writes the old slice's chroma updates over the reset chroma half, and the new slice's
+       chroma is costed against wrong contexts.
+     - medium
+     - Each half is reset only after the previous slice's last replay into it has finished or been
+       cancelled, and the new slice's jobs that read it wait for the reset.
+     - not built yet: ``top_slice_start_reset``
+   * - Early stop without a cancel
+     - An abandoned split path leaves its jobs held in ``gve_rate`` for replays that never come, and the
+       in-order pipe blocks behind them. The candidate blocks of the skipped CUs are never freed, and their
+       records still arrive and fill the buffer.
+     - high
+     - A cancel releases the held jobs, whose results ``gve_dec`` drops by tag, and ``gve_fetch`` frees the
+       skipped CUs' blocks and drops their later records. The first release leaves early stop off.
+     - not built yet: ``top_early_stop_cancel``

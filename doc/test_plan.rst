@@ -1,0 +1,384 @@
+Verification plan
+=================
+
+Givors-VENC is checked against one transaction-level reference model written in C. Each top-level test runs
+the RTL in Verilator inside a SystemVerilog testbench that drives the APB4 port, serves the AXI4 manager from
+a memory model and feeds the candidate stream. The same job is encoded by the reference model through DPI,
+and the testbench compares bytes, reconstruction and completion records. The model and the tests must
+be written from the format specification and the interface specification, without reading the RTL. When the
+RTL and the model disagree, the specification decides which of the two is fixed.
+
+Every test checks its own result, and its expected values come from the reference model or an independent
+implementation, never from the RTL. A test that cannot run (missing tool or file, crash, time-out, unparsed
+output) fails.
+
+Reference model
+---------------
+
+The model has three parts, built from one C source tree with g++ 12:
+
+* The encoder is bit-exact with the block. Given the same source, parameters and candidate packets, it makes
+  the same pre-selection, the same decisions (including the fixed tie order) and writes the same ring bytes
+  and reconstruction.
+* The decoder reads the format as the format specification defines it and shares no code with the encoder's
+  decision logic. It rebuilds the picture from a slice's bytes.
+* An exhaustive-search mode of the encoder is planned. It tries every intra mode, every inter candidate and
+  every split and reports the mean cost J, which is the baseline of the rate-distortion target.
+
+A command-line front end runs all three on YUV files, so you can reproduce any test result outside the
+simulator. The DPI wrapper exposes the same entry points to the testbench: encode a job, decode a slice, and
+produce the candidate packets of a CTU.
+
+Test inputs
+-----------
+
+The clips are raw 8-bit 4:2:0 YUV made by ffmpeg's lavfi sources. A script in the test case folder
+generates them, so you never need to fetch an input from elsewhere.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Clip
+     - Source
+     - Used for
+   * - ``testsrc2``
+     - the ``testsrc2`` source
+     - moving mixed content, every mode and split
+   * - ``gradient``
+     - the ``gradients`` source
+     - smooth areas, planar and angular modes, long zero runs
+   * - ``noise``
+     - a ``color`` source through the ``noise`` filter
+     - dense residuals at QP 22, long replays, long carry runs, slow pre-selection
+   * - ``scroll``
+     - a ``color`` source with ``drawtext`` moving the text by a function of ``t`` (DejaVu font)
+     - sharp edges and steady motion for inter frames
+   * - ``flat``
+     - a plain ``color`` source
+     - short streams for stream, abort and reset tests
+
+Each clip is made at these sizes:
+
+* 8x8, the smallest picture
+* 40x24 and 72x40, with partial CTUs at the right and the bottom
+* 32x64 and 64x96, pictures one and two CTUs wide
+* 256x144, the size of most random tests
+* 1920x1080, the largest picture, whose bottom CTU row is 24 lines high
+
+Tests in the ten-minute CI set use pictures up to 256x144. The 1920x1080 runs form a longer set that is run
+outside the per-landing CI.
+
+Testbench
+---------
+
+The top-level testbench is plain SystemVerilog classes, tasks and mailboxes. It can instantiate one or two
+copies of ``gve_top``, each with its own APB4 driver, candidate-stream source and reset, on one shared memory
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Component
+     - Behavior
+   * - APB4 driver
+     - Writes job descriptors, pushes jobs, reads completion records and status, requests aborts. It can
+       start an access in any cycle, including the first cycle after a reset.
+   * - AXI4 memory model
+     - Holds source frames, reference frames and rings for all instances. Latency profiles are zero-stall,
+       fixed, uniform random and bursty. Each of AR, R, AW, W and B has a random ready or valid
+       backpressure setting. An error response (SLVERR or DECERR) can be injected on a chosen read or write
+       burst. It checks the AXI4 rules for every transfer, the IDs the interface specification assigns, and
+       that no burst runs past the buffer it targets.
+   * - Memory port per instance
+     - Each instance reaches the model through its own port, which is reset together with that instance.
+       On that reset the port drops an unfinished write burst and every response and read beat still owed
+       to the instance before it accepts a new request, as the interface specification requires of the
+       interconnect in its section Reset.
+   * - Candidate-stream source
+     - Stands in for the motion-estimation engine. It gets each CTU's candidates from the reference model
+       (motion search against the model's own reconstruction of the previous frame) and sends them as
+       packets. Its timing profiles are back-to-back, random gaps, long holds and early delivery of packets
+       for jobs that are still queued. It can also corrupt a packet or cut it short.
+   * - Host ring model
+     - Reads the ring for each instance and moves the host read pointer, at full speed, at a throttled rate
+       or not at all.
+   * - Cycle watchdog
+     - Fails the run when no CTU is committed and no completion record appears for ten times the
+       5,200-cycle budget plus the memory model's largest latency. It is paused while the host ring model
+       holds the read pointer on purpose.
+
+The RTL is built with ``--x-assign unique --x-initial unique`` and assertions enabled. Every run starts
+from a random initial state (``+verilator+rand+reset+2``) with a fixed seed that the test prints.
+
+Scoreboards and invariants
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Scoreboard
+     - Compares
+   * - Ring bytes
+     - Every slice's bytes in the ring, header and padding included, with the reference encoder's bytes for
+       the same job and candidate packets.
+   * - Reconstruction
+     - The reference frame that the block wrote to memory with the picture that the C decoder builds from
+       the block's own ring bytes.
+   * - Completion records
+     - One record per accepted push, in the order and with the status and byte length that the interface
+       specification defines in its sections Completion records and Status codes. Refused pushes get no record
+       and set the sticky status bit.
+
+Three invariants hold in every run, and a violation fails the test:
+
+* Decoding the block's bitstream in C gives exactly the block's reconstruction (the reconstruction
+  scoreboard).
+* After every bin, the coder's range lies within the normalized bounds given in the format specification's
+  section Arithmetic coder. An assertion in ``gve_cabac`` checks this every cycle, and ``unit_cabac`` also
+  checks it in the testbench.
+* The cost of the chosen candidate of every CU and node is not above the cost of any candidate evaluated
+  for it. An assertion in ``gve_dec`` compares the winner with every cost returned for the node.
+
+Tests on rate-estimator state also peek at the context banks through a bind. At every CTU start the CTU bank
+of ``gve_rate`` must equal the coder's contexts at the start of the same CTU and the reference model's
+contexts.
+
+Unit testbenches
+----------------
+
+Only the three hardest units have testbenches of their own. The other units are tested at the top level.
+
+* ``gve_xfm``: random residual blocks of every size and QP, compared with the model's transform and quantizer,
+  with random backpressure at its output. Back-to-back 8x8 blocks must take 16 cycles each.
+* ``gve_inv``: random level blocks, compared with the model's dequantizer, inverse transform, reconstruction
+  and SSD.
+* ``gve_cabac``: random mixes of context and bypass bins, runs of one context, and packer backpressure.
+  The bytes must equal the model's coder, and one context bin per cycle must be sustained.
+
+Transform check against SciPy
+-----------------------------
+
+``xfm_scipy_check`` checks the transform against SciPy's DCT, independently of the C model. For N = 4, 8, 16
+and 32 it builds the orthonormal DCT-II basis D with ``scipy.fft.dct`` (``norm="ortho"``) and checks that
+every entry of the constant matrix table in the RTL lies within 0.5 of :math:`64\sqrt{N}\,D`, which is the
+rounding that the format specification's section Matrices defines.
+
+It then reads the coefficients that the ``gve_xfm`` testbench captures at the quantizer input for random
+residual blocks (samples from -255 to 255) of every size. Each coefficient is compared with SciPy's
+two-dimensional DCT-II of the block (``scipy.fft.dctn``, ``norm="ortho"``) at the scale and within the error
+bound that the format specification states in its section Forward transform. For 32x32 only
+the 16x16 low-frequency coefficients are compared. The script prints the largest ratio of error to bound,
+and it fails when that ratio exceeds 1 or when the capture is missing or empty.
+
+Resets and corner cases
+-----------------------
+
+The block has one reset input, and its interconnect port is reset with it. The reset tests assert
+``i_rst_n`` in the middle of an APB access, a read burst, a write burst and a stream packet. With two
+instances, one instance is reset while the other keeps encoding. An abort and an AXI error each flush the
+block in the middle of traffic as well. In the first cycle after each reset or flush ends, the testbench
+starts an APB access and offers a stream beat, and the memory model is ready for a request. It then runs a
+job that must match the reference model.
+
+The corner cases that the tests target are partial CTUs, context reset and neighbor loss at slice starts,
+carry chains over long runs of 0xFF bytes, a full ring stalling the whole pipeline, an abort in the middle of
+a frame, and two instances on one memory model. The cases of the design review's second reading have tests
+of their own as well:
+
+* a packet of a queued inter job that arrives while an intra job runs
+* stale read beats and an unfinished write burst around a reset in mid-traffic
+* pre-selection references under slow fetch
+* a slice start while the previous slice's chroma replay is still running
+* cancel after an early stop
+
+Tests
+-----
+
+``make test`` runs the unit tests and the ten-minute top-level set on fixed seeds. The status column shows
+whether a test has landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 60 12
+
+   * - Test
+     - Checks
+     - Status
+   * - ``top_intra_dc8``
+     - Intra frames with the restricted decision of the first release (every CU 8x8, DC), through coder and
+       packer. The bytes equal the reference encoder's in its restricted mode, and the C decoder decodes
+       them.
+     - planned
+   * - ``top_intra_full``
+     - Intra frames of every clip at QP 22, 27, 32 and 37 with the full decision.
+     - planned
+   * - ``top_inter_basic``
+     - An intra frame followed by inter frames, two candidates per CU, back-to-back stream.
+     - planned
+   * - ``top_partial_ctu``
+     - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
+       the picture, unavailable samples past the edge.
+     - planned
+   * - ``top_narrow_picture``
+     - Sizes 32x64 and 64x96, where pre-selection waits for the CTU above or above-right.
+     - planned
+   * - ``top_slice_start``
+     - Several slices per frame, some starting mid-row. Contexts reset at every slice and no neighbor is
+       used across a slice edge.
+     - planned
+   * - ``top_back_to_back_jobs``
+     - Consecutive jobs that differ in QP, frame type and slice range, with the queue kept full. Each slice
+       header carries its own job's fields.
+     - planned
+   * - ``top_push_refused``
+     - A push to a full queue and pushes with invalid parameters are refused, with the sticky status bit
+       and the error interrupt, and get no completion record.
+     - planned
+   * - ``top_ring_full``
+     - A small ring whose read pointer the host holds. The pipeline stalls back to the stream, nothing is
+       lost after release, and the reference frame in memory matches the decoder.
+     - planned
+   * - ``top_two_instances``
+     - Two instances on one memory model with heavy write backpressure. Both streams and both reference
+       frames match.
+     - planned
+   * - ``top_abort_mid_frame``
+     - A host abort in mid-frame with two jobs in flight and jobs queued. One record per push with the
+       aborted and discarded codes, and a clean job afterwards.
+     - planned
+   * - ``top_axi_error_read``
+     - A read error response with two jobs in flight. The failing job reports the error and the others are
+       aborted or discarded.
+     - planned
+   * - ``top_axi_error_write``
+     - As ``top_axi_error_read`` for a write error response.
+     - planned
+   * - ``top_abort_during_hold``
+     - An abort while the 32x32 chroma is held at the stream, then a new job on flat content.
+     - planned
+   * - ``top_malformed_packet``
+     - A malformed packet, then a good job. The parser resynchronizes on the next first beat.
+     - planned
+   * - ``top_reset_mid_packet``
+     - A reset in the middle of a stream packet, then a good job.
+     - planned
+   * - ``top_reset_mid_apb``
+     - A reset during an APB access and an APB access in the first cycle after reset.
+     - planned
+   * - ``top_reset_mid_read``
+     - A reset during a source read burst. No late beat of the old burst reaches the next job, whose output
+       matches the model.
+     - planned
+   * - ``top_reset_mid_write``
+     - A reset during a bitstream or recon write burst. The port finishes or drops the burst, and the next
+       job's writes are complete and correct.
+     - planned
+   * - ``top_reset_one_of_two``
+     - One of two instances is reset mid-traffic. The other instance's output is unchanged.
+     - planned
+   * - ``top_reset_random``
+     - Resets, aborts and error responses at random points under full traffic on fixed seeds, each followed
+       by an access in the first cycle and a checked job.
+     - planned
+   * - ``top_random_traffic``
+     - Random clips, sizes, QPs, slices and memory and stream profiles on fixed seeds.
+     - planned
+   * - ``top_inter_latency_sweep``
+     - Inter frames where 16x16 wins in some quadrants, under every stream timing and memory latency
+       profile, with the watchdog armed.
+     - planned
+   * - ``top_inter_stream_timing``
+     - The same inter job with a fast and with a throttled stream and memory. Both runs give the model's
+       bytes.
+     - planned
+   * - ``top_inter_regen_quadrant``
+     - As ``top_inter_stream_timing`` on content where 16x16 wins after a chain of 8x8 decisions.
+     - planned
+   * - ``top_bank_snapshot_check``
+     - At every CTU start, the CTU bank equals the coder's contexts and the model's, on inter content with
+       16x16 and 32x32 regenerations.
+     - planned
+   * - ``top_slow_fetch_preselect``
+     - The noise clip as an intra frame at QP 22 with slow reads, so that decision of CTU n ends before CTU
+       n+1 is fetched. The bytes equal the model's.
+     - planned
+   * - ``top_queued_packet_held``
+     - An intra job runs while an inter job is queued, and the stream offers the inter job's first packet
+       early. The stream is held at that beat, no packet is lost, and the inter job matches the model.
+     - planned
+   * - ``top_slice_start_reset``
+     - A slice whose last CU has a long chroma replay, followed at once by a new slice. The new slice's
+       banks start from the initial contexts.
+     - planned
+   * - ``top_early_stop_cancel``
+     - Early stop enabled on inter content with early wins of the unsplit node. No hang, no leaked candidate
+       block, and the same bytes as with early stop off. It can run only once early stop is built.
+     - planned
+   * - ``top_cycles_qp_sweep``
+     - Mean cycles per CTU at QP 22, 27, 32 and 37 with a zero-stall memory, with replay and chain stall
+       counters. The limit is 5,200.
+     - planned
+   * - ``top_cycles_inter``
+     - Cycles per CTU on inter content with two candidates on every CU, with the pre-selection counter and
+       a stall counter for each buffer port.
+     - planned
+   * - ``top_rd_exhaustive``
+     - Mean cost J of the block's decisions against the model's exhaustive search on the same clips. The
+       limit is 4 % above the exhaustive mean.
+     - planned
+   * - ``unit_xfm``
+     - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
+     - planned
+   * - ``unit_inv``
+     - The ``gve_inv`` testbench.
+     - planned
+   * - ``unit_cabac``
+     - The ``gve_cabac`` testbench. It measures the sustained context bin rate and checks the range after
+       every bin.
+     - planned
+   * - ``unit_cabac_ff_carry``
+     - Bin sequences that leave runs of tens of thousands of pending 0xFF bytes before a carry, compared
+       with the model's bytes.
+     - planned
+   * - ``xfm_scipy_check``
+     - The matrix and block checks against SciPy described above.
+     - planned
+   * - ``synth_sram_total``
+     - ``make synth`` reports the macro bits per instance. The limit is the specification's 160 Kbit.
+     - planned
+
+Later CI targets
+----------------
+
+These targets join CI once every unit runs at the top level. None of them has been run yet.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` reruns the test set with Verilator line, branch and user coverage and requires 90 % of the
+RTL's lines and branches, with a written reason for every exclusion. The cover points of this plan are read
+from the coverage database: each CU size winning as intra and as inter, 16x16 and 32x32 regeneration, the
+32x32 chroma hold, a held first beat of a queued job, a ring-full stall, a pending 0xFF run longer than 64
+bytes, each partial CTU shape, a slice starting mid-row, and an abort and a reset in each sequencing state.
+
+Formal
+~~~~~~
+
+``make formal`` runs SymbiYosys at small sizes on the properties that simulation is most likely to miss: one
+completion record per accepted push, exclusive ownership of candidate blocks and slots, tag order through
+the RDO pipe, no read of uncommitted records by the binarizer, and the abort sequence ending within a bound
+once memory answers. A bounded proof states its depth. Each property is also written as a concurrent
+assertion and runs in Verilator.
+
+Mutants
+~~~~~~~
+
+``make mutants`` applies 30 one-line faults to copies of the RTL. A script draws the lines once with
+``shuf`` across the units, half of them in control logic, and picks each fault from a fixed list of
+operators. The table of old text, new text and the catching test is committed before any run. Each mutant
+runs against its test, and a survivor gets a new test or is proved equivalent with eqy or mcy. At most two
+survivors may be waived, each with a reason. A unit's share of the mutants joins CI when its own tests first
+pass.
