@@ -1,0 +1,95 @@
+# Givors-VENC build and test
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+SEED ?= 1
+
+RTL_LIST ?= rtl/gve_top.f
+MACRO_LIST := rtl/sim_macros.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+KNOWN_ISSUES := dv/known_issues.txt
+
+# Shipped tops, each linted and elaborated on its own
+LINT_TOPS := gve_fifo gve_skid gve_ram_sp gve_ram_1r1w
+
+COMMON_SOURCES := \
+	rtl/common/gve_fifo.sv \
+	rtl/common/gve_skid.sv \
+	rtl/common/gve_ram_sp.sv \
+	rtl/common/gve_ram_1r1w.sv
+
+# Unit tests: top module, sources and extra Verilator options of each
+common_fifo_d5_TOP := tb_gve_fifo
+common_fifo_d5_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_fifo.sv
+common_fifo_d5_FLAGS := -GDEPTH=5
+
+common_fifo_d8_TOP := tb_gve_fifo
+common_fifo_d8_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_fifo.sv
+common_fifo_d8_FLAGS := -GDEPTH=8 -GSEED=7
+
+common_skid_TOP := tb_gve_skid
+common_skid_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_skid.sv
+
+common_ram_sp_TOP := tb_gve_ram_sp
+common_ram_sp_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_sp.sv
+
+common_ram_1r1w_TOP := tb_gve_ram_1r1w
+common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
+
+UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
+TESTS := $(UNIT_TESTS)
+
+VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
+SLANG_FLAGS := -q -Wextra -Werror
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0
+SIM_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+SV_SOURCES := $(shell find rtl dv -name '*.sv' 2>/dev/null)
+
+.PHONY: all lint elab test format-check clean
+.PHONY: $(addprefix lint-verilator-,$(LINT_TOPS)) $(addprefix lint-slang-,$(LINT_TOPS))
+.PHONY: $(addprefix elab-,$(LINT_TOPS)) $(addprefix test-,$(UNIT_TESTS))
+
+all: lint elab test
+
+# Lint every shipped top with both tools
+lint: $(addprefix lint-verilator-,$(LINT_TOPS)) $(addprefix lint-slang-,$(LINT_TOPS))
+
+$(addprefix lint-verilator-,$(LINT_TOPS)): lint-verilator-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) $(VERILATOR_LINT_FLAGS) $(LINT_WAIVERS) -f $(MACRO_LIST) -f $(RTL_LIST) --top-module $*
+
+$(addprefix lint-slang-,$(LINT_TOPS)): lint-slang-%:
+	@echo "lint: slang $*"
+	@$(SLANG) $(SLANG_FLAGS) -f $(MACRO_LIST) -f $(RTL_LIST) --top $*
+
+# Elaborate every shipped top in Yosys
+elab: $(addprefix elab-,$(LINT_TOPS))
+
+$(addprefix elab-,$(LINT_TOPS)): elab-%:
+	@dv/scripts/elab.sh $* $(BUILD)/elab $(MACRO_LIST) $(RTL_LIST)
+
+# Run every registered test and count the results
+test:
+	@BUILD=$(BUILD) MAKE="$(MAKE)" dv/scripts/run_tests.sh $(KNOWN_ISSUES) $(TESTS)
+
+$(addprefix test-,$(UNIT_TESTS)): test-%:
+	@mkdir -p $(BUILD)/unit/$*
+	@echo "$*: building $($*_TOP)"
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/unit/$* -o sim --top-module $($*_TOP) \
+		$($*_FLAGS) -f $(MACRO_LIST) $($*_SOURCES) > $(BUILD)/unit/$*/build.log 2>&1 \
+		|| { cat $(BUILD)/unit/$*/build.log; echo "FAIL $*: build"; exit 1; }
+	@echo "$*: running"
+	@$(BUILD)/unit/$*/sim $(SIM_RUN_FLAGS)
+
+# Check the Verible formatting without changing files
+format-check:
+	@status=0; for file in $(SV_SOURCES); do \
+		verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "format: $$file"; status=1; }; \
+	done; exit $$status
+
+clean:
+	rm -rf $(BUILD)

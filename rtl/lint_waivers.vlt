@@ -1,0 +1,7 @@
+// Lint waivers
+// Each waiver carries its reason on the line above it.
+
+`verilator_config
+
+// Packages hold constants for every unit, and each top uses only some of them
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"

@@ -1,0 +1,24 @@
+// fakeram_32x46 simulation model
+
+module fakeram_32x46 (
+    output logic [45:0] rd_out,
+    input  logic [ 4:0] addr_in,
+    input  logic        we_in,
+    input  logic [45:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+
+  gve_fakeram_model #(
+      .WIDTH(46),
+      .DEPTH(32)
+  ) u_model (
+      .i_clk  (clk),
+      .i_ce   (ce_in),
+      .i_we   (we_in),
+      .i_addr (addr_in),
+      .i_wdata(wd_in),
+      .o_rdata(rd_out)
+  );
+
+endmodule

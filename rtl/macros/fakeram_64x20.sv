@@ -1,0 +1,24 @@
+// fakeram_64x20 simulation model
+
+module fakeram_64x20 (
+    output logic [19:0] rd_out,
+    input  logic [ 5:0] addr_in,
+    input  logic        we_in,
+    input  logic [19:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+
+  gve_fakeram_model #(
+      .WIDTH(20),
+      .DEPTH(64)
+  ) u_model (
+      .i_clk  (clk),
+      .i_ce   (ce_in),
+      .i_we   (we_in),
+      .i_addr (addr_in),
+      .i_wdata(wd_in),
+      .o_rdata(rd_out)
+  );
+
+endmodule

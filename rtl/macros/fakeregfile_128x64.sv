@@ -1,0 +1,30 @@
+// fakeregfile_128x64 simulation model
+
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  gve_fakeregfile_model #(
+      .WIDTH(64),
+      .DEPTH(128)
+  ) u_model (
+      .i_rclk (rclk),
+      .i_ren  (ren_in),
+      .i_raddr(raddr_in),
+      .o_rdata(rdata_out),
+      .i_wclk (wclk),
+      .i_wen  (wen_in),
+      .i_waddr(waddr_in),
+      .i_wdata(wdata_in),
+      .i_wmask(wmask_in)
+  );
+
+endmodule
