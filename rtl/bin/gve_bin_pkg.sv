@@ -1,0 +1,239 @@
+// Binarizer tables and context selection
+
+package gve_bin_pkg;
+
+  import gve_pkg::*;
+
+  localparam int unsigned CODE_W = 32;
+  localparam int unsigned CODE_LEN_W = 6;
+
+  typedef logic [1:0] coord2_t;
+
+  typedef struct packed {
+    coord2_t x;
+    coord2_t y;
+  } pos4_t;
+
+  // Up-right diagonal order inside a 4x4 group, also the group order of a 16x16 block
+  function automatic pos4_t diag4(input logic [3:0] index);
+    case (index)
+      4'd0: diag4 = '{x: 2'd0, y: 2'd0};
+      4'd1: diag4 = '{x: 2'd0, y: 2'd1};
+      4'd2: diag4 = '{x: 2'd1, y: 2'd0};
+      4'd3: diag4 = '{x: 2'd0, y: 2'd2};
+      4'd4: diag4 = '{x: 2'd1, y: 2'd1};
+      4'd5: diag4 = '{x: 2'd2, y: 2'd0};
+      4'd6: diag4 = '{x: 2'd0, y: 2'd3};
+      4'd7: diag4 = '{x: 2'd1, y: 2'd2};
+      4'd8: diag4 = '{x: 2'd2, y: 2'd1};
+      4'd9: diag4 = '{x: 2'd3, y: 2'd0};
+      4'd10: diag4 = '{x: 2'd1, y: 2'd3};
+      4'd11: diag4 = '{x: 2'd2, y: 2'd2};
+      4'd12: diag4 = '{x: 2'd3, y: 2'd1};
+      4'd13: diag4 = '{x: 2'd2, y: 2'd3};
+      4'd14: diag4 = '{x: 2'd3, y: 2'd2};
+      default: diag4 = '{x: 2'd3, y: 2'd3};
+    endcase
+  endfunction
+
+  // Inverse of diag4
+  function automatic logic [3:0] diag4_index(input pos4_t pos);
+    logic [3:0] found;
+    found = 4'd0;
+    for (int i = 0; i < 16; i++) begin
+      if (diag4(4'(i)) == pos) found = 4'(i);
+    end
+    return found;
+  endfunction
+
+  // Group position; a 2x2 grid of groups uses the first four diagonal entries
+  function automatic pos4_t group_pos(input logic [3:0] group);
+    return diag4(group);
+  endfunction
+
+  function automatic logic [3:0] group_index(input pos4_t pos);
+    return diag4_index(pos);
+  endfunction
+
+  // Coded width in groups minus one
+  function automatic coord2_t groups_max(input tb_size_e coded);
+    case (coded)
+      TB_4: groups_max = 2'd0;
+      TB_8: groups_max = 2'd1;
+      default: groups_max = 2'd3;
+    endcase
+  endfunction
+
+  // Last position prefix for one coordinate
+  function automatic logic [2:0] last_prefix(input logic [3:0] coord);
+    case (coord)
+      4'd0: last_prefix = 3'd0;
+      4'd1: last_prefix = 3'd1;
+      4'd2: last_prefix = 3'd2;
+      4'd3: last_prefix = 3'd3;
+      4'd4, 4'd5: last_prefix = 3'd4;
+      4'd6, 4'd7: last_prefix = 3'd5;
+      4'd8, 4'd9, 4'd10, 4'd11: last_prefix = 3'd6;
+      default: last_prefix = 3'd7;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] last_min(input logic [2:0] prefix);
+    case (prefix)
+      3'd4: last_min = 4'd4;
+      3'd5: last_min = 4'd6;
+      3'd6: last_min = 4'd8;
+      3'd7: last_min = 4'd12;
+      default: last_min = {1'b0, prefix};
+    endcase
+  endfunction
+
+  function automatic logic [2:0] last_cmax(input tb_size_e coded);
+    case (coded)
+      TB_4: last_cmax = 3'd3;
+      TB_8: last_cmax = 3'd5;
+      default: last_cmax = 3'd7;
+    endcase
+  endfunction
+
+  // Context of prefix bin i
+  function automatic ctx_idx_t last_ctx(input logic chroma, input logic is_y, input tb_size_e coded,
+                                        input logic [2:0] bin);
+    logic [6:0] base;
+    logic [6:0] offset;
+    logic [2:0] shifted;
+    if (chroma) base = is_y ? CTX_LAST_Y_CHROMA : CTX_LAST_X_CHROMA;
+    else base = is_y ? CTX_LAST_Y_LUMA : CTX_LAST_X_LUMA;
+    offset  = 7'd0;
+    shifted = bin >> 1;
+    if (!chroma) begin
+      if (coded != TB_8) offset = 7'd3;
+    end else begin
+      case (coded)
+        TB_4: shifted = bin;
+        TB_8: shifted = bin >> 1;
+        default: shifted = bin >> 2;
+      endcase
+    end
+    return base + offset + 7'(shifted);
+  endfunction
+
+  // Significance context of one position
+  function automatic ctx_idx_t sig_ctx(input logic chroma, input tb_size_e coded,
+                                       input pos4_t group, input logic [3:0] group_scan,
+                                       input logic [3:0] position, input logic [1:0] prev_csbf);
+    pos4_t in_group;
+    logic [3:0] x_block;
+    logic [3:0] y_block;
+    logic [1:0] pattern;
+    logic [6:0] increment;
+    logic [3:0] raster;
+    logic [2:0] diag_sum;
+    in_group = diag4(position);
+    x_block  = {group.x, in_group.x};
+    y_block  = {group.y, in_group.y};
+    diag_sum = {1'b0, in_group.x} + {1'b0, in_group.y};
+    case (prev_csbf)
+      2'd0: pattern = (diag_sum == 3'd0) ? 2'd2 : (diag_sum < 3'd3) ? 2'd1 : 2'd0;
+      2'd1: pattern = (in_group.y == 2'd0) ? 2'd2 : (in_group.y == 2'd1) ? 2'd1 : 2'd0;
+      2'd2: pattern = (in_group.x == 2'd0) ? 2'd2 : (in_group.x == 2'd1) ? 2'd1 : 2'd0;
+      default: pattern = 2'd2;
+    endcase
+    raster = {in_group.y, in_group.x};
+    if (chroma && coded == TB_4) begin
+      case (raster)
+        4'd0: increment = 7'd0;
+        4'd1: increment = 7'd1;
+        4'd2: increment = 7'd4;
+        4'd3: increment = 7'd5;
+        4'd4: increment = 7'd2;
+        4'd5: increment = 7'd3;
+        4'd6: increment = 7'd4;
+        4'd7: increment = 7'd5;
+        4'd8: increment = 7'd6;
+        4'd9: increment = 7'd6;
+        4'd10: increment = 7'd8;
+        4'd11: increment = 7'd8;
+        4'd12: increment = 7'd7;
+        4'd13: increment = 7'd7;
+        default: increment = 7'd8;
+      endcase
+    end else if (x_block == 4'd0 && y_block == 4'd0) begin
+      increment = 7'd0;
+    end else if (!chroma) begin
+      increment = ((coded == TB_8) ? 7'd1 : 7'd7) + 7'(pattern) + ((group_scan != 4'd0) ? 7'd3 : 7'd0);
+    end else begin
+      increment = ((coded == TB_8) ? 7'd9 : 7'd12) + 7'(pattern);
+    end
+    return (chroma ? CTX_SIG_CHROMA : CTX_SIG_LUMA) + increment;
+  endfunction
+
+  // Remainder codeword, left aligned, with its length
+  typedef struct packed {
+    logic [CODE_W-1:0]     bits;
+    logic [CODE_LEN_W-1:0] length;
+  } codeword_t;
+
+  function automatic logic [3:0] bit_length12(input logic [11:0] value);
+    logic [3:0] length;
+    length = 4'd0;
+    for (int i = 0; i < 12; i++) begin
+      if (value[i]) length = 4'(i + 1);
+    end
+    return length;
+  endfunction
+
+  function automatic codeword_t remainder_code(input logic [10:0] value, input logic [2:0] rice);
+    codeword_t code;
+    logic [11:0] wide;
+    logic [11:0] escape;
+    logic [3:0] extra;
+    logic [3:0] suffix_bits;
+    logic [11:0] suffix;
+    logic [5:0] prefix_ones;
+    logic [CODE_W-1:0] ones;
+    wide = {1'b0, value};
+    code = '0;
+    if ((wide >> rice) < 12'd3) begin
+      prefix_ones = 6'(wide >> rice);
+      suffix_bits = {1'b0, rice};
+      suffix = wide & ((12'd1 << rice) - 12'd1);
+    end else begin
+      escape = wide - (12'd3 << rice) + (12'd1 << rice);
+      extra = bit_length12(escape) - 4'd1 - {1'b0, rice};
+      prefix_ones = 6'd3 + 6'(extra);
+      suffix_bits = {1'b0, rice} + extra;
+      suffix = escape - (12'd1 << suffix_bits);
+    end
+    ones = ~({CODE_W{1'b1}} >> prefix_ones);
+    code.length = prefix_ones + 6'd1 + 6'(suffix_bits);
+    code.bits = ones | ((CODE_W'(suffix) << (CODE_W - 32'(prefix_ones) - 1 - 32'(suffix_bits))));
+    return code;
+  endfunction
+
+  // Order-1 Exp-Golomb code of |mvd| - 2 followed by the sign
+  function automatic codeword_t mvd_code(input mvd_comp_t mvd, input logic with_eg);
+    codeword_t code;
+    logic [8:0] magnitude;
+    logic [11:0] escape;
+    logic [3:0] extra;
+    logic [CODE_W-1:0] ones;
+    logic [CODE_W-1:0] suffix;
+    magnitude = mvd[MVD_W-1] ? 9'(-mvd) : 9'(mvd);
+    code = '0;
+    if (with_eg) begin
+      escape = 12'(magnitude);
+      extra = bit_length12(escape) - 4'd2;
+      ones = ~({CODE_W{1'b1}} >> extra);
+      suffix = CODE_W'(escape) - (32'd1 << (extra + 4'd1));
+      code.length = 6'(extra) * 6'd2 + 6'd3;
+      code.bits = ones | (suffix << (CODE_W - 32'(extra) * 2 - 2)) |
+          (CODE_W'(mvd[MVD_W-1]) << (CODE_W - 32'(extra) * 2 - 3));
+    end else begin
+      code.length = 6'd1;
+      code.bits   = {mvd[MVD_W-1], {(CODE_W - 1) {1'b0}}};
+    end
+    return code;
+  endfunction
+
+endpackage
