@@ -69,8 +69,9 @@ Byte   Width   Field
 14     16      frame number
 ====== ======= =================================================
 
-The arithmetic-coded payload follows at byte 16 and ends with the flush. The
-slice is then padded with zero bytes to the next multiple of 8 bytes. The
+The arithmetic-coded payload follows at byte 16 and ends with the flush. A
+decoder finds its end without a length field, because the last payload bit it
+reads is the stop bit of the flush. The slice is then padded with zero bytes to the next multiple of 8 bytes. The
 slice length reported by the hardware counts the header and payload, not the
 padding.
 
@@ -528,7 +529,7 @@ With ``S = 40, 45, 51, 57, 64, 72``:
 ::
 
    bd   = L + 3
-   D    = Clip3(-32768, 32767, ((level * 16 * S[QP % 6]) << (QP / 6) + (1 << (bd - 1))) >> bd)
+   D    = Clip3(-32768, 32767, (((level * 16 * S[QP % 6]) << (QP / 6)) + (1 << (bd - 1))) >> bd)
    Z[y][l] = Clip3(-32768, 32767, (sum_k T[k][y] * D[k][l] + 64) >> 7)
    R[y][x] = Clip3(-32768, 32767, (sum_l T[l][x] * Z[y][l] + 2048) >> 12)
    rec     = Clip3(0, 255, prediction + R)
@@ -662,8 +663,10 @@ Costs use one of three banks, each a copy of the 93 contexts:
   the split path of the CTU, in coding order. Each CU's syntax, from its
   preceding split flags through its chroma residual, updates it as the coder
   would.
-- The quadrant bank of quadrant ``q`` is the working bank at the start of
-  ``q``, after quadrants before ``q`` are final.
+- The quadrant bank of quadrant ``q`` is the working bank once the syntax of
+  every CU of the quadrants before ``q`` has updated it, with those quadrants
+  final. For quadrant 0 it therefore equals the CTU bank, before the CTU's own
+  ``split_cu_flag``.
 - The CTU bank is the working bank at the CTU start.
 
 An 8x8 candidate and its chroma use the working bank, a 16x16 candidate and
@@ -696,11 +699,13 @@ then by mode number.
   angular mode so far, ``a - 2`` and ``a + 2`` are evaluated, then with the new
   best angular mode ``a'``, ``a' - 1`` and ``a' + 1``. Modes outside 2 to 34 or
   already evaluated are skipped. The three best modes are kept.
-- 16x16: planar, DC and the best mode of each of the four 8x8 CUs, without
-  repeats. The two best are kept.
-- 32x32: planar, DC and the best mode of each of the four 16x16 CUs, evaluated
-  on the samples at even ``x`` and even ``y`` only (a 16x16 SATD multiplied by
-  4). The two best are kept.
+- 16x16: planar, DC and the first kept mode of each of the four 8x8 CUs'
+  pre-selection (not their decided modes), without repeats. The two best are
+  kept.
+- 32x32: planar, DC and the first kept mode of each of the four 16x16 CUs'
+  pre-selection, without repeats. Only the prediction and source samples at
+  even ``x`` and even ``y`` enter the SATD (a 16x16 SATD multiplied by 4). The
+  two best are kept.
 
 Pre-selection runs only for CUs that are coded as candidates: a 16x16 or
 32x32 node that is split implicitly has no candidates of its own.
