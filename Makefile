@@ -40,7 +40,8 @@ common_ram_1r1w_TOP := tb_gve_ram_1r1w
 common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
-TESTS := $(UNIT_TESTS)
+MODEL_TESTS := model xfm_scipy
+TESTS := $(UNIT_TESTS) $(MODEL_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
@@ -84,6 +85,13 @@ $(addprefix test-,$(UNIT_TESTS)): test-%:
 		|| { cat $(BUILD)/unit/$*/build.log; echo "FAIL $*: build"; exit 1; }
 	@echo "$*: running"
 	@$(BUILD)/unit/$*/sim $(SIM_RUN_FLAGS)
+
+# Reference model and its checks
+include dv/model/model.mk
+
+.PHONY: test-model test-xfm_scipy
+test-model: model-test
+test-xfm_scipy: xfm-scipy-check
 
 # Check the Verible formatting without changing files
 format-check:

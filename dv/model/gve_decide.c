@@ -1,0 +1,440 @@
+/* Mode decision */
+
+#include <stdlib.h>
+#include <string.h>
+
+#include "gve_internal.h"
+
+#define MAX_PRESEL 19
+
+typedef struct {
+  int count;
+  int mode[MAX_PRESEL];
+  int64_t cost[MAX_PRESEL];
+} presel_list;
+
+static void zorder_position(int z, int *bx, int *by) {
+  *bx = (z & 1) | (((z >> 2) & 1) << 1);
+  *by = ((z >> 1) & 1) | (((z >> 3) & 1) << 1);
+}
+
+static int inside(const gve_encoder *encoder, int x, int y) {
+  return x < encoder->job.width && y < encoder->job.height;
+}
+
+/* Candidate evaluation */
+
+static void predict_block(gve_encoder *encoder, const gve_cu *cu, int cidx, uint8_t *pred) {
+  gve_predict_cu(&encoder->state.geom, encoder->recon, encoder->ref, cu, cidx, pred);
+}
+
+static void trace_candidate(gve_encoder *encoder, const gve_cu_result *result) {
+  const gve_cu *cu = &result->cu;
+  if (!encoder->opt.trace) return;
+  if (cu->inter) {
+    fprintf(encoder->opt.trace, "  cand %d %d %d inter %d %d luma %lld\n", cu->x0, cu->y0, 1 << cu->log2size, cu->mvx,
+            cu->mvy, (long long)result->luma_cost);
+  } else {
+    fprintf(encoder->opt.trace, "  cand %d %d %d intra %d luma %lld\n", cu->x0, cu->y0, 1 << cu->log2size, cu->mode,
+            (long long)result->luma_cost);
+  }
+}
+
+static void trace_winner(gve_encoder *encoder, const gve_cu_result *result) {
+  const gve_cu *cu = &result->cu;
+  if (!encoder->opt.trace) return;
+  fprintf(encoder->opt.trace, "  cu %d %d %d %s %d mv %d %d cbf %d%d%d luma %lld chroma %lld cost %lld\n", cu->x0, cu->y0,
+          1 << cu->log2size, cu->inter ? "inter" : "intra", cu->mode, cu->mvx, cu->mvy, cu->cbf[0], cu->cbf[1],
+          cu->cbf[2], (long long)result->luma_cost, (long long)result->chroma_cost, (long long)result->cost);
+}
+
+static void trace_split(gve_encoder *encoder, int x0, int y0, int size, int64_t split_cost, int64_t whole_cost) {
+  if (!encoder->opt.trace) return;
+  fprintf(encoder->opt.trace, "  node %d %d %d split %lld whole %lld %s\n", x0, y0, size, (long long)split_cost,
+          (long long)whole_cost, split_cost < whole_cost ? "split" : "whole");
+}
+
+static int64_t rate_cost(const gve_encoder *encoder, int64_t rate) { return gve_lambda(encoder->job.qp) * rate; }
+
+static void eval_luma(gve_encoder *encoder, gve_cu_result *result, gve_context *bank, int x0, int y0, int log2size,
+                      int inter, int mode, int mvx, int mvy) {
+  gve_cu *cu = &result->cu;
+  uint8_t pred[32 * 32];
+  int width = encoder->job.width;
+  int64_t distortion;
+
+  memset(cu, 0, sizeof(*cu));
+  cu->x0 = x0;
+  cu->y0 = y0;
+  cu->log2size = log2size;
+  cu->inter = inter;
+  cu->mode = inter ? GVE_MODE_DC : mode;
+  cu->mvx = inter ? mvx : 0;
+  cu->mvy = inter ? mvy : 0;
+
+  predict_block(encoder, cu, 0, pred);
+  distortion = gve_code_block(log2size, encoder->job.qp, !inter, encoder->src->plane[0] + y0 * width + x0, width,
+                              pred, result->rec[0], cu->level[0], &cu->cbf[0]);
+  result->luma_cost = distortion << 13;
+  if (bank) {
+    gve_sink sink;
+    gve_sink_cost(&sink, bank);
+    gve_write_pred(&sink, &encoder->state, cu);
+    gve_write_luma(&sink, &encoder->state, cu);
+    result->luma_cost += rate_cost(encoder, sink.rate);
+  }
+  result->cost = result->luma_cost;
+}
+
+static void eval_chroma(gve_encoder *encoder, gve_cu_result *result, gve_context *bank) {
+  gve_cu *cu = &result->cu;
+  int log2n = cu->log2size - 1;
+  int chroma_width = encoder->job.width >> 1;
+  int64_t distortion = 0;
+
+  for (int cidx = 1; cidx <= 2; cidx++) {
+    uint8_t pred[16 * 16];
+    const uint8_t *src = encoder->src->plane[cidx] + (cu->y0 >> 1) * chroma_width + (cu->x0 >> 1);
+    predict_block(encoder, cu, cidx, pred);
+    distortion += gve_code_block(log2n, encoder->job.qp, !cu->inter, src, chroma_width, pred, result->rec[cidx],
+                                 cu->level[cidx], &cu->cbf[cidx]);
+  }
+  result->chroma_cost = distortion << 13;
+  if (bank) {
+    gve_sink sink;
+    gve_sink_cost(&sink, bank);
+    gve_write_chroma(&sink, cu);
+    result->chroma_cost += rate_cost(encoder, sink.rate);
+  }
+  result->cost = result->luma_cost + result->chroma_cost;
+}
+
+void gve_commit_result(gve_encoder *encoder, const gve_cu_result *result) {
+  const gve_cu *cu = &result->cu;
+
+  /* Write the reconstruction */
+  for (int cidx = 0; cidx < 3; cidx++) {
+    int shift = cidx ? 1 : 0;
+    int n = 1 << (cu->log2size - shift);
+    int stride = encoder->job.width >> shift;
+    uint8_t *plane = encoder->recon->plane[cidx];
+    for (int y = 0; y < n; y++) memcpy(plane + ((cu->y0 >> shift) + y) * stride + (cu->x0 >> shift), result->rec[cidx] + y * n, (size_t)n);
+  }
+
+  /* Record the syntax */
+  gve_pic_state_store(&encoder->state, cu);
+  if (cu->log2size == 5) {
+    encoder->cu32 = *cu;
+  } else if (cu->log2size == 4) {
+    encoder->cu16[((cu->y0 >> 4) & 1) * 2 + ((cu->x0 >> 4) & 1)] = *cu;
+  } else {
+    encoder->cu8[gve_zorder(cu->x0, cu->y0)] = *cu;
+  }
+}
+
+/* Restricted decision */
+
+void gve_decide_restricted(gve_encoder *encoder) {
+  gve_cu_result result;
+
+  encoder->split32 = 1;
+  for (int q = 0; q < 4; q++) encoder->split16[q] = 1;
+  for (int z = 0; z < 16; z++) {
+    int bx;
+    int by;
+    int x0;
+    int y0;
+    zorder_position(z, &bx, &by);
+    x0 = encoder->ctu_x + bx * 8;
+    y0 = encoder->ctu_y + by * 8;
+    if (!inside(encoder, x0, y0)) continue;
+    eval_luma(encoder, &result, NULL, x0, y0, 3, 0, GVE_MODE_DC, 0, 0);
+    eval_chroma(encoder, &result, NULL);
+    trace_winner(encoder, &result);
+    gve_commit_result(encoder, &result);
+    encoder->cus++;
+  }
+}
+
+/* Pre-selection */
+
+static int presel_better(int64_t cost_a, int mode_a, int64_t cost_b, int mode_b) {
+  return cost_a < cost_b || (cost_a == cost_b && mode_a < mode_b);
+}
+
+static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, int mode) {
+  int n = 1 << log2size;
+  int width = encoder->job.width;
+  const uint8_t *src = encoder->src->plane[0];
+  uint8_t line[GVE_REF_MAX];
+  uint8_t pred[32 * 32];
+  int diff[16 * 16];
+  gve_ref_source source;
+  int64_t satd = 0;
+  int step = n == 32 ? 2 : 1;
+  int size = n / step;
+
+  source.upper = encoder->recon->plane[0];
+  source.lower = src;
+  source.stride = width;
+  source.split_y = encoder->ctu_y;
+  gve_intra_refs(&encoder->state.geom, &source, 0, x0, y0, n, line);
+  gve_intra_predict(line, n, mode, 1, pred);
+
+  /* Sum the 8x8 Hadamard blocks */
+  for (int by = 0; by < size; by += 8) {
+    for (int bx = 0; bx < size; bx += 8) {
+      for (int y = 0; y < 8; y++) {
+        for (int x = 0; x < 8; x++) {
+          int sx = (bx + x) * step;
+          int sy = (by + y) * step;
+          diff[y * 8 + x] = src[(y0 + sy) * width + x0 + sx] - pred[sy * n + sx];
+        }
+      }
+      satd += gve_satd8(diff, 8);
+    }
+  }
+  if (step == 2) satd *= 4;
+  return 16 * satd + (int64_t)gve_lambda_s(encoder->job.qp) * (mode < 2 ? 2 : 6);
+}
+
+static void presel_add(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size, int mode) {
+  if (mode < 0 || mode > 34) return;
+  for (int i = 0; i < list->count; i++) {
+    if (list->mode[i] == mode) return;
+  }
+  list->mode[list->count] = mode;
+  list->cost[list->count] = presel_cost(encoder, x0, y0, log2size, mode);
+  list->count++;
+}
+
+static void presel_rank(presel_list *list) {
+  for (int i = 1; i < list->count; i++) {
+    for (int j = i; j > 0 && presel_better(list->cost[j], list->mode[j], list->cost[j - 1], list->mode[j - 1]); j--) {
+      int64_t cost = list->cost[j];
+      int mode = list->mode[j];
+      list->cost[j] = list->cost[j - 1];
+      list->mode[j] = list->mode[j - 1];
+      list->cost[j - 1] = cost;
+      list->mode[j - 1] = mode;
+    }
+  }
+}
+
+static void trace_presel(gve_encoder *encoder, int x0, int y0, int log2size, const presel_list *list) {
+  if (!encoder->opt.trace) return;
+  fprintf(encoder->opt.trace, "  presel %d %d %d", x0, y0, 1 << log2size);
+  for (int i = 0; i < list->count; i++) fprintf(encoder->opt.trace, " %d:%lld", list->mode[i], (long long)list->cost[i]);
+  fprintf(encoder->opt.trace, "\n");
+}
+
+static int best_angular(const presel_list *list) {
+  int best = -1;
+  for (int i = 0; i < list->count; i++) {
+    if (list->mode[i] < 2) continue;
+    if (best < 0 || presel_better(list->cost[i], list->mode[i], list->cost[best], list->mode[best])) best = i;
+  }
+  return list->mode[best];
+}
+
+static void presel_8(gve_encoder *encoder, int x0, int y0, presel_list *list) {
+  int a;
+
+  list->count = 0;
+  presel_add(encoder, list, x0, y0, 3, GVE_MODE_PLANAR);
+  presel_add(encoder, list, x0, y0, 3, GVE_MODE_DC);
+  for (int mode = 2; mode <= 34; mode += 4) presel_add(encoder, list, x0, y0, 3, mode);
+
+  /* Refine around the best angular mode */
+  a = best_angular(list);
+  if (a - 2 >= 2) presel_add(encoder, list, x0, y0, 3, a - 2);
+  if (a + 2 <= 34) presel_add(encoder, list, x0, y0, 3, a + 2);
+  a = best_angular(list);
+  if (a - 1 >= 2) presel_add(encoder, list, x0, y0, 3, a - 1);
+  if (a + 1 <= 34) presel_add(encoder, list, x0, y0, 3, a + 1);
+
+  presel_rank(list);
+  trace_presel(encoder, x0, y0, 3, list);
+  if (list->count > 3) list->count = 3;
+}
+
+static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, const int *best, presel_list *list) {
+  list->count = 0;
+  presel_add(encoder, list, x0, y0, log2size, GVE_MODE_PLANAR);
+  presel_add(encoder, list, x0, y0, log2size, GVE_MODE_DC);
+  for (int i = 0; i < 4; i++) presel_add(encoder, list, x0, y0, log2size, best[i]);
+  presel_rank(list);
+  trace_presel(encoder, x0, y0, log2size, list);
+  if (list->count > 2) list->count = 2;
+}
+
+/* Full decision */
+
+static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, int log2size, const presel_list *intra,
+                      gve_cu_result *winner) {
+  gve_inter_cands cands;
+  gve_cu_result trial;
+  int64_t costs[MAX_PRESEL + GVE_MAX_INTER_CAND];
+  int evaluated = 0;
+
+  memset(&cands, 0, sizeof(cands));
+  if (encoder->job.frame_type == GVE_FRAME_P && encoder->opt.cands) {
+    encoder->opt.cands(encoder->opt.cands_user, x0, y0, log2size, &cands);
+    if (cands.count > GVE_MAX_INTER_CAND) cands.count = GVE_MAX_INTER_CAND;
+  }
+
+  /* Cost every luma candidate, earlier wins on a tie */
+  for (int i = 0; i < intra->count + cands.count; i++) {
+    gve_cu_result *target = evaluated == 0 ? winner : &trial;
+    if (i < intra->count) {
+      eval_luma(encoder, target, bank, x0, y0, log2size, 0, intra->mode[i], 0, 0);
+    } else {
+      int c = i - intra->count;
+      eval_luma(encoder, target, bank, x0, y0, log2size, 1, 0, cands.mvx[c], cands.mvy[c]);
+    }
+    costs[evaluated++] = target->luma_cost;
+    trace_candidate(encoder, target);
+    if (target == &trial && trial.luma_cost < winner->luma_cost) *winner = trial;
+  }
+
+  for (int i = 0; i < evaluated; i++) {
+    if (winner->luma_cost > costs[i]) encoder->cost_violations++;
+  }
+  eval_chroma(encoder, winner, bank);
+  trace_winner(encoder, winner);
+}
+
+static int64_t split_flag_cost(gve_encoder *encoder, gve_context *bank, int x0, int y0, int depth, int split) {
+  gve_sink sink;
+  gve_sink_cost(&sink, bank);
+  gve_write_split(&sink, &encoder->state, x0, y0, depth, split);
+  return rate_cost(encoder, sink.rate);
+}
+
+static void update_split(gve_encoder *encoder, gve_context *bank, int x0, int y0, int depth, int split) {
+  gve_sink sink;
+  gve_sink_update(&sink, bank);
+  gve_write_split(&sink, &encoder->state, x0, y0, depth, split);
+}
+
+static void update_cu(gve_encoder *encoder, gve_context *bank, const gve_cu *cu) {
+  gve_sink sink;
+  gve_sink_update(&sink, bank);
+  gve_write_cu(&sink, &encoder->state, cu);
+}
+
+void gve_decide_full(gve_encoder *encoder) {
+  int cx = encoder->ctu_x;
+  int cy = encoder->ctu_y;
+  int coded32 = gve_split_coded(&encoder->state, cx, cy, 5);
+  gve_context ctu_bank[GVE_NUM_CTX];
+  gve_context quad_bank[GVE_NUM_CTX];
+  presel_list list8[16];
+  presel_list list16[4];
+  int coded16[4];
+  int best16[4] = {0, 0, 0, 0};
+  int64_t quad_cost[4] = {0, 0, 0, 0};
+  static gve_cu_result result;
+  static gve_cu_result alternative;
+
+  /* Pre-select every coded CU of the CTU */
+  for (int z = 0; z < 16; z++) {
+    int bx;
+    int by;
+    zorder_position(z, &bx, &by);
+    list8[z].count = 0;
+    if (inside(encoder, cx + bx * 8, cy + by * 8)) presel_8(encoder, cx + bx * 8, cy + by * 8, &list8[z]);
+  }
+  for (int q = 0; q < 4; q++) {
+    int x1 = cx + (q & 1) * 16;
+    int y1 = cy + (q >> 1) * 16;
+    int best[4];
+    coded16[q] = inside(encoder, x1, y1) && gve_split_coded(&encoder->state, x1, y1, 4);
+    list16[q].count = 0;
+    if (!coded16[q]) continue;
+    for (int i = 0; i < 4; i++) best[i] = list8[q * 4 + i].mode[0];
+    presel_large(encoder, x1, y1, 4, best, &list16[q]);
+    best16[q] = list16[q].mode[0];
+  }
+
+  /* Follow the split path through the quadrants */
+  memcpy(ctu_bank, encoder->work, sizeof(ctu_bank));
+  encoder->split32 = 1;
+  if (coded32) update_split(encoder, encoder->work, cx, cy, 0, 1);
+
+  for (int q = 0; q < 4; q++) {
+    int x1 = cx + (q & 1) * 16;
+    int y1 = cy + (q >> 1) * 16;
+    int64_t sum8 = 0;
+
+    encoder->split16[q] = 1;
+    if (!inside(encoder, x1, y1)) continue;
+    /* Quadrant 0 starts from the CTU bank, before the CTU's own split flag */
+    memcpy(quad_bank, q == 0 ? ctu_bank : encoder->work, sizeof(quad_bank));
+    if (coded16[q]) update_split(encoder, encoder->work, x1, y1, 1, 1);
+
+    for (int i = 0; i < 4; i++) {
+      int x2 = x1 + (i & 1) * 8;
+      int y2 = y1 + (i >> 1) * 8;
+      if (!inside(encoder, x2, y2)) continue;
+      decide_cu(encoder, encoder->work, x2, y2, 3, &list8[q * 4 + i], &result);
+      gve_commit_result(encoder, &result);
+      update_cu(encoder, encoder->work, &result.cu);
+      sum8 += result.cost;
+      encoder->cus++;
+    }
+
+    /* Compare the quadrant split */
+    quad_cost[q] = sum8;
+    if (coded16[q]) {
+      int64_t split_cost = sum8 + split_flag_cost(encoder, quad_bank, x1, y1, 1, 1);
+      int64_t whole_cost;
+      decide_cu(encoder, quad_bank, x1, y1, 4, &list16[q], &alternative);
+      whole_cost = alternative.cost + split_flag_cost(encoder, quad_bank, x1, y1, 1, 0);
+      trace_split(encoder, x1, y1, 16, split_cost, whole_cost);
+      if (split_cost < whole_cost) {
+        quad_cost[q] = split_cost;
+      } else {
+        quad_cost[q] = whole_cost;
+        encoder->split16[q] = 0;
+        encoder->cus -= 3;
+        memcpy(encoder->work, quad_bank, sizeof(quad_bank));
+        if (q == 0 && coded32) update_split(encoder, encoder->work, cx, cy, 0, 1);
+        update_split(encoder, encoder->work, x1, y1, 1, 0);
+        gve_commit_result(encoder, &alternative);
+        update_cu(encoder, encoder->work, &alternative.cu);
+      }
+    }
+  }
+
+  /* Compare the CTU split */
+  if (coded32) {
+    presel_list list32;
+    int64_t split_cost = quad_cost[0] + quad_cost[1] + quad_cost[2] + quad_cost[3];
+    int64_t whole_cost;
+    int previous = 0;
+    split_cost += split_flag_cost(encoder, ctu_bank, cx, cy, 0, 1);
+    presel_large(encoder, cx, cy, 5, best16, &list32);
+    decide_cu(encoder, ctu_bank, cx, cy, 5, &list32, &alternative);
+    whole_cost = alternative.cost + split_flag_cost(encoder, ctu_bank, cx, cy, 0, 0);
+    trace_split(encoder, cx, cy, 32, split_cost, whole_cost);
+    if (split_cost >= whole_cost) {
+      for (int q = 0; q < 4; q++) previous += encoder->split16[q] ? 4 : 1;
+      encoder->cus -= previous - 1;
+      encoder->split32 = 0;
+      memcpy(encoder->work, ctu_bank, sizeof(ctu_bank));
+      update_split(encoder, encoder->work, cx, cy, 0, 0);
+      gve_commit_result(encoder, &alternative);
+      update_cu(encoder, encoder->work, &alternative.cu);
+    }
+  }
+}
+
+void gve_decide_ctu(gve_encoder *encoder) {
+  if (encoder->opt.trace) fprintf(encoder->opt.trace, "ctu %d %d\n", encoder->ctu_x, encoder->ctu_y);
+  if (encoder->opt.decision == GVE_DECIDE_FULL) {
+    gve_decide_full(encoder);
+  } else {
+    gve_decide_restricted(encoder);
+  }
+}
