@@ -46,13 +46,10 @@ package gve_bin_pkg;
     return found;
   endfunction
 
-  // Group position; a 2x2 grid of groups uses the first four diagonal entries
-  function automatic pos4_t group_pos(input logic [3:0] group);
+  // Group position; the 2x2 grid of an 8x8 block ends at (1, 1)
+  function automatic pos4_t group_pos(input logic [3:0] group, input tb_size_e coded);
+    if (coded == TB_8 && group == 4'd3) return '{x: 2'd1, y: 2'd1};
     return diag4(group);
-  endfunction
-
-  function automatic logic [3:0] group_index(input pos4_t pos);
-    return diag4_index(pos);
   endfunction
 
   // Coded width in groups minus one

@@ -110,7 +110,7 @@ module gve_bin_resid
   logic [2:0] emit_count;
   logic [3:0] suffix_bits;
 
-  assign group_xy = group_pos(group_r);
+  assign group_xy = group_pos(group_r, coded_r);
   assign group_raster = {group_xy.y, group_xy.x};
   assign csbf_right = (group_xy.x < groups_max(coded_r)) ? csbf_map_r[group_raster+4'd1] : 1'b0;
   assign csbf_below = (group_xy.y < groups_max(coded_r)) ? csbf_map_r[group_raster+4'd4] : 1'b0;
@@ -340,8 +340,11 @@ module gve_bin_resid
       default: state_nxt = ST_IDLE;
     endcase
 
-    // Enter the level flags of a group
-    if (state_nxt == ST_GT1 && state_r != ST_GT1) begin
+    // Enter the level flags of a group, or finish a group with no level
+    if (state_nxt == ST_GT1 && state_r != ST_GT1 && sig_count_r == 5'd0) begin
+      state_nxt = ST_IDLE;
+      block_done_nxt = last_r;
+    end else if (state_nxt == ST_GT1 && state_r != ST_GT1) begin
       ctx_set_nxt = ((!chroma_r && group_r != 4'd0) ? 2'd2 : 2'd0) + ((c1_r == 2'd0) ? 2'd1 : 2'd0);
       c1_nxt = 2'd1;
       coeff_nxt = 4'd0;
