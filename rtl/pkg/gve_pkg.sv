@@ -355,8 +355,78 @@ package gve_pkg;
   typedef struct packed {
     logic [7:0]           value;
     logic [RUN_CNT_W-1:0] count;
+    logic                 slice_start;
     logic                 slice_end;
     job_idx_t             job;
   } byte_run_t;
+
+  // Rows of source, prediction or reconstruction samples in raster order; a
+  // 4x4 block sends two rows per beat in lanes 0-3 and 4-7
+  typedef struct packed {
+    tag_t     tag;
+    pix_row_t samples;
+    logic     last;
+  } row_beat_t;
+
+  // Pre-selected intra modes of one CTU, best first
+  localparam int unsigned PRESEL_8 = 3;
+  localparam int unsigned PRESEL_16 = 2;
+  localparam int unsigned PRESEL_32 = 2;
+
+  typedef struct packed {
+    ctu_tag_t                                ctu;
+    logic [15:0][PRESEL_8-1:0][MODE_W-1:0]   modes_8;
+    logic [3:0][PRESEL_16-1:0][MODE_W-1:0]   modes_16;
+    logic [PRESEL_32-1:0][MODE_W-1:0]        modes_32;
+  } presel_t;
+
+  // Decision controller to neighbour store
+  typedef enum logic {
+    COMMIT_CU        = 1'b0,
+    COMMIT_CTU_FINAL = 1'b1
+  } commit_kind_e;
+
+  typedef struct packed {
+    commit_kind_e      kind;
+    ctu_tag_t          ctu;
+    cu_size_e          size;
+    logic [ZIDX_W-1:0] zidx;
+    logic              from_slot;
+    logic [SLOT_W-1:0] slot;
+    logic              intra;
+    intra_mode_t       mode;
+    mv_t               mv;
+  } commit_t;
+
+  // Neighbour information of a CU: left is the CU at (x0 - 1, y0), above at (x0, y0 - 1)
+  typedef struct packed {
+    ctu_tag_t          ctu;
+    cu_size_e          size;
+    logic [ZIDX_W-1:0] zidx;
+  } nbr_query_t;
+
+  typedef struct packed {
+    logic        available;
+    logic        intra;
+    logic [1:0]  depth;
+    intra_mode_t mode;
+    mv_t         mv;
+  } nbr_cu_t;
+
+  typedef struct packed {
+    nbr_cu_t left;
+    nbr_cu_t above;
+  } nbr_info_t;
+
+  // Reconstruction write-out to memory, one row segment of up to 8 samples
+  typedef struct packed {
+    job_idx_t             job;
+    comp_e                comp;
+    logic [PIC_DIM_W-1:0] x;
+    logic [PIC_DIM_W-1:0] y;
+    logic [3:0]           count;
+    pix_row_t             samples;
+    logic                 ctu_last;
+  } writeout_beat_t;
 
 endpackage
