@@ -13,7 +13,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 KNOWN_ISSUES := dv/known_issues.txt
 
 # Shipped tops, each linted and elaborated on its own
-LINT_TOPS := gve_fifo gve_skid gve_ram_sp gve_ram_1r1w gve_bin
+LINT_TOPS := gve_fifo gve_skid gve_ram_sp gve_ram_1r1w gve_bin gve_xfm
 
 COMMON_SOURCES := \
 	rtl/common/gve_fifo.sv \
@@ -41,7 +41,8 @@ common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
 MODEL_TESTS := model xfm_scipy
-TESTS := $(UNIT_TESTS) $(MODEL_TESTS)
+HARD_UNIT_TESTS := unit_xfm
+TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
@@ -92,6 +93,12 @@ include dv/model/model.mk
 .PHONY: test-model test-xfm_scipy
 test-model: model-test
 test-xfm_scipy: xfm-scipy-check
+
+# Testbenches of the transform, inverse and coder units
+include dv/unit/xfm/xfm.mk
+
+.PHONY: test-unit_xfm
+test-unit_xfm: unit-xfm
 
 # Check the Verible formatting without changing files
 format-check:

@@ -3,5 +3,5 @@
 
 `verilator_config
 
-// Packages hold constants for every unit, and each top uses only some of them
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+// Packages hold constants for several modules, and each top uses only some of them
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"

@@ -56,13 +56,22 @@ module gve_ram_1r1w #(
     logic [ROWS-1:0] row_write_enable;
 
     // Split the addresses into row and macro word
-    assign read_tile_addr = TILE_ADDR_WIDTH'(i_rd_addr);
-    assign write_tile_addr = TILE_ADDR_WIDTH'(i_wr_addr);
+    if (TILE_ADDR_WIDTH > ADDR_WIDTH) begin : g_addr_pad
+      assign read_tile_addr  = {{(TILE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, i_rd_addr};
+      assign write_tile_addr = {{(TILE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, i_wr_addr};
+    end else begin : g_addr_same
+      assign read_tile_addr  = i_rd_addr;
+      assign write_tile_addr = i_wr_addr;
+    end
     assign read_row = read_tile_addr[TILE_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
     assign write_row = write_tile_addr[TILE_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
     assign read_macro_addr = read_tile_addr[MACRO_ADDR_WIDTH-1:0];
     assign write_macro_addr = write_tile_addr[MACRO_ADDR_WIDTH-1:0];
-    assign padded_wdata = PADDED_WIDTH'(i_wr_data);
+    if (PADDED_WIDTH > WIDTH) begin : g_pad
+      assign padded_wdata = {{(PADDED_WIDTH - WIDTH) {1'b0}}, i_wr_data};
+    end else begin : g_no_pad
+      assign padded_wdata = i_wr_data;
+    end
 
     for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
       assign row_read_enable[row_index]  = i_rd_en && (read_row == ROW_WIDTH'(row_index));

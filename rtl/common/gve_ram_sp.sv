@@ -75,10 +75,18 @@ module gve_ram_sp #(
     logic [ROWS-1:0] row_enable;
 
     // Split the address into row and macro word
-    assign tile_addr = TILE_ADDR_WIDTH'(i_addr);
+    if (TILE_ADDR_WIDTH > ADDR_WIDTH) begin : g_addr_pad
+      assign tile_addr = {{(TILE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, i_addr};
+    end else begin : g_addr_same
+      assign tile_addr = i_addr;
+    end
     assign row = tile_addr[TILE_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
     assign macro_addr = tile_addr[MACRO_ADDR_WIDTH-1:0];
-    assign padded_wdata = PADDED_WIDTH'(i_wdata);
+    if (PADDED_WIDTH > WIDTH) begin : g_pad
+      assign padded_wdata = {{(PADDED_WIDTH - WIDTH) {1'b0}}, i_wdata};
+    end else begin : g_no_pad
+      assign padded_wdata = i_wdata;
+    end
 
     for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
       assign row_enable[row_index] = i_en && (row == ROW_WIDTH'(row_index));

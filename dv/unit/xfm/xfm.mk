@@ -1,0 +1,42 @@
+# Transform unit testbench
+
+BUILD ?= build
+VERILATOR ?= verilator
+XFM_SEED ?= 1
+XFM_BUILD := $(BUILD)/xfm
+XFM_MODEL_DIR := dv/model
+
+XFM_RTL := \
+	rtl/pkg/gve_pkg.sv \
+	rtl/common/gve_fifo.sv \
+	rtl/common/gve_ram_sp.sv \
+	rtl/xfm/gve_xfm_coef_pkg.sv \
+	rtl/xfm/gve_xfm_pkg.sv \
+	rtl/xfm/gve_xfm_resid.sv \
+	rtl/xfm/gve_xfm_line.sv \
+	rtl/xfm/gve_xfm_mac.sv \
+	rtl/xfm/gve_xfm_tpose.sv \
+	rtl/xfm/gve_xfm_quant.sv \
+	rtl/xfm/gve_xfm_scan.sv \
+	rtl/xfm/gve_xfm.sv
+
+XFM_DPI_PKG ?= $(XFM_MODEL_DIR)/gve_dpi_pkg.sv
+XFM_MODEL_C ?= $(abspath $(filter-out %/gve_cli.c,$(wildcard $(XFM_MODEL_DIR)/*.c)))
+XFM_TB := dv/unit/xfm/tb_gve_xfm.sv
+
+.PHONY: unit-xfm
+
+unit-xfm:
+	@mkdir -p $(XFM_BUILD)
+	@test -f $(XFM_DPI_PKG) || { echo "FAIL xfm: missing $(XFM_DPI_PKG)"; exit 1; }
+	@echo "xfm: building the testbench in $(XFM_BUILD)"
+	@$(VERILATOR) --binary --timing --assert -j 0 --x-assign unique --x-initial unique \
+		-Wno-fatal --Mdir $(XFM_BUILD) -o sim_xfm --top-module tb_gve_xfm \
+		-CFLAGS "-O1 -I$(abspath $(XFM_MODEL_DIR))" -LDFLAGS -lm \
+		-f rtl/sim_macros.f $(XFM_RTL) $(XFM_DPI_PKG) $(XFM_TB) $(XFM_MODEL_C) \
+		> $(XFM_BUILD)/build.log 2>&1 \
+		|| { tail -40 $(XFM_BUILD)/build.log; echo "FAIL xfm: build"; exit 1; }
+	@echo "xfm: running with seed $(XFM_SEED)"
+	@$(XFM_BUILD)/sim_xfm +seed=$(XFM_SEED) +verilator+seed+$(XFM_SEED) +verilator+rand+reset+2 \
+		| tee $(XFM_BUILD)/run.log
+	@grep -q "^PASS xfm" $(XFM_BUILD)/run.log

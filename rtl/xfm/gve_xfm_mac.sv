@@ -1,0 +1,361 @@
+// Shared partial-butterfly datapath
+
+module gve_xfm_mac
+  import gve_pkg::*;
+  import gve_xfm_pkg::*;
+  import gve_xfm_coef_pkg::*;
+(
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_flush,
+    input  logic                                           i_row_valid,
+    output logic                                           o_row_ready,
+    input  logic         [        HALF-1:0][OPERAND_W-1:0] i_row_even,
+    input  logic         [        HALF-1:0][OPERAND_W-1:0] i_row_odd,
+    input  line_meta_t                                     i_row_meta,
+    input  logic                                           i_slot_ok,
+    input  logic         [SLOT_INDEX_W-1:0]                i_slot_id,
+    output logic                                           o_slot_alloc,
+    input  logic                                           i_column_valid,
+    output logic                                           o_column_ready,
+    input  logic         [        HALF-1:0][OPERAND_W-1:0] i_column_even,
+    input  logic         [        HALF-1:0][OPERAND_W-1:0] i_column_odd,
+    input  line_meta_t                                     i_column_meta,
+    output logic                                           o_result_valid,
+    output coef_beat_t                                     o_result,
+    output result_meta_t                                   o_result_meta
+);
+
+  localparam int SHIFT_W = 4;
+  localparam int TERMS = 8;
+  localparam int QUADS = TERMS / 4;
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Issue state
+  logic                                           busy_r;
+  logic                                           busy_nxt;
+  logic                                           column_sel_r;
+  logic                                           column_sel_nxt;
+  logic         [             1:0]                phase_r;
+  logic         [             1:0]                phase_nxt;
+  logic         [SLOT_INDEX_W-1:0]                slot_r;
+
+  logic                                           column_sel;
+  logic                                           row_go;
+  logic                                           issue;
+  logic         [             1:0]                phase;
+  logic         [             1:0]                last_phase;
+  logic                                           phase_end;
+  logic                                           half;
+  logic                                           group;
+  logic         [        HALF-1:0][OPERAND_W-1:0] even;
+  logic         [        HALF-1:0][OPERAND_W-1:0] odd;
+  line_meta_t                                     meta;
+  tb_size_e                                       size;
+  logic         [     SHIFT_W-1:0]                shift;
+  result_meta_t                                   issue_meta;
+
+  // Multiply stage
+  logic                                           s1_valid_r;
+  product_t     [       LANES-1:0][    TERMS-1:0] product_r;
+  result_meta_t                                   s1_meta_r;
+  logic         [     SHIFT_W-1:0]                s1_shift_r;
+  logic                                           s1_round_r;
+  logic                                           s1_final_r;
+  logic                                           s1_accumulate_r;
+  product_t     [       LANES-1:0][    TERMS-1:0] product;
+
+  // Adder tree stages
+  logic                                           s2_valid_r;
+  sum_t         [       LANES-1:0][    QUADS-1:0] quad_r;
+  result_meta_t                                   s2_meta_r;
+  logic         [     SHIFT_W-1:0]                s2_shift_r;
+  logic                                           s2_round_r;
+  logic                                           s2_final_r;
+  logic                                           s2_accumulate_r;
+  sum_t         [       LANES-1:0][    QUADS-1:0] quad_sum;
+  logic                                           s3_valid_r;
+  sum_t         [       LANES-1:0]                sum_r;
+  result_meta_t                                   s3_meta_r;
+  logic         [     SHIFT_W-1:0]                s3_shift_r;
+  logic                                           s3_final_r;
+  logic                                           s3_accumulate_r;
+  sum_t         [       LANES-1:0]                sum;
+
+  // Accumulate and output stage
+  sum_t         [       LANES-1:0]                partial_r;
+  logic                                           out_valid_r;
+  coef_beat_t                                     out_r;
+  result_meta_t                                   out_meta_r;
+  coef_beat_t                                     result;
+
+  // Pick a line: the rest of a block in pass 1, then columns, then the first row of a block
+  // once a transpose slot is free. Finishing a started block early frees its slot sooner.
+  assign column_sel = busy_r ? column_sel_r
+      : i_column_valid && !(i_row_valid && !i_row_meta.first_line);
+  assign row_go = i_row_valid && (!i_row_meta.first_line || busy_r || i_slot_ok);
+  assign issue = column_sel ? i_column_valid : row_go;
+  assign phase = busy_r ? phase_r : 2'd0;
+  assign meta = column_sel ? i_column_meta : i_row_meta;
+  assign even = column_sel ? i_column_even : i_row_even;
+  assign odd = column_sel ? i_column_odd : i_row_odd;
+  assign size = meta.block.size;
+
+  // Count phases: four at 32, two at 16, one below
+  always_comb begin
+    case (size)
+      TB_32: begin
+        last_phase = 2'd3;
+        half       = phase[0];
+        group      = phase[1];
+      end
+      TB_16: begin
+        last_phase = 2'd1;
+        half       = 1'b0;
+        group      = phase[0];
+      end
+      default: begin
+        last_phase = 2'd0;
+        half       = 1'b0;
+        group      = 1'b0;
+      end
+    endcase
+  end
+
+  assign phase_end      = (phase == last_phase);
+  assign o_column_ready = issue && column_sel && phase_end;
+  assign o_row_ready    = issue && !column_sel && phase_end;
+  assign o_slot_alloc   = issue && !column_sel && !busy_r && i_row_meta.first_line;
+
+  // Pick the right shift: log2(N) - 1 for rows, log2(N) + 6 for columns
+  always_comb begin
+    if (column_sel) begin
+      shift = SHIFT_W'(size) + SHIFT_W'(8);
+    end else begin
+      shift = SHIFT_W'(size) + SHIFT_W'(1);
+    end
+  end
+
+  always_comb begin
+    issue_meta       = '0;
+    issue_meta.line  = meta;
+    issue_meta.pass  = column_sel;
+    issue_meta.group = group;
+    if (!column_sel) begin
+      issue_meta.line.slot = (!busy_r && i_row_meta.first_line) ? i_slot_id : slot_r;
+    end
+  end
+
+  // Advance the phase
+  always_comb begin
+    busy_nxt       = busy_r;
+    column_sel_nxt = column_sel_r;
+    phase_nxt      = phase_r;
+
+    if (issue) begin
+      busy_nxt       = !phase_end;
+      column_sel_nxt = column_sel;
+      phase_nxt      = phase + 2'd1;
+    end
+
+    if (i_flush) begin
+      busy_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r       <= 1'b0;
+      column_sel_r <= 1'b0;
+      phase_r      <= '0;
+    end else begin
+      busy_r       <= busy_nxt;
+      column_sel_r <= column_sel_nxt;
+      phase_r      <= phase_nxt;
+    end
+  end
+
+  // Keep the slot of the block in pass 1
+  always_ff @(posedge i_clk) begin
+    if (o_slot_alloc) begin
+      slot_r <= i_slot_id;
+    end
+  end
+
+  // Multiply each folded term by its matrix entry
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int term = 0; term < TERMS; term++) begin
+        logic                        data_half;
+        logic signed [OPERAND_W-1:0] operand;
+        logic signed [ MATRIX_W-1:0] entry;
+        logic        [          3:0] k;
+
+        data_half = (size == TB_4) ? (lane >= 4) : half;
+        operand   = (lane % 2 == 1) ? odd[8*data_half+term] : even[8*data_half+term];
+        k         = {group, 3'(lane)};
+        case (size)
+          TB_4:    entry = (term < 2) ? MATRIX4[lane%4][term%2] : '0;
+          TB_8:    entry = (term < 4) ? MATRIX8[lane][term%4] : '0;
+          TB_16:   entry = MATRIX16[k][term];
+          default: entry = MATRIX32[k][8*int'(half)+term];
+        endcase
+        product[lane][term] = PRODUCT_W'(operand * entry);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= issue && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      product_r       <= product;
+      s1_meta_r       <= issue_meta;
+      s1_shift_r      <= shift;
+      s1_round_r      <= (size != TB_32) || !half;
+      s1_final_r      <= (size != TB_32) || half;
+      s1_accumulate_r <= (size == TB_32) && half;
+    end
+  end
+
+  // Add the products in pairs and quads
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int quad = 0; quad < QUADS; quad++) begin
+        sum_t low;
+        sum_t high;
+
+        low = SUM_W'(product_r[lane][4*quad]) + SUM_W'(product_r[lane][4*quad+1]);
+        high = SUM_W'(product_r[lane][4*quad+2]) + SUM_W'(product_r[lane][4*quad+3]);
+        quad_sum[lane][quad] = low + high;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      quad_r          <= quad_sum;
+      s2_meta_r       <= s1_meta_r;
+      s2_shift_r      <= s1_shift_r;
+      s2_round_r      <= s1_round_r;
+      s2_final_r      <= s1_final_r;
+      s2_accumulate_r <= s1_accumulate_r;
+    end
+  end
+
+  // Join the quads with the rounding offset
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum[lane] = quad_r[lane][0] + quad_r[lane][1]
+          + (s2_round_r ? (sum_t'(1) <<< (s2_shift_r - 1'b1)) : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      sum_r           <= sum;
+      s3_meta_r       <= s2_meta_r;
+      s3_shift_r      <= s2_shift_r;
+      s3_final_r      <= s2_final_r;
+      s3_accumulate_r <= s2_accumulate_r;
+    end
+  end
+
+  // Add the first half of a 32-point line, shift and clip
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum_t total;
+      sum_t shifted;
+
+      total   = s3_accumulate_r ? partial_r[lane] + sum_r[lane] : sum_r[lane];
+      shifted = total >>> s3_shift_r;
+      if (shifted > sum_t'(32767)) begin
+        result[lane] = COEF_W'(32767);
+      end else if (shifted < -sum_t'(32768)) begin
+        result[lane] = COEF_W'(-32768);
+      end else begin
+        result[lane] = COEF_W'(shifted);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r && !s3_final_r) begin
+      partial_r <= sum_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= s3_valid_r && s3_final_r && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r && s3_final_r) begin
+      out_r      <= result;
+      out_meta_r <= s3_meta_r;
+    end
+  end
+
+  assign o_result_valid = out_valid_r;
+  assign o_result       = out_r;
+  assign o_result_meta  = out_meta_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && !i_flush |-> (column_sel_r ? i_column_valid : i_row_valid))
+  else $error("gve_xfm_mac: line withdrawn between its phases");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row_valid && !o_row_ready && !i_flush |=> i_row_valid && $stable(
+      i_row_even
+  ) && $stable(
+      i_row_odd
+  ) && $stable(
+      i_row_meta
+  ))
+  else $error("gve_xfm_mac: row changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_column_valid && !o_column_ready && !i_flush |=> i_column_valid && $stable(
+      i_column_even
+  ) && $stable(
+      i_column_odd
+  ) && $stable(
+      i_column_meta
+  ))
+  else $error("gve_xfm_mac: column changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_alloc |-> i_slot_ok)
+  else $error("gve_xfm_mac: transpose slot taken while none is free");
+`endif
+
+endmodule
