@@ -42,7 +42,9 @@ common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
 MODEL_TESTS := model xfm_scipy
 HARD_UNIT_TESTS := unit_xfm
-TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS)
+TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
+	top_ring_full
+TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
@@ -93,6 +95,12 @@ include dv/model/model.mk
 .PHONY: test-model test-xfm_scipy
 test-model: model-test
 test-xfm_scipy: xfm-scipy-check
+
+# Top-level testbench, which links the reference model library
+include dv/tb/tb.mk
+
+$(addprefix test-,$(TOP_TESTS)): test-%:
+	@$(MAKE) --no-print-directory $(subst _,-,$*)
 
 # Testbenches of the transform, inverse and coder units
 include dv/unit/xfm/xfm.mk

@@ -270,7 +270,8 @@ effect).
      - ``VERSION``
      - RO
      - 0x0000_0100
-     - Interface version, major 1 (bits 15:8), minor 0 (bits 7:0)
+     - Interface version, major 1 (bits 15:8), minor 0 (bits 7:0). Version
+       1.0 runs the restricted decision of the format specification.
    * - 0x008
      - ``CTRL``
      - RW, WO
@@ -645,13 +646,14 @@ Ring registers
      - ``BASE``
      - RW
      - 0
-     - Ring base address. Bits 11:0 are zero.
+     - Ring base address. Bits 11:0 read as zero and are ignored on a
+       write.
    * - ``RING_SIZE`` 31:12
      - ``SIZE``
      - RW
      - 0
-     - Ring size in bytes. Bits 11:0 are zero, so the size is a multiple of
-       4 KB. A size of zero leaves the ring unusable, and pushes are refused.
+     - Ring size in bytes. Bits 11:0 read as zero and are ignored on a
+       write, so the size is a multiple of 4 KB. A size of zero leaves the ring unusable, and pushes are refused.
    * - ``RING_WPTR`` 31:3
      - ``WPTR``
      - RO
@@ -662,7 +664,8 @@ Ring registers
      - ``RPTR``
      - RW
      - 0
-     - Byte offset of the next byte you will read. Bits 2:0 are zero.
+     - Byte offset of the next byte you will read. Bits 2:0 read as zero and
+       are ignored on a write.
 
 A write to ``RING_BASE`` or ``RING_SIZE`` sets ``RING_WPTR`` and ``RING_RPTR``
 to zero, and it is refused while ``STATUS.BUSY`` is 1. A write to
@@ -968,7 +971,8 @@ may arrive in any order relative to each other.
 
 The block presents an AW only when the whole burst's data is buffered, and it
 presents W beats in AW order, never ahead of their AW handshake and never
-waiting for anything but ``i_axi_wready``. It issues a read only when it has
+waiting for anything but ``i_axi_wready``. The first W beat of a burst may be
+presented in the cycle of its AW handshake. It issues a read only when it has
 room for the whole burst, so ``o_axi_rready`` and ``o_axi_bready`` are high in
 each cycle that is not a reset cycle.
 
@@ -1324,7 +1328,8 @@ between an AW and its last W beat therefore leaves nothing for the
 interconnect to finish, because that port is reset with the block. The
 testbench memory model models this port: on a reset of the block, it discards
 an unfinished write burst and all responses and read beats still owed to the
-block. The motion-estimation engine need not be reset with the block, because
+block. The beats of an unfinished burst may or may not have reached memory, so
+the ring and recon contents of a job cut off by a reset are undefined. The motion-estimation engine need not be reset with the block, because
 the block drops stream beats until the next first beat.
 
 Simultaneous events

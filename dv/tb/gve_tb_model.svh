@@ -1,0 +1,113 @@
+// Reference model bridge
+
+import "DPI-C" function chandle gve_tb_frame_new(
+  input int width,
+  input int height
+);
+import "DPI-C" function void gve_tb_frame_free(input chandle frame);
+import "DPI-C" function int gve_tb_frame_load(
+  input chandle frame,
+  input string path,
+  input int index
+);
+import "DPI-C" function int gve_tb_frame_get(
+  input chandle frame,
+  input int plane,
+  input int x,
+  input int y
+);
+import "DPI-C" function void gve_tb_frame_set(
+  input chandle frame,
+  input int plane,
+  input int x,
+  input int y,
+  input int value
+);
+import "DPI-C" function void gve_tb_frame_fill(
+  input chandle frame,
+  input int value
+);
+import "DPI-C" function void gve_tb_cand_clear();
+import "DPI-C" function void gve_tb_cand_set(
+  input int x0,
+  input int y0,
+  input int log2size,
+  input int count,
+  input int mvx0,
+  input int mvy0,
+  input int mvx1,
+  input int mvy1
+);
+import "DPI-C" function void gve_tb_inter_block(
+  input chandle ref_frame,
+  input int plane,
+  input int x0,
+  input int y0,
+  input int size,
+  input int mvx,
+  input int mvy
+);
+import "DPI-C" function int gve_tb_inter_sample(input int index);
+import "DPI-C" function int gve_tb_encode(
+  input chandle src,
+  input chandle ref_frame,
+  input chandle recon,
+  input int first_ctu,
+  input int ctu_count,
+  input int frame_type,
+  input int qp,
+  input int tag,
+  input int frame_number,
+  input int decision
+);
+import "DPI-C" function int gve_tb_encoded_byte(input int index);
+import "DPI-C" function void gve_tb_decode_clear();
+import "DPI-C" function void gve_tb_decode_push(input int value);
+import "DPI-C" function int gve_tb_decode(
+  input chandle ref_frame,
+  input chandle recon
+);
+import "DPI-C" function string gve_tb_decode_error();
+
+// Decision modes of the reference encoder
+localparam int DECISION_RESTRICTED = 0;
+localparam int DECISION_FULL = 1;
+
+// One 4:2:0 picture held by the model
+class gve_tb_frame;
+  chandle handle;
+  int width;
+  int height;
+
+  function new(int width, int height);
+    this.width = width;
+    this.height = height;
+    handle = gve_tb_frame_new(width, height);
+    if (handle == null)
+      gve_tb_log::fatal($sformatf("model: cannot allocate a %0dx%0d frame", width, height));
+  endfunction
+
+  function int plane_width(int plane);
+    return (plane == 0) ? width : width / 2;
+  endfunction
+
+  function int plane_height(int plane);
+    return (plane == 0) ? height : height / 2;
+  endfunction
+
+  function bit load(string path, int index);
+    return gve_tb_frame_load(handle, path, index) == 0;
+  endfunction
+
+  function int get(int plane, int x, int y);
+    return gve_tb_frame_get(handle, plane, x, y);
+  endfunction
+
+  function void set(int plane, int x, int y, int value);
+    gve_tb_frame_set(handle, plane, x, y, value);
+  endfunction
+
+  function void fill(int value);
+    gve_tb_frame_fill(handle, value);
+  endfunction
+endclass

@@ -1,0 +1,62 @@
+# Top-level testbench targets
+
+TB_DIR := dv/tb
+TB_BUILD := $(BUILD)/tb
+TB_CASES := $(BUILD)/cases
+TB_SEED ?= 1
+TB_DECISION ?= restricted
+TB_MODEL_LIB ?= $(BUILD)/model/libgvemodel.a
+TB_RTL ?= -f rtl/sim_macros.f -f rtl/gve_top.f
+TB_RTL_DEPS ?= $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
+TB_VERILATOR ?= verilator
+
+TB_SOURCES := \
+	$(TB_DIR)/gve_tb_apb_if.sv \
+	$(TB_DIR)/gve_tb_axi_if.sv \
+	$(TB_DIR)/gve_tb_cand_if.sv \
+	$(TB_DIR)/gve_tb_pkg.sv \
+	$(TB_DIR)/gve_tb_top.sv
+TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_DIR)/gve_tb_dpi.c dv/model/gve_model.h
+
+TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0 \
+	--timescale 1ns/1ps \
+	--top-module gve_tb_top -I$(TB_DIR) -CFLAGS "-O2 -I$(CURDIR)/dv/model"
+
+# Tests, each printing PASS or FAIL; top_two_instances runs on the two-instance build
+TB_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
+	top_ring_full
+TB_TARGETS := $(subst _,-,$(TB_TESTS))
+
+.PHONY: tb-build tb-cases $(TB_TARGETS)
+
+tb-cases: $(TB_CASES)/done
+
+$(TB_CASES)/done: dv/tests/cases/gen_cases.sh
+	@dv/tests/cases/gen_cases.sh $(TB_CASES)
+	@touch $@
+
+tb-build: $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim
+
+# Build the testbench with one or two instances of gve_top
+$(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_DEPS) $(TB_MODEL_LIB)
+	@mkdir -p $(TB_BUILD)/$*
+	@echo "tb: building the $* instance testbench"
+	@$(TB_VERILATOR) $(TB_FLAGS) -GINSTANCES=$(if $(filter two,$*),2,1) --Mdir $(TB_BUILD)/$* -o sim \
+		$(TB_RTL) $(TB_SOURCES) $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c -LDFLAGS "$(abspath $(TB_MODEL_LIB)) -lm" \
+		> $(TB_BUILD)/$*/build.log 2>&1 \
+		|| { tail -n 40 $(TB_BUILD)/$*/build.log; echo "FAIL tb build ($*): see $(TB_BUILD)/$*/build.log"; exit 1; }
+
+# Run one test; the simulator prints PASS or FAIL, and anything else is a failure
+$(filter-out top-two-instances,$(TB_TARGETS)): $(TB_BUILD)/one/sim
+top-two-instances: $(TB_BUILD)/two/sim
+
+$(TB_TARGETS): top-%: $(TB_CASES)/done
+	@test=top_$(subst -,_,$*); \
+	sim=$(TB_BUILD)/$(if $(filter top-two-instances,$@),two,one)/sim; \
+	log=$(TB_BUILD)/$$test.log; \
+	echo "$$test: running (seed $(TB_SEED), log $$log)"; \
+	( $$sim +test=$$test +cases=$(TB_CASES) +decision=$(TB_DECISION) \
+	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2; echo "simulator exit $$?" ) 2>&1 | tee $$log; \
+	if grep -q "^PASS $$test$$" $$log && grep -q "^simulator exit 0$$" $$log; then exit 0; fi; \
+	grep -q "^FAIL $$test" $$log || echo "FAIL $$test: no result line"; \
+	exit 1

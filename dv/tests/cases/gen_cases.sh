@@ -1,0 +1,91 @@
+#!/usr/bin/env bash
+# Test clip generator
+#
+# Usage: gen_cases.sh OUTPUT_DIR
+# Writes raw 8-bit 4:2:0 clips named <clip>_<width>x<height>.yuv.
+
+set -euo pipefail
+
+out_dir=${1:?usage: gen_cases.sh OUTPUT_DIR}
+frames=3
+rate=25
+sizes="64x64 96x64 72x40 200x120"
+
+if ! command -v ffmpeg > /dev/null; then
+  echo "gen_cases: ffmpeg not found" >&2
+  exit 1
+fi
+
+# Locate the drawtext font
+font=""
+if command -v fc-match > /dev/null; then
+  font=$(fc-match -f '%{file}' 'DejaVu Sans:style=Book' 2> /dev/null || true)
+fi
+case "$font" in
+  *DejaVuSans.ttf) ;;
+  *) font=/usr/share/fonts/truetype/dejavu/DejaVuSans.ttf ;;
+esac
+if [ ! -r "$font" ]; then
+  echo "gen_cases: DejaVuSans.ttf not found (install fonts-dejavu-core)" >&2
+  exit 1
+fi
+
+# Pick the gradient source
+if ffmpeg -hide_banner -filters 2> /dev/null | grep -q ' gradients '; then
+  have_gradients=1
+else
+  have_gradients=0
+fi
+
+mkdir -p "$out_dir"
+
+# Run one lavfi graph into a raw clip
+make_clip() {
+  local name=$1
+  local size=$2
+  local graph=$3
+  local file="$out_dir/${name}_${size}.yuv"
+  if ! ffmpeg -hide_banner -loglevel error -nostdin -y \
+    -f lavfi -i "$graph" -frames:v "$frames" \
+    -pix_fmt yuv420p -f rawvideo "$file"; then
+    echo "gen_cases: ffmpeg failed for $name at $size" >&2
+    exit 1
+  fi
+  local width=${size%x*}
+  local height=${size#*x}
+  local expected=$((width * height * 3 / 2 * frames))
+  local actual
+  actual=$(stat -c %s "$file")
+  if [ "$actual" -ne "$expected" ]; then
+    echo "gen_cases: $file has $actual bytes, expected $expected" >&2
+    exit 1
+  fi
+  echo "gen_cases: $file ($frames frames, $actual bytes)"
+}
+
+for size in $sizes; do
+  width=${size%x*}
+  height=${size#*x}
+  font_size=$((height / 2))
+
+  make_clip testsrc2 "$size" "testsrc2=size=$size:rate=$rate"
+
+  # Give colours and end points explicitly because their random defaults ignore the seed
+  if [ "$have_gradients" -eq 1 ]; then
+    make_clip gradient "$size" \
+      "gradients=size=$size:rate=$rate:n=3:c0=0x102040:c1=0xE0C080:c2=0x40A060:x0=0:y0=0:x1=$((width - 1)):y1=$((height - 1)):seed=7:speed=0.05,format=yuv420p"
+  else
+    make_clip gradient "$size" \
+      "nullsrc=size=$size:rate=$rate,geq=lum='(X+Y+N*4)*255/(W+H)':cb='128+X*64/W':cr='192-Y*64/H'"
+  fi
+
+  make_clip noise "$size" \
+    "color=c=0x808080:size=$size:rate=$rate,noise=alls=80:allf=t+u:all_seed=12345"
+
+  make_clip scroll "$size" \
+    "color=c=0x203050:size=$size:rate=$rate,drawtext=fontfile=$font:text='GIVORS 2468':fontsize=$font_size:fontcolor=0xF0E080:x='4-t*100':y='(h-th)/2'"
+
+  make_clip flat "$size" "color=c=0x5A7090:size=$size:rate=$rate"
+done
+
+echo "gen_cases: done"
