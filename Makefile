@@ -13,7 +13,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 KNOWN_ISSUES := dv/known_issues.txt
 
 # Shipped tops, each linted and elaborated on its own
-LINT_TOPS := gve_fifo gve_skid gve_ram_sp gve_ram_1r1w gve_bin gve_xfm
+LINT_TOPS := gve_fifo gve_skid gve_ram_sp gve_ram_1r1w gve_bin gve_xfm gve_inv gve_cabac
 
 COMMON_SOURCES := \
 	rtl/common/gve_fifo.sv \
@@ -41,7 +41,7 @@ common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
 MODEL_TESTS := model xfm_scipy
-HARD_UNIT_TESTS := unit_xfm
+HARD_UNIT_TESTS := unit_xfm unit_inv unit_cabac unit_cabac_ff_carry
 TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full
 TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)
@@ -104,9 +104,14 @@ $(addprefix test-,$(TOP_TESTS)): test-%:
 
 # Testbenches of the transform, inverse and coder units
 include dv/unit/xfm/xfm.mk
+include dv/unit/inv/inv.mk
+include dv/unit/cabac/cabac.mk
 
-.PHONY: test-unit_xfm
+.PHONY: test-unit_xfm test-unit_inv test-unit_cabac test-unit_cabac_ff_carry
 test-unit_xfm: unit-xfm
+test-unit_inv: unit-inv
+test-unit_cabac: unit-cabac
+test-unit_cabac_ff_carry: unit-cabac-ff-carry
 
 # Check the Verible formatting without changing files
 format-check:
@@ -116,3 +121,35 @@ format-check:
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------------------
+# Synthesis and layout with the OpenROAD flow scripts (outside CI)
+
+FLOW_HOME ?= /opt/orfs/flow
+SYN_TOP ?= gve_top
+SYN_CORES ?= 2
+SYN_WORK = $(abspath $(BUILD))/syn/$(SYN_TOP)
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
+SYN_LOGS = $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base
+SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
+	SYN_TOP=$(SYN_TOP) NUM_CORES=$(SYN_CORES)
+
+.PHONY: synth pnr
+
+# Synthesize one top and summarize its cells and macros
+synth:
+	@mkdir -p $(SYN_WORK)
+	@echo "synth: $(SYN_TOP), log in $(SYN_WORK)/$@.log"
+	@$(SYN_FLOW) synth > $(SYN_WORK)/$@.log 2>&1 \
+		|| { tail -40 $(SYN_WORK)/$@.log; echo "FAIL synth $(SYN_TOP)"; exit 1; }
+	@$(PYTHON) syn/synth_report.py $(SYN_TOP) $(SYN_REPORTS)/synth_stat.txt $(SYN_RESULTS)/1_2_yosys.v
+
+# Run the whole flow on one top and summarize timing and routing
+pnr:
+	@mkdir -p $(SYN_WORK)
+	@echo "pnr: $(SYN_TOP), log in $(SYN_WORK)/$@.log"
+	@$(SYN_FLOW) finish > $(SYN_WORK)/$@.log 2>&1 \
+		|| { tail -40 $(SYN_WORK)/$@.log; echo "FAIL pnr $(SYN_TOP)"; exit 1; }
+	@$(PYTHON) syn/pnr_report.py $(SYN_TOP) $(SYN_LOGS) $(SYN_REPORTS)

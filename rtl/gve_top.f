@@ -17,3 +17,19 @@ rtl/xfm/gve_xfm_tpose.sv
 rtl/xfm/gve_xfm_quant.sv
 rtl/xfm/gve_xfm_scan.sv
 rtl/xfm/gve_xfm.sv
+rtl/inv/gve_inv_pkg.sv
+rtl/inv/gve_inv_fill.sv
+rtl/inv/gve_inv_sched.sv
+rtl/inv/gve_inv_front.sv
+rtl/inv/gve_inv_dp.sv
+rtl/inv/gve_inv_tbuf.sv
+rtl/inv/gve_inv_rob.sv
+rtl/inv/gve_inv_recon.sv
+rtl/inv/gve_inv.sv
+rtl/cabac/gve_cabac_pkg.sv
+rtl/cabac/gve_cabac_ctx.sv
+rtl/cabac/gve_cabac_range.sv
+rtl/cabac/gve_cabac_low.sv
+rtl/cabac/gve_cabac_carry.sv
+rtl/cabac/gve_cabac_out.sv
+rtl/cabac/gve_cabac.sv

@@ -1,0 +1,137 @@
+// Inverse path types
+
+package gve_inv_pkg;
+
+  import gve_pkg::*;
+  import gve_xfm_coef_pkg::*;
+
+  // Datapath widths
+  localparam int unsigned VEC = 16;
+  localparam int unsigned OUTS = 4;
+  localparam int unsigned XF_W = COEF_W;
+  localparam int unsigned SCALE_W = 11;
+  localparam int unsigned DQ_PROD_W = LEVEL_W + SCALE_W;
+  localparam int unsigned DQ_WIDE_W = 32;
+  localparam int unsigned PROD_W = XF_W + MATRIX_W - 1;
+  localparam int unsigned SUM_W = 28;
+  localparam int unsigned QP_DIV_W = 4;
+  localparam int unsigned QP_MOD_W = 3;
+  localparam int unsigned VEC_IDX_W = 5;
+  localparam int unsigned PHASE_W = 2;
+
+  // Transpose slots, four flip-flop halves and the banked RAM
+  localparam int unsigned SLOT_ID_W = 3;
+  localparam int unsigned FF_HALVES = 4;
+  localparam int unsigned SLOTS = FF_HALVES + 1;
+  localparam logic [SLOT_ID_W-1:0] SLOT_RAM = 3'd4;
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned BANK_DEPTH = 64;
+  localparam int unsigned BANK_ADDR_W = 6;
+
+  // Residual reorder buffer
+  localparam int unsigned ROB_DEPTH = 16;
+  localparam int unsigned ROB_PTR_W = 4;
+  localparam int unsigned ROB_COUNT_W = 5;
+
+  // Beats of one block
+  localparam int unsigned BLOCK_BEAT_W = 7;
+
+  // Dequantizer scale 16 * S by QP % 6
+  localparam logic [SCALE_W-1:0] DEQUANT_SCALE[6] = '{640, 720, 816, 912, 1024, 1152};
+
+  typedef logic signed [XF_W-1:0] xf_t;
+  typedef logic [VEC-1:0][XF_W-1:0] vec_t;
+  typedef logic [VEC-1:0][LEVEL_W-1:0] level_vec_t;
+  typedef logic [OUTS-1:0][XF_W-1:0] out_half_t;
+
+  typedef enum logic {
+    PASS_COL = 1'b0,
+    PASS_ROW = 1'b1
+  } pass_e;
+
+  // One datapath cycle
+  typedef struct packed {
+    logic                 valid;
+    pass_e                pass;
+    tb_size_e             size;
+    logic [VEC_IDX_W-1:0] vec;
+    logic [PHASE_W-1:0]   phase;
+    logic                 last;
+    logic [SLOT_ID_W-1:0] slot;
+    logic [QP_DIV_W-1:0]  qp_div;
+    logic [QP_MOD_W-1:0]  qp_mod;
+    logic [ROB_PTR_W-1:0] rob_beat;
+  } op_t;
+
+  // One transform block
+  typedef struct packed {
+    tag_t                tag;
+    tb_size_e            size;
+    logic                empty;
+    logic                job_last;
+    logic                intra;
+    logic                keep;
+    logic [QP_DIV_W-1:0] qp_div;
+    logic [QP_MOD_W-1:0] qp_mod;
+  } blk_t;
+
+  // Pending second pass
+  typedef struct packed {
+    tb_size_e             size;
+    logic [SLOT_ID_W-1:0] slot;
+  } pend_t;
+
+  // Vectors of one pass. 4x4 lines travel in pairs, and 32x32 keeps 16 columns.
+  function automatic logic [VEC_IDX_W-1:0] last_vec_of(tb_size_e size, pass_e pass);
+    case (size)
+      TB_32:   return (pass == PASS_ROW) ? 5'd31 : 5'd15;
+      TB_16:   return 5'd15;
+      TB_8:    return 5'd7;
+      default: return 5'd1;
+    endcase
+  endfunction
+
+  // Datapath cycles per vector, also reorder beats per row
+  function automatic logic [PHASE_W-1:0] last_phase_of(tb_size_e size);
+    case (size)
+      TB_32:   return 2'd3;
+      TB_16:   return 2'd1;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic [BLOCK_BEAT_W-1:0] last_beat_of(tb_size_e size);
+    case (size)
+      TB_32:   return 7'd127;
+      TB_16:   return 7'd31;
+      TB_8:    return 7'd7;
+      default: return 7'd1;
+    endcase
+  endfunction
+
+  // Matrix entry for output lane and input k. Output lane i of phase p gives
+  // sample n = 4p + i and its mirror N - 1 - n. A 4x4 pair puts its second
+  // line at inputs 8 to 11 and lanes 2 and 3.
+  function automatic logic signed [MATRIX_W-1:0] lane_coef(
+      tb_size_e size, logic [PHASE_W-1:0] phase, int lane, int k);
+    int n;
+    n = 4 * int'(phase) + lane;
+    case (size)
+      TB_4: begin
+        if (lane < 2 && k < 4) return MATRIX4[k][lane];
+        if (lane >= 2 && k >= 8 && k < 12) return MATRIX4[k-8][lane-2];
+        return '0;
+      end
+      TB_8: begin
+        if (phase == 2'd0 && k < 8) return MATRIX8[k][lane];
+        return '0;
+      end
+      TB_16: begin
+        if (n < 8) return MATRIX16[k][n];
+        return '0;
+      end
+      default: return MATRIX32[k][n];
+    endcase
+  endfunction
+
+endpackage
