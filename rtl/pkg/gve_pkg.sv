@@ -334,7 +334,8 @@ package gve_pkg;
     level_group_t group;
   } syntax_beat_t;
 
-  // Binarizer to coder
+  // Binarizer to coder. Bypass bins are MSB aligned: the first bin is in
+  // bypass[3], and a count of n uses bypass[3 -: n].
   typedef enum logic [1:0] {
     BIN_CTX    = 2'd0,
     BIN_BYPASS = 2'd1,
