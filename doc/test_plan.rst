@@ -15,7 +15,7 @@ output) fails.
 Reference model
 ---------------
 
-The model has three parts, built from one C source tree with g++ 12:
+The model has three parts, built from one C11 source tree with gcc 12:
 
 * The encoder is bit-exact with the block. Given the same source, parameters and candidate packets, it makes
   the same pre-selection, the same decisions (including the fixed tie order) and writes the same ring bytes
@@ -58,16 +58,16 @@ generates them, so you never need to fetch an input from elsewhere.
      - a plain ``color`` source
      - short streams for stream, abort and reset tests
 
-Each clip is made at these sizes:
+The script makes each clip at 64x64, 96x64, 72x40 and 200x120, three frames each. The last two leave
+partial CTUs at the right and the bottom. These sizes are planned next:
 
 * 8x8, the smallest picture
-* 40x24 and 72x40, with partial CTUs at the right and the bottom
 * 32x64 and 64x96, pictures one and two CTUs wide
 * 256x144, the size of most random tests
 * 1920x1080, the largest picture, whose bottom CTU row is 24 lines high
 
-Tests in the ten-minute CI set use pictures up to 256x144. The 1920x1080 runs form a longer set that is run
-outside the per-landing CI.
+Tests in the ten-minute CI set use pictures up to 256x144. The 1920x1080 runs will form a longer set that
+is run outside the per-landing CI.
 
 Testbench
 ---------
