@@ -33,3 +33,14 @@ rtl/cabac/gve_cabac_low.sv
 rtl/cabac/gve_cabac_carry.sv
 rtl/cabac/gve_cabac_out.sv
 rtl/cabac/gve_cabac.sv
+rtl/fetch/gve_fetch_pkg.sv
+rtl/fetch/gve_fetch_walk.sv
+rtl/fetch/gve_fetch_axi.sv
+rtl/fetch/gve_fetch_src_buf.sv
+rtl/fetch/gve_fetch_src_port.sv
+rtl/fetch/gve_fetch_src_jobs.sv
+rtl/fetch/gve_fetch_cand_parse.sv
+rtl/fetch/gve_fetch_cand_buf.sv
+rtl/fetch/gve_fetch_cand_port.sv
+rtl/fetch/gve_fetch_cand.sv
+rtl/fetch/gve_fetch.sv

@@ -1,0 +1,366 @@
+// Fetch unit
+
+module gve_fetch
+  import gve_pkg::*;
+  import gve_job_pkg::job_desc_t;
+  import gve_job_pkg::cand_cause_e;
+  import gve_fetch_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_flush,
+    // AXI read
+    output logic        [ 1:0] o_axi_arid,
+    output logic        [31:0] o_axi_araddr,
+    output logic        [ 7:0] o_axi_arlen,
+    output logic        [ 2:0] o_axi_arsize,
+    output logic        [ 1:0] o_axi_arburst,
+    output logic        [ 3:0] o_axi_arcache,
+    output logic        [ 2:0] o_axi_arprot,
+    output logic               o_axi_arvalid,
+    input  logic               i_axi_arready,
+    input  logic        [ 1:0] i_axi_rid,
+    input  logic        [63:0] i_axi_rdata,
+    input  logic        [ 1:0] i_axi_rresp,
+    input  logic               i_axi_rlast,
+    input  logic               i_axi_rvalid,
+    output logic               o_axi_rready,
+    // Candidate stream
+    input  logic               i_cand_tvalid,
+    output logic               o_cand_tready,
+    input  logic        [63:0] i_cand_tdata,
+    input  logic               i_cand_tuser,
+    input  logic               i_cand_tlast,
+    // Jobs
+    input  job_desc_t          i_job_table        [8],
+    input  logic        [ 7:0] i_job_valid,
+    input  logic               i_start_valid,
+    input  job_idx_t           i_start_job,
+    output logic               o_start_ready,
+    // CTUs to decision
+    output logic               o_ctu_valid,
+    output ctu_tag_t           o_ctu,
+    input  logic               i_ctu_ready,
+    input  logic               i_src_release,
+    // RDO job broadcast
+    input  logic               i_job_push,
+    input  rdo_job_t           i_job,
+    output logic               o_job_ready,
+    // Source read ports
+    output logic               o_src_xfm_valid,
+    output row_beat_t          o_src_xfm,
+    input  logic               i_src_xfm_ready,
+    output logic               o_src_inv_valid,
+    output row_beat_t          o_src_inv,
+    input  logic               i_src_inv_ready,
+    // Candidate read ports
+    output logic               o_cand_xfm_valid,
+    output row_beat_t          o_cand_xfm,
+    input  logic               i_cand_xfm_ready,
+    output logic               o_cand_inv_valid,
+    output row_beat_t          o_cand_inv,
+    input  logic               i_cand_inv_ready,
+    // Pre-selection source port
+    output logic               o_src_pre_valid,
+    output row_beat_t          o_src_pre,
+    input  logic               i_src_pre_ready,
+    input  logic               i_src_pre_req_valid,
+    input  ctu_tag_t           i_src_pre_req,
+    output logic               o_src_pre_req_ready,
+    // Abort and errors
+    input  logic               i_stop,
+    output logic               o_idle,
+    output logic               o_err_read_valid,
+    output job_idx_t           o_err_read_job,
+    output logic        [ 1:0] o_err_read_resp,
+    output logic               o_err_stream_valid,
+    output job_idx_t           o_err_stream_job,
+    output cand_cause_e        o_err_stream_cause
+);
+
+  // Walker to AXI
+  logic burst_valid;
+  burst_t burst;
+  logic [28:0] burst_addr;
+  logic burst_ready;
+  logic fill_done;
+  logic fill_slot;
+  logic [SLOTS-1:0] slot_valid;
+  ctu_key_t slot_key[SLOTS];
+  ctu_key_t release_key;
+  logic start_fire;
+
+  // Source buffer traffic
+  logic write_valid;
+  logic write_slot;
+  word_addr_t write_addr;
+  src_word_t write_data;
+  logic [READERS-1:0] read_valid;
+  logic [READERS-1:0] read_slot;
+  word_addr_t read_addr[READERS];
+  logic [READERS-1:0] read_grant;
+  src_word_t read_data[SLOTS];
+
+  // Read port commands
+  logic [READERS-1:0] cmd_valid;
+  block_cmd_t cmd[READERS];
+  logic [READERS-1:0] cmd_ready;
+  logic [1:0] src_job_ready;
+  logic cand_job_ready;
+  logic active_r;
+  logic pre_valid_r;
+  ctu_key_t pre_key_r;
+  logic unused_pre;
+
+  assign start_fire = i_start_valid && o_start_ready;
+
+  // CTU walk and AXI reads
+  gve_fetch_walk u_walk (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_job_table  (i_job_table),
+      .i_start_valid(i_start_valid),
+      .i_start_job  (i_start_job),
+      .o_start_ready(o_start_ready),
+      .o_burst_valid(burst_valid),
+      .o_burst      (burst),
+      .o_burst_addr (burst_addr),
+      .i_burst_ready(burst_ready),
+      .i_fill_done  (fill_done),
+      .i_fill_slot  (fill_slot),
+      .o_ctu_valid  (o_ctu_valid),
+      .o_ctu        (o_ctu),
+      .i_ctu_ready  (i_ctu_ready),
+      .i_src_release(i_src_release),
+      .o_slot_valid (slot_valid),
+      .o_slot_key   (slot_key),
+      .o_release_key(release_key)
+  );
+
+  gve_fetch_axi u_axi (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_stop       (i_stop),
+      .i_burst_valid(burst_valid),
+      .i_burst      (burst),
+      .i_burst_addr (burst_addr),
+      .o_burst_ready(burst_ready),
+      .o_axi_arid   (o_axi_arid),
+      .o_axi_araddr (o_axi_araddr),
+      .o_axi_arlen  (o_axi_arlen),
+      .o_axi_arsize (o_axi_arsize),
+      .o_axi_arburst(o_axi_arburst),
+      .o_axi_arcache(o_axi_arcache),
+      .o_axi_arprot (o_axi_arprot),
+      .o_axi_arvalid(o_axi_arvalid),
+      .i_axi_arready(i_axi_arready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (o_axi_rready),
+      .o_write_valid(write_valid),
+      .o_write_slot (write_slot),
+      .o_write_addr (write_addr),
+      .o_write_data (write_data),
+      .o_fill_done  (fill_done),
+      .o_fill_slot  (fill_slot),
+      .o_err_valid  (o_err_read_valid),
+      .o_err_job    (o_err_read_job),
+      .o_err_resp   (o_err_read_resp),
+      .o_idle       (o_idle)
+  );
+
+  // Source buffer
+  gve_fetch_src_buf u_src_buf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_write_valid(write_valid),
+      .i_write_slot (write_slot),
+      .i_write_addr (write_addr),
+      .i_write_data (write_data),
+      .i_read_valid (read_valid),
+      .i_read_slot  (read_slot),
+      .i_read_addr  (read_addr),
+      .o_read_grant (read_grant),
+      .o_read_data  (read_data)
+  );
+
+  // Job queues of the transform and inverse ports
+  gve_fetch_src_jobs u_xfm_jobs (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_job_push (i_job_push),
+      .i_job      (i_job),
+      .o_job_ready(src_job_ready[0]),
+      .o_cmd_valid(cmd_valid[READER_XFM]),
+      .o_cmd      (cmd[READER_XFM]),
+      .i_cmd_ready(cmd_ready[READER_XFM])
+  );
+
+  gve_fetch_src_jobs u_inv_jobs (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_job_push (i_job_push),
+      .i_job      (i_job),
+      .o_job_ready(src_job_ready[1]),
+      .o_cmd_valid(cmd_valid[READER_INV]),
+      .o_cmd      (cmd[READER_INV]),
+      .i_cmd_ready(cmd_ready[READER_INV])
+  );
+
+  assign o_job_ready = src_job_ready[0] && src_job_ready[1] && cand_job_ready;
+
+  // Serve each pre-selection request with the whole CTU luma in raster order
+  assign o_src_pre_req_ready = active_r && !pre_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pre_valid_r <= 1'b0;
+    end else if (i_flush) begin
+      pre_valid_r <= 1'b0;
+    end else if (i_src_pre_req_valid && o_src_pre_req_ready) begin
+      pre_valid_r <= 1'b1;
+    end else if (cmd_ready[READER_PRE]) begin
+      pre_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_src_pre_req_valid && o_src_pre_req_ready) begin
+      pre_key_r.job  <= i_src_pre_req.job;
+      pre_key_r.addr <= i_src_pre_req.addr;
+    end
+  end
+
+  assign unused_pre = ^{i_src_pre_req.x, i_src_pre_req.y, i_src_pre_req.first, i_src_pre_req.last};
+  assign cmd_valid[READER_PRE] = pre_valid_r;
+  assign cmd[READER_PRE].key = pre_key_r;
+  assign cmd[READER_PRE].tag = '0;
+  assign cmd[READER_PRE].base = LUMA_BASE;
+  assign cmd[READER_PRE].chroma_pitch = 1'b0;
+  assign cmd[READER_PRE].width_log2 = 2'd2;
+  assign cmd[READER_PRE].strips_minus1 = 3'd7;
+  assign cmd[READER_PRE].quarter = 1'b0;
+  assign cmd[READER_PRE].half = 1'b0;
+
+  // Source read ports
+  gve_fetch_src_port u_xfm_port (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_cmd_valid (cmd_valid[READER_XFM]),
+      .i_cmd       (cmd[READER_XFM]),
+      .o_cmd_ready (cmd_ready[READER_XFM]),
+      .i_slot_valid(slot_valid),
+      .i_slot_key  (slot_key),
+      .o_read_valid(read_valid[READER_XFM]),
+      .o_read_slot (read_slot[READER_XFM]),
+      .o_read_addr (read_addr[READER_XFM]),
+      .i_read_grant(read_grant[READER_XFM]),
+      .i_read_data (read_data),
+      .o_beat_valid(o_src_xfm_valid),
+      .o_beat      (o_src_xfm),
+      .i_beat_ready(i_src_xfm_ready)
+  );
+
+  gve_fetch_src_port u_inv_port (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_cmd_valid (cmd_valid[READER_INV]),
+      .i_cmd       (cmd[READER_INV]),
+      .o_cmd_ready (cmd_ready[READER_INV]),
+      .i_slot_valid(slot_valid),
+      .i_slot_key  (slot_key),
+      .o_read_valid(read_valid[READER_INV]),
+      .o_read_slot (read_slot[READER_INV]),
+      .o_read_addr (read_addr[READER_INV]),
+      .i_read_grant(read_grant[READER_INV]),
+      .i_read_data (read_data),
+      .o_beat_valid(o_src_inv_valid),
+      .o_beat      (o_src_inv),
+      .i_beat_ready(i_src_inv_ready)
+  );
+
+  gve_fetch_src_port u_pre_port (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_cmd_valid (cmd_valid[READER_PRE]),
+      .i_cmd       (cmd[READER_PRE]),
+      .o_cmd_ready (cmd_ready[READER_PRE]),
+      .i_slot_valid(slot_valid),
+      .i_slot_key  (slot_key),
+      .o_read_valid(read_valid[READER_PRE]),
+      .o_read_slot (read_slot[READER_PRE]),
+      .o_read_addr (read_addr[READER_PRE]),
+      .i_read_grant(read_grant[READER_PRE]),
+      .i_read_data (read_data),
+      .o_beat_valid(o_src_pre_valid),
+      .o_beat      (o_src_pre),
+      .i_beat_ready(i_src_pre_ready)
+  );
+
+  // Candidate stream, buffer and read ports
+  gve_fetch_cand u_cand (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_stop            (i_stop),
+      .i_cand_tvalid     (i_cand_tvalid),
+      .o_cand_tready     (o_cand_tready),
+      .i_cand_tdata      (i_cand_tdata),
+      .i_cand_tuser      (i_cand_tuser),
+      .i_cand_tlast      (i_cand_tlast),
+      .i_job_table       (i_job_table),
+      .i_job_valid       (i_job_valid),
+      .i_start_fire      (start_fire),
+      .i_start_job       (i_start_job),
+      .i_src_release     (i_src_release),
+      .i_release_key     (release_key),
+      .i_job_push        (i_job_push),
+      .i_job             (i_job),
+      .o_job_ready       (cand_job_ready),
+      .o_cand_xfm_valid  (o_cand_xfm_valid),
+      .o_cand_xfm        (o_cand_xfm),
+      .i_cand_xfm_ready  (i_cand_xfm_ready),
+      .o_cand_inv_valid  (o_cand_inv_valid),
+      .o_cand_inv        (o_cand_inv),
+      .i_cand_inv_ready  (i_cand_inv_ready),
+      .o_err_stream_valid(o_err_stream_valid),
+      .o_err_stream_job  (o_err_stream_job),
+      .o_err_stream_cause(o_err_stream_cause)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_push |-> o_job_ready)
+  else $error("gve_fetch: job pushed while a descriptor queue is full");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_src_pre_req_ready && i_src_pre_req_valid |-> !pre_valid_r)
+  else $error("gve_fetch: second pre-selection request taken");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_src_pre_req_valid && !o_src_pre_req_ready && !i_flush |=> i_src_pre_req_valid
+      && $stable(
+      i_src_pre_req
+  ))
+  else $error("gve_fetch: pre-selection request withdrawn");
+`endif
+
+endmodule

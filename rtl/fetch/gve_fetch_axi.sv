@@ -1,0 +1,298 @@
+// Fetch AXI read channel
+
+module gve_fetch_axi
+  import gve_pkg::*;
+  import gve_job_pkg::AXI_ID_READ;
+  import gve_job_pkg::AXI_CACHE;
+  import gve_job_pkg::AXI_PROT;
+  import gve_fetch_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_flush,
+    input  logic              i_stop,
+    input  logic              i_burst_valid,
+    input  burst_t            i_burst,
+    input  logic       [28:0] i_burst_addr,
+    output logic              o_burst_ready,
+    output logic       [ 1:0] o_axi_arid,
+    output logic       [31:0] o_axi_araddr,
+    output logic       [ 7:0] o_axi_arlen,
+    output logic       [ 2:0] o_axi_arsize,
+    output logic       [ 1:0] o_axi_arburst,
+    output logic       [ 3:0] o_axi_arcache,
+    output logic       [ 2:0] o_axi_arprot,
+    output logic              o_axi_arvalid,
+    input  logic              i_axi_arready,
+    input  logic       [ 1:0] i_axi_rid,
+    input  logic       [63:0] i_axi_rdata,
+    input  logic       [ 1:0] i_axi_rresp,
+    input  logic              i_axi_rlast,
+    input  logic              i_axi_rvalid,
+    output logic              o_axi_rready,
+    output logic              o_write_valid,
+    output logic              o_write_slot,
+    output word_addr_t        o_write_addr,
+    output src_word_t         o_write_data,
+    output logic              o_fill_done,
+    output logic              o_fill_slot,
+    output logic              o_err_valid,
+    output job_idx_t          o_err_job,
+    output logic       [ 1:0] o_err_resp,
+    output logic              o_idle
+);
+
+  localparam logic [READ_COUNT_W-1:0] READ_LIMIT = READ_COUNT_W'(MAX_READS);
+
+  logic active_r;
+  logic ar_valid_r;
+  logic [28:0] ar_addr_r;
+  logic [1:0] ar_len_r;
+  logic ar_free;
+  logic ar_load;
+  logic ar_fire;
+  logic [READ_COUNT_W-1:0] reads_r;
+  logic [READ_COUNT_W-1:0] reads_nxt;
+
+  // Outstanding burst records
+  logic info_push_ready;
+  logic info_valid;
+  burst_t info;
+  logic info_pop;
+  logic [READ_COUNT_W-1:0] info_count;
+
+  // Read data stages
+  logic r_fire;
+  logic beat_valid_r;
+  logic [63:0] beat_data_r;
+  logic [1:0] beat_resp_r;
+  logic beat_last_r;
+  logic [1:0] beat_index_r;
+  logic [1:0] column;
+  logic [1:0] strip_row;
+  logic [63:0] gather_r[STRIP_ROWS-1][STRIP_ROWS];
+  logic write_valid_r;
+  logic write_slot_r;
+  word_addr_t write_addr_r;
+  src_word_t write_data_r;
+  logic fill_done_r;
+  logic err_valid_r;
+  job_idx_t err_job_r;
+  logic [1:0] err_resp_r;
+  logic idle_r;
+  word_addr_t word_addr;
+  logic unused_rid;
+
+  // Keep every port quiet in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  // Issue a read address while fewer than four bursts are open
+  // A burst counts from the cycle its AR is presented, so the limit holds
+  // against accepted bursts with room to spare.
+  assign ar_free = !ar_valid_r || i_axi_arready;
+  assign ar_load = active_r && ar_free && i_burst_valid && !i_stop && (reads_r < READ_LIMIT)
+      && info_push_ready;
+  assign o_burst_ready = ar_load;
+  assign ar_fire = ar_valid_r && i_axi_arready;
+  assign r_fire = i_axi_rvalid && o_axi_rready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (i_flush) begin
+      ar_valid_r <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_r <= 1'b1;
+    end else if (ar_fire) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_addr_r <= i_burst_addr;
+      ar_len_r  <= i_burst.len;
+    end
+  end
+
+  always_comb begin
+    reads_nxt = reads_r;
+    if (ar_load && !info_pop) begin
+      reads_nxt = reads_r + 1'b1;
+    end else if (info_pop && !ar_load) begin
+      reads_nxt = reads_r - 1'b1;
+    end
+    if (i_flush) begin
+      reads_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_r <= '0;
+      idle_r  <= 1'b1;
+    end else begin
+      reads_r <= reads_nxt;
+      idle_r  <= (reads_nxt == '0);
+    end
+  end
+
+  assign o_axi_arid = AXI_ID_READ;
+  assign o_axi_araddr = {ar_addr_r, 3'b000};
+  assign o_axi_arlen = {6'd0, ar_len_r};
+  assign o_axi_arsize = 3'd3;
+  assign o_axi_arburst = 2'b01;
+  assign o_axi_arcache = AXI_CACHE;
+  assign o_axi_arprot = AXI_PROT;
+  assign o_axi_arvalid = ar_valid_r;
+  assign o_axi_rready = active_r;
+  assign o_idle = idle_r;
+
+  // Remember each burst until its last beat
+  gve_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(MAX_READS)
+  ) u_info (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(ar_load),
+      .o_push_ready(info_push_ready),
+      .i_push_data (i_burst),
+      .o_pop_valid (info_valid),
+      .i_pop_ready (info_pop),
+      .o_pop_data  (info),
+      .o_count     (info_count)
+  );
+
+  // Register each read beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+    end else if (i_flush) begin
+      beat_valid_r <= 1'b0;
+    end else begin
+      beat_valid_r <= r_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_fire) begin
+      beat_data_r <= i_axi_rdata;
+      beat_resp_r <= i_axi_rresp;
+      beat_last_r <= i_axi_rlast;
+    end
+  end
+
+  // Count beats inside the burst
+  assign info_pop = beat_valid_r && (beat_index_r == info.len);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_index_r <= '0;
+    end else if (i_flush) begin
+      beat_index_r <= '0;
+    end else if (info_pop) begin
+      beat_index_r <= '0;
+    end else if (beat_valid_r) begin
+      beat_index_r <= beat_index_r + 1'b1;
+    end
+  end
+
+  // Collect three rows of a strip and write the word with the fourth
+  assign column = info.col + beat_index_r;
+  assign strip_row = info.row[1:0];
+
+  always_comb begin
+    case (info.plane)
+      PLANE_CB: word_addr = CB_BASE + {3'b000, info.row[3:2], column[0]};
+      PLANE_CR: word_addr = CR_BASE + {3'b000, info.row[3:2], column[0]};
+      default:  word_addr = LUMA_BASE + {1'b0, info.row[4:2], column};
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_valid_r && strip_row != 2'd3) begin
+      gather_r[strip_row][column] <= beat_data_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+      fill_done_r   <= 1'b0;
+      err_valid_r   <= 1'b0;
+    end else if (i_flush) begin
+      write_valid_r <= 1'b0;
+      fill_done_r   <= 1'b0;
+      err_valid_r   <= 1'b0;
+    end else begin
+      write_valid_r <= beat_valid_r && (strip_row == 2'd3);
+      fill_done_r   <= info_pop && info.ctu_last;
+      err_valid_r   <= beat_valid_r && beat_resp_r[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_valid_r) begin
+      write_slot_r <= info.slot;
+      write_addr_r <= word_addr;
+      write_data_r <= {beat_data_r, gather_r[2][column], gather_r[1][column], gather_r[0][column]};
+      err_job_r <= info.job;
+      err_resp_r <= beat_resp_r;
+    end
+  end
+
+  assign o_write_valid = write_valid_r;
+  assign o_write_slot = write_slot_r;
+  assign o_write_addr = write_addr_r;
+  assign o_write_data = write_data_r;
+  assign o_fill_done = fill_done_r;
+  assign o_fill_slot = write_slot_r;
+  assign o_err_valid = err_valid_r;
+  assign o_err_job = err_job_r;
+  assign o_err_resp = err_resp_r;
+
+  assign unused_rid = ^{i_axi_rid, info_valid};
+
+  // Assertions
+`ifndef SYNTHESIS
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      o_axi_araddr
+  ) && $stable(
+      o_axi_arlen
+  ))
+  else $error("gve_fetch_axi: AR changed before acceptance");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) info_pop |-> info_valid)
+  else $error("gve_fetch_axi: read beat with no burst record");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_r <= READ_LIMIT)
+  else $error("gve_fetch_axi: more than four reads outstanding");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_r == info_count)
+  else $error("gve_fetch_axi: burst records out of step with the read count");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> info_count != '0)
+  else $error("gve_fetch_axi: read beat with no burst outstanding");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> i_axi_rid == AXI_ID_READ)
+  else $error("gve_fetch_axi: read beat with a foreign ID");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_valid_r |-> beat_last_r == (beat_index_r == info.len))
+  else $error("gve_fetch_axi: RLAST out of step with the burst length");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> !o_axi_rready)
+  else $error("gve_fetch_axi: RREADY high in reset");
+`endif
+
+endmodule
