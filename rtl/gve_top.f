@@ -44,3 +44,16 @@ rtl/fetch/gve_fetch_cand_buf.sv
 rtl/fetch/gve_fetch_cand_port.sv
 rtl/fetch/gve_fetch_cand.sv
 rtl/fetch/gve_fetch.sv
+rtl/rate/gve_rate_tables_pkg.sv
+rtl/rate/gve_rate_pkg.sv
+rtl/dec/gve_dec_pkg.sv
+rtl/rate/gve_rate_banks.sv
+rtl/rate/gve_rate_cost.sv
+rtl/rate/gve_rate_lane.sv
+rtl/rate/gve_rate.sv
+rtl/dec/gve_dec_cost.sv
+rtl/dec/gve_dec_slots.sv
+rtl/dec/gve_dec_record.sv
+rtl/dec/gve_dec_sfifo.sv
+rtl/dec/gve_dec_sched.sv
+rtl/dec/gve_dec.sv

@@ -1,0 +1,133 @@
+// Decision controller types
+
+package gve_dec_pkg;
+
+  import gve_pkg::*;
+
+  // Level slots
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned SLOT_GROUPS = 6;
+  localparam int unsigned SLOT_CB = 4;
+  localparam int unsigned SLOT_CR = 5;
+
+  // Syntax FIFO storage: levels or a packed CU header in the data word, the
+  // group fields in a side word
+  localparam int unsigned SFIFO_DEPTH = 128;
+  localparam int unsigned SFIFO_PTR_W = 7;
+  localparam int unsigned SFIFO_DATA_W = GROUP_SIZE * LEVEL_W;
+
+  typedef logic [SFIFO_PTR_W:0] sfifo_ptr_t;
+
+  typedef struct packed {
+    logic                   is_group;
+    comp_e                  comp;
+    tb_size_e               coded_size;
+    logic                   empty;
+    logic                   first;
+    logic                   last;
+    logic [GROUP_IDX_W-1:0] group;
+    logic [3:0]             last_x;
+    logic [3:0]             last_y;
+  } sfifo_side_t;
+
+  localparam int unsigned SFIFO_SIDE_W = $bits(sfifo_side_t);
+
+  // Syntax FIFO region control
+  typedef enum logic [2:0] {
+    REGION_NONE          = 3'd0,
+    REGION_MARK_CTU      = 3'd1,
+    REGION_MARK_QUAD     = 3'd2,
+    REGION_ROLLBACK_QUAD = 3'd3,
+    REGION_ROLLBACK_CTU  = 3'd4,
+    REGION_COMMIT        = 3'd5
+  } region_op_e;
+
+  // Record handed to the record writer
+  typedef struct packed {
+    cu_record_t        header;
+    logic [SLOT_W-1:0] slot;
+  } record_cmd_t;
+
+  // Per-job bookkeeping, indexed by tag
+  typedef struct packed {
+    run_mode_e         run;
+    logic [SLOT_W-1:0] slot;
+    logic              chroma;
+  } job_info_t;
+
+  // Decided CU state inside the CTU, per 8x8 block
+  typedef struct packed {
+    logic [1:0]  depth;
+    logic        intra;
+    intra_mode_t mode;
+    mv_t         mv;
+  } block_state_t;
+
+  // Z-order index to block coordinates inside the CTU
+  // Each coordinate reads only its own bits of the index.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] zorder_x(input logic [ZIDX_W-1:0] zidx);
+    return {zidx[2], zidx[0]};
+  endfunction
+
+  function automatic logic [1:0] zorder_y(input logic [ZIDX_W-1:0] zidx);
+    return {zidx[3], zidx[1]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [ZIDX_W-1:0] zorder_index(input logic [1:0] x, input logic [1:0] y);
+    return {y[1], x[1], y[0], x[0]};
+  endfunction
+
+  // Most probable modes
+  function automatic logic [2:0][MODE_W-1:0] mpm_list(input intra_mode_t cand_a,
+                                                      input intra_mode_t cand_b);
+    logic [2:0][MODE_W-1:0] list;
+    if (cand_a == cand_b) begin
+      if (cand_a < MODE_W'(2)) begin
+        list[0] = MODE_W'(MODE_PLANAR);
+        list[1] = MODE_W'(MODE_DC);
+        list[2] = MODE_W'(MODE_VER);
+      end else begin
+        list[0] = cand_a;
+        list[1] = MODE_W'(2) + ((cand_a + MODE_W'(29)) & MODE_W'(31));
+        list[2] = MODE_W'(2) + ((cand_a - MODE_W'(1)) & MODE_W'(31));
+      end
+    end else begin
+      list[0] = cand_a;
+      list[1] = cand_b;
+      if (cand_a != MODE_W'(MODE_PLANAR) && cand_b != MODE_W'(MODE_PLANAR)) begin
+        list[2] = MODE_W'(MODE_PLANAR);
+      end else if (cand_a != MODE_W'(MODE_DC) && cand_b != MODE_W'(MODE_DC)) begin
+        list[2] = MODE_W'(MODE_DC);
+      end else begin
+        list[2] = MODE_W'(MODE_VER);
+      end
+    end
+    return list;
+  endfunction
+
+  typedef struct packed {
+    logic       flag;
+    logic [1:0] index;
+    logic [4:0] remainder;
+  } mpm_code_t;
+
+  function automatic mpm_code_t mpm_code(input logic [2:0][MODE_W-1:0] list,
+                                         input intra_mode_t mode);
+    mpm_code_t code;
+    logic [1:0] below;
+    code  = '0;
+    below = 2'd0;
+    for (int i = 2; i >= 0; i--) begin
+      if (list[i] == mode) begin
+        code.flag  = 1'b1;
+        code.index = 2'(i);
+      end
+      if (list[i] < mode) below = below + 2'd1;
+    end
+    code.remainder = code.flag ? 5'd0 : 5'(mode - MODE_W'(below));
+    return code;
+  endfunction
+
+endpackage

@@ -1,0 +1,168 @@
+// Level slots
+
+module gve_dec_slots
+  import gve_pkg::*;
+  import gve_dec_pkg::*;
+(
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_flush,
+    // Level broadcast
+    input  logic                                       i_level_push,
+    input  level_group_t                               i_level,
+    output logic                                       o_level_ready,
+    // Issued jobs, in issue order
+    input  logic                                       i_info_valid,
+    output logic                                       o_info_ready,
+    input  job_info_t                                  i_info,
+    input  tag_t                                       i_info_tag,
+    // Slot allocation clears the slot status
+    input  logic                                       i_clear_valid,
+    input  logic         [SLOT_W-1:0]                  i_clear_slot,
+    // Slot status
+    output logic         [ SLOTS-1:0]                  o_luma_done,
+    output logic         [ SLOTS-1:0]                  o_chroma_done,
+    output logic         [ SLOTS-1:0][GROUP_IDX_W-1:0] o_luma_top,
+    // Record writer read port
+    input  logic         [SLOT_W-1:0]                  i_read_slot,
+    input  logic         [       2:0]                  i_read_entry,
+    output level_group_t                               o_read_group
+);
+
+  localparam int unsigned INFO_DEPTH = 16;
+
+  // Incoming groups
+  logic               group_valid;
+  logic               group_ready;
+  level_group_t       group;
+
+  logic         [2:0] level_count;
+
+  gve_fifo #(
+      .WIDTH($bits(level_group_t)),
+      .DEPTH(4)
+  ) u_level_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(i_level_push),
+      .o_push_ready(o_level_ready),
+      .i_push_data (i_level),
+      .o_pop_valid (group_valid),
+      .i_pop_ready (group_ready),
+      .o_pop_data  (group),
+      .o_count     (level_count)
+  );
+
+  // Issued jobs waiting for their levels
+  typedef struct packed {
+    tag_t      tag;
+    job_info_t info;
+  } pending_t;
+
+  logic     pending_valid;
+  logic     pending_ready;
+  pending_t pending_in;
+  pending_t pending;
+
+  assign pending_in = '{tag: i_info_tag, info: i_info};
+
+  logic [4:0] pending_count;
+
+  gve_fifo #(
+      .WIDTH($bits(pending_t)),
+      .DEPTH(INFO_DEPTH)
+  ) u_info_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(i_info_valid),
+      .o_push_ready(o_info_ready),
+      .i_push_data (pending_in),
+      .o_pop_valid (pending_valid),
+      .i_pop_ready (pending_ready),
+      .o_pop_data  (pending),
+      .o_count     (pending_count)
+  );
+
+  // Route one group per cycle
+  logic store;
+  logic job_end;
+  logic [2:0] entry;
+
+  assign group_ready = group_valid && pending_valid;
+  assign store = group_ready && (pending.info.run == RUN_STORE);
+  assign job_end = group_ready && group.last && (!pending.info.chroma || group.comp == COMP_CR);
+  assign pending_ready = job_end;
+
+  always_comb begin
+    if (group.comp == COMP_CB) entry = 3'(SLOT_CB);
+    else if (group.comp == COMP_CR) entry = 3'(SLOT_CR);
+    else entry = 3'(group.group[1:0]);
+  end
+
+  // Group storage
+  level_group_t groups_r[SLOTS][SLOT_GROUPS];
+
+  always_ff @(posedge i_clk) begin
+    if (store) groups_r[pending.info.slot][entry] <= group;
+  end
+
+  assign o_read_group = groups_r[i_read_slot][i_read_entry];
+
+  // Slot status
+  logic [SLOTS-1:0] luma_done_r;
+  logic [SLOTS-1:0] chroma_done_r;
+  logic [SLOTS-1:0][GROUP_IDX_W-1:0] luma_top_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      luma_done_r <= '0;
+      chroma_done_r <= '0;
+      luma_top_r <= '0;
+    end else begin
+      if (i_clear_valid) begin
+        luma_done_r[i_clear_slot]   <= 1'b0;
+        chroma_done_r[i_clear_slot] <= 1'b0;
+      end
+      if (store && group.comp == COMP_Y && group.first) begin
+        luma_top_r[pending.info.slot] <= group.group;
+      end
+      if (store && job_end) begin
+        if (pending.info.chroma) chroma_done_r[pending.info.slot] <= 1'b1;
+        else luma_done_r[pending.info.slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_luma_done = luma_done_r;
+  assign o_chroma_done = chroma_done_r;
+  assign o_luma_top = luma_top_r;
+
+  logic unused_count;
+  assign unused_count = ^{level_count, pending_count};
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_group_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      group_ready |-> group.tag == pending.tag)
+  else $error("level group tag out of issue order");
+
+  a_group_has_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      group_valid |-> ##[0:64] pending_valid)
+  else $error("level group without an issued job");
+
+  a_store_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      store |-> group.coded_size inside {TB_4, TB_8})
+  else $error("store job levels larger than a slot");
+
+  a_clear_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_clear_valid && store |-> pending.info.slot != i_clear_slot)
+  else $error("slot cleared while its levels arrive");
+`endif
+
+endmodule

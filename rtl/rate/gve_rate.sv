@@ -1,0 +1,346 @@
+// Rate estimator
+
+module gve_rate
+  import gve_pkg::*;
+  import gve_job_pkg::job_desc_t;
+  import gve_rate_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_flush,
+    input  job_desc_t    i_job_table   [8],
+    // RDO job broadcast
+    input  logic         i_job_push,
+    input  rdo_job_t     i_job,
+    output logic         o_job_ready,
+    // Level broadcast
+    input  logic         i_level_push,
+    input  level_group_t i_level,
+    output logic         o_level_ready,
+    // Results to the decision controller
+    output logic         o_rate_valid,
+    input  logic         i_rate_ready,
+    output rate_result_t o_rate,
+    // Records written to the syntax FIFO
+    input  logic         i_replay_valid,
+    input  syntax_beat_t i_replay,
+    output logic         o_replay_ready,
+    // Gates and bank operations
+    input  logic         i_bank_valid,
+    input  bank_op_t     i_bank_op,
+    output logic         o_bank_ready
+);
+
+  localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned GATE_DEPTH = 8;
+  localparam int unsigned OP_DEPTH = 4;
+  localparam int unsigned LANE_DEPTH = 4;
+
+  // Job parameters travel in the descriptor
+  logic unused_table;
+  assign unused_table = ^{i_job_table[0], i_job_table[1], i_job_table[2], i_job_table[3],
+                          i_job_table[4], i_job_table[5], i_job_table[6], i_job_table[7]};
+
+  // Descriptors
+  logic job_valid;
+  logic job_pop;
+  rdo_job_t job;
+  logic [2:0] job_count;
+
+  gve_fifo #(
+      .WIDTH($bits(rdo_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(i_job_push),
+      .o_push_ready(o_job_ready),
+      .i_push_data (i_job),
+      .o_pop_valid (job_valid),
+      .i_pop_ready (job_pop),
+      .o_pop_data  (job),
+      .o_count     (job_count)
+  );
+
+  // Levels
+  logic level_valid;
+  logic level_pop;
+  level_group_t level;
+  logic [2:0] level_count;
+
+  gve_fifo #(
+      .WIDTH($bits(level_group_t)),
+      .DEPTH(4)
+  ) u_level_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(i_level_push),
+      .o_push_ready(o_level_ready),
+      .i_push_data (i_level),
+      .o_pop_valid (level_valid),
+      .i_pop_ready (level_pop),
+      .o_pop_data  (level),
+      .o_count     (level_count)
+  );
+
+  // Bank channel: gates to the cost engine, operations to each half
+  logic gate_push;
+  logic luma_op_push;
+  logic chroma_op_push;
+  logic gate_ready;
+  logic luma_op_ready;
+  logic chroma_op_ready;
+
+  assign o_bank_ready = gate_ready && luma_op_ready && chroma_op_ready;
+  assign gate_push = i_bank_valid && (i_bank_op.kind == BANK_GATE);
+  assign luma_op_push = i_bank_valid && (i_bank_op.kind != BANK_GATE) && i_bank_op.luma;
+  assign chroma_op_push = i_bank_valid && (i_bank_op.kind != BANK_GATE) && i_bank_op.chroma;
+
+  logic gate_valid;
+  bank_op_t gate;
+  logic [3:0] gate_count;
+
+  gve_fifo #(
+      .WIDTH($bits(bank_op_t)),
+      .DEPTH(GATE_DEPTH)
+  ) u_gate_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(gate_push),
+      .o_push_ready(gate_ready),
+      .i_push_data (i_bank_op),
+      .o_pop_valid (gate_valid),
+      .i_pop_ready (job_pop),
+      .o_pop_data  (gate),
+      .o_count     (gate_count)
+  );
+
+  logic luma_op_valid;
+  logic luma_op_pop;
+  bank_op_t luma_op;
+  logic [2:0] luma_op_count;
+  logic chroma_op_valid;
+  logic chroma_op_pop;
+  bank_op_t chroma_op;
+  logic [2:0] chroma_op_count;
+
+  gve_fifo #(
+      .WIDTH($bits(bank_op_t)),
+      .DEPTH(OP_DEPTH)
+  ) u_luma_op_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(luma_op_push),
+      .o_push_ready(luma_op_ready),
+      .i_push_data (i_bank_op),
+      .o_pop_valid (luma_op_valid),
+      .i_pop_ready (luma_op_pop),
+      .o_pop_data  (luma_op),
+      .o_count     (luma_op_count)
+  );
+
+  gve_fifo #(
+      .WIDTH($bits(bank_op_t)),
+      .DEPTH(OP_DEPTH)
+  ) u_chroma_op_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(chroma_op_push),
+      .o_push_ready(chroma_op_ready),
+      .i_push_data (i_bank_op),
+      .o_pop_valid (chroma_op_valid),
+      .i_pop_ready (chroma_op_pop),
+      .o_pop_data  (chroma_op),
+      .o_count     (chroma_op_count)
+  );
+
+  // Replay: headers to both lanes, groups to the lane of their component
+  logic luma_beat_ready;
+  logic chroma_beat_ready;
+  logic luma_beat_push;
+  logic chroma_beat_push;
+
+  assign o_replay_ready = luma_beat_ready && chroma_beat_ready;
+  assign luma_beat_push = i_replay_valid && o_replay_ready &&
+      (!i_replay.is_group || i_replay.group.comp == COMP_Y);
+  assign chroma_beat_push = i_replay_valid && o_replay_ready &&
+      (!i_replay.is_group || i_replay.group.comp != COMP_Y);
+
+  logic luma_beat_valid;
+  logic luma_beat_pop;
+  syntax_beat_t luma_beat;
+  logic [2:0] luma_beat_count;
+  logic chroma_beat_valid;
+  logic chroma_beat_pop;
+  syntax_beat_t chroma_beat;
+  logic [2:0] chroma_beat_count;
+
+  gve_fifo #(
+      .WIDTH($bits(syntax_beat_t)),
+      .DEPTH(LANE_DEPTH)
+  ) u_luma_beat_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(luma_beat_push),
+      .o_push_ready(luma_beat_ready),
+      .i_push_data (i_replay),
+      .o_pop_valid (luma_beat_valid),
+      .i_pop_ready (luma_beat_pop),
+      .o_pop_data  (luma_beat),
+      .o_count     (luma_beat_count)
+  );
+
+  gve_fifo #(
+      .WIDTH($bits(syntax_beat_t)),
+      .DEPTH(LANE_DEPTH)
+  ) u_chroma_beat_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(chroma_beat_push),
+      .o_push_ready(chroma_beat_ready),
+      .i_push_data (i_replay),
+      .o_pop_valid (chroma_beat_valid),
+      .i_pop_ready (chroma_beat_pop),
+      .o_pop_data  (chroma_beat),
+      .o_count     (chroma_beat_count)
+  );
+
+  // Replay lanes
+  logic luma_op_apply;
+  bank_kind_e luma_op_kind;
+  logic luma_update_valid;
+  ctx_bin_t luma_update;
+  seq_t luma_count;
+  logic chroma_op_apply;
+  bank_kind_e chroma_op_kind;
+  logic chroma_update_valid;
+  ctx_bin_t chroma_update;
+  seq_t chroma_count;
+
+  gve_rate_lane #(
+      .CHROMA(1'b0)
+  ) u_luma_lane (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_beat_valid  (luma_beat_valid),
+      .o_beat_ready  (luma_beat_pop),
+      .i_beat        (luma_beat),
+      .i_op_valid    (luma_op_valid),
+      .o_op_ready    (luma_op_pop),
+      .i_op          (luma_op),
+      .o_op_apply    (luma_op_apply),
+      .o_op_kind     (luma_op_kind),
+      .o_update_valid(luma_update_valid),
+      .o_update      (luma_update),
+      .o_count       (luma_count)
+  );
+
+  gve_rate_lane #(
+      .CHROMA(1'b1)
+  ) u_chroma_lane (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_beat_valid  (chroma_beat_valid),
+      .o_beat_ready  (chroma_beat_pop),
+      .i_beat        (chroma_beat),
+      .i_op_valid    (chroma_op_valid),
+      .o_op_ready    (chroma_op_pop),
+      .i_op          (chroma_op),
+      .o_op_apply    (chroma_op_apply),
+      .o_op_kind     (chroma_op_kind),
+      .o_update_valid(chroma_update_valid),
+      .o_update      (chroma_update),
+      .o_count       (chroma_count)
+  );
+
+  // Banks
+  logic freeze;
+  bank_e freeze_bank;
+  logic freeze_chroma;
+  logic [NUM_CTX_LUMA-1:0][PROB_W-1:0] frozen;
+
+  gve_rate_banks u_banks (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_flush              (i_flush),
+      .i_luma_update_valid  (luma_update_valid),
+      .i_luma_update        (luma_update),
+      .i_chroma_update_valid(chroma_update_valid),
+      .i_chroma_update      (chroma_update),
+      .i_luma_op_valid      (luma_op_apply),
+      .i_luma_op            (luma_op_kind),
+      .i_chroma_op_valid    (chroma_op_apply),
+      .i_chroma_op          (chroma_op_kind),
+      .i_freeze             (freeze),
+      .i_freeze_bank        (freeze_bank),
+      .i_freeze_chroma      (freeze_chroma),
+      .o_frozen             (frozen)
+  );
+
+  // Cost engine
+  gve_rate_cost u_cost (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_job_valid      (job_valid),
+      .i_job            (job),
+      .i_gate_valid     (gate_valid),
+      .i_gate           (gate),
+      .o_job_pop        (job_pop),
+      .i_level_valid    (level_valid),
+      .i_level          (level),
+      .o_level_pop      (level_pop),
+      .i_luma_count     (luma_count),
+      .i_chroma_count   (chroma_count),
+      .i_luma_op_valid  (luma_op_valid),
+      .i_luma_op_seq    (luma_op.seq),
+      .i_chroma_op_valid(chroma_op_valid),
+      .i_chroma_op_seq  (chroma_op.seq),
+      .o_freeze         (freeze),
+      .o_freeze_bank    (freeze_bank),
+      .o_freeze_chroma  (freeze_chroma),
+      .i_frozen         (frozen),
+      .o_rate_valid     (o_rate_valid),
+      .i_rate_ready     (i_rate_ready),
+      .o_rate           (o_rate)
+  );
+
+  logic unused_counts;
+  assign unused_counts = ^{job_count, level_count, gate_count, luma_op_count, chroma_op_count,
+                           luma_beat_count, chroma_beat_count};
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_job_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_job_push |-> o_job_ready)
+  else $error("RDO job pushed into a full FIFO");
+
+  a_level_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_level_push |-> o_level_ready)
+  else $error("level group pushed into a full FIFO");
+
+  a_bank_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_bank_valid |-> o_bank_ready)
+  else $error("bank entry pushed into a full FIFO");
+
+  a_gate_with_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) gate_push == i_job_push)
+  else $error("gate and RDO job pushed apart");
+
+  a_result_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_rate_valid && i_rate_ready |-> job_valid && o_rate.tag == job.tag)
+  else $error("rate result out of issue order");
+`endif
+
+endmodule

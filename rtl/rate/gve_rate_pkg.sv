@@ -1,0 +1,95 @@
+// Rate estimator types
+
+package gve_rate_pkg;
+
+  import gve_pkg::*;
+
+  // The rate estimator and the decision controller each use part of these
+  /* verilator lint_off UNUSEDPARAM */
+
+  // Record sequence numbers count CU records replayed into a bank half
+  localparam int unsigned SEQ_W = 8;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  // Bank channel entries from the decision controller
+  // A gate travels with every RDO job and names the record count that the
+  // job's half must reach before the job is costed. The other kinds are bank
+  // operations that a half applies when its replay count reaches seq.
+  typedef enum logic [2:0] {
+    BANK_GATE         = 3'd0,
+    BANK_SNAP_QUAD    = 3'd1,
+    BANK_SNAP_CTU     = 3'd2,
+    BANK_RESTORE_QUAD = 3'd3,
+    BANK_RESTORE_CTU  = 3'd4,
+    BANK_RESET        = 3'd5
+  } bank_kind_e;
+
+  typedef struct packed {
+    bank_kind_e kind;
+    logic       luma;
+    logic       chroma;
+    seq_t       seq;
+  } bank_op_t;
+
+  // One context bin applied by a replay lane
+  typedef struct packed {
+    ctx_idx_t ctx;
+    logic     value;
+  } ctx_bin_t;
+
+  // Cost engine bin list
+  localparam int unsigned COST_BINS = 42;
+  localparam int unsigned COST_LANES = COST_BINS / 2;
+  localparam int unsigned COST_SUM_W = 16;
+  localparam int unsigned BYPASS_W = 10;
+
+  typedef struct packed {
+    logic     valid;
+    ctx_idx_t ctx;
+    logic     value;
+  } cost_bin_t;
+
+  // Slot indices inside the bin list
+  localparam int unsigned BIN_CBF = 0;
+  localparam int unsigned BIN_HEAD = 1;
+  localparam int unsigned BIN_LAST = 1;
+  localparam int unsigned BIN_CSBF = 15;
+  localparam int unsigned BIN_SIG = 16;
+  localparam int unsigned BIN_GT1 = 32;
+  localparam int unsigned BIN_GT2 = 40;
+
+  // Modular comparison of record counts
+  function automatic logic seq_reached(input seq_t count, input seq_t target);
+    seq_t difference;
+    difference = count - target;
+    return !difference[SEQ_W-1];
+  endfunction
+
+  // Context adaptation after one bin
+  function automatic ctx_state_t ctx_update(input ctx_state_t state, input logic value);
+    ctx_state_t next;
+    logic [PROB_W:0] headroom;
+    logic [PROB_W-1:0] step;
+    headroom = (PROB_W + 1)'(32768) - (PROB_W + 1)'(state.prob);
+    if (value) begin
+      step = (state.count < 2'd3) ? PROB_W'(headroom >> 4) : PROB_W'(headroom >> 7);
+      next.prob = state.prob + step;
+    end else begin
+      step = (state.count < 2'd3) ? (state.prob >> 4) : (state.prob >> 7);
+      next.prob = state.prob - step;
+    end
+    next.count = (state.count == 2'd3) ? 2'd3 : state.count + 2'd1;
+    return next;
+  endfunction
+
+  function automatic ctx_state_t ctx_initial(input ctx_idx_t index);
+    ctx_state_t state;
+    state.prob  = {CTX_INIT[index], 7'd0};
+    state.count = '0;
+    return state;
+  endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
