@@ -13,7 +13,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 KNOWN_ISSUES := dv/known_issues.txt
 
 # Shipped tops, each linted and elaborated on its own
-LINT_TOPS := gve_fifo gve_skid gve_ram_sp gve_ram_1r1w gve_bin gve_xfm gve_inv gve_cabac gve_fetch gve_dec gve_rate
+LINT_TOPS := gve_fifo gve_skid gve_ram_sp gve_ram_1r1w gve_bin gve_xfm gve_inv gve_cabac gve_fetch gve_dec gve_rate gve_regs gve_pack
 
 COMMON_SOURCES := \
 	rtl/common/gve_fifo.sv \

@@ -954,8 +954,9 @@ AXI4 usage
      - 1 to 16 beats, within the ring
    * - Recon writes
      - 1
-     - One burst per CTU row segment of one plane: up to 4 beats for luma and
-       up to 2 beats for chroma
+     - One or two bursts per CTU row segment of one plane, because the recon
+       is written quadrant by quadrant: up to 4 beats for luma and up to 2
+       beats for chroma in all
 
 All addresses are 8-byte aligned, all bursts are INCR with 8-byte beats, and no
 burst crosses a 4 KB boundary. A row segment that would cross one is split into
@@ -1005,7 +1006,9 @@ ahead of ``RING_WPTR`` by the bytes of outstanding bursts) only while
 reaches ``RING_RPTR`` from behind, and at most ``RING_SIZE - 8`` bytes are
 unread. A full ring is not an error. The packer waits, and the pipeline stalls
 behind it until you advance ``RING_RPTR``. Recon writes never wait for ring
-space.
+space. Because you consume a slice only after its record, a slice must fit in
+``RING_SIZE - 8`` bytes. A longer slice stalls the block until you abort, so
+choose the ring size for the largest slice you push.
 
 You consume a slice by reading ``LENGTH`` bytes from ``OFFSET``, wrapping at
 ``RING_SIZE``, and then writing ``RING_RPTR`` to the end of its padding, which

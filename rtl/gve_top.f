@@ -57,3 +57,12 @@ rtl/dec/gve_dec_record.sv
 rtl/dec/gve_dec_sfifo.sv
 rtl/dec/gve_dec_sched.sv
 rtl/dec/gve_dec.sv
+rtl/regs/gve_regs_pkg.sv
+rtl/regs/gve_regs_queue.sv
+rtl/regs/gve_regs.sv
+rtl/pack/gve_pack_pkg.sv
+rtl/pack/gve_pack_stream.sv
+rtl/pack/gve_pack_bursts.sv
+rtl/pack/gve_pack_recon.sv
+rtl/pack/gve_pack_axi.sv
+rtl/pack/gve_pack.sv

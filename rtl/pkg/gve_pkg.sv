@@ -420,13 +420,14 @@ package gve_pkg;
   } nbr_info_t;
 
   // Reconstruction write-out to memory, one row segment of up to 8 samples
+  // with a strobe per sample
   typedef struct packed {
-    job_idx_t             job;
+    ctu_tag_t             ctu;
     comp_e                comp;
     logic [PIC_DIM_W-1:0] x;
     logic [PIC_DIM_W-1:0] y;
-    logic [3:0]           count;
     pix_row_t             samples;
+    logic [LANES-1:0]     strobe;
     logic                 ctu_last;
   } writeout_beat_t;
 
