@@ -348,6 +348,45 @@ module gve_fetch
 
   // Assertions
 `ifndef SYNTHESIS
+  logic [28:0] burst_plane_base;
+  logic [12:0] burst_plane_stride;
+  logic [10:0] burst_plane_rows;
+  logic [31:0] burst_first_offset;
+  logic [31:0] burst_last_offset;
+  logic [31:0] burst_plane_words;
+
+  // Locate the plane of the issued burst
+  always_comb begin
+    case (burst.plane)
+      PLANE_CB: begin
+        burst_plane_base   = i_job_table[burst.job].src_cb_base;
+        burst_plane_stride = i_job_table[burst.job].src_cb_stride;
+        burst_plane_rows   = i_job_table[burst.job].height >> 1;
+      end
+      PLANE_CR: begin
+        burst_plane_base   = i_job_table[burst.job].src_cr_base;
+        burst_plane_stride = i_job_table[burst.job].src_cr_stride;
+        burst_plane_rows   = i_job_table[burst.job].height >> 1;
+      end
+      default: begin
+        burst_plane_base   = i_job_table[burst.job].src_y_base;
+        burst_plane_stride = i_job_table[burst.job].src_y_stride;
+        burst_plane_rows   = i_job_table[burst.job].height;
+      end
+    endcase
+  end
+
+  // Check the first and last beat. An address below the plane base wraps to a
+  // large offset, so it fails as well.
+  assign burst_first_offset = 32'(burst_addr - burst_plane_base);
+  assign burst_last_offset  = burst_first_offset + 32'(burst.len);
+  assign burst_plane_words  = 32'(burst_plane_rows) * 32'(burst_plane_stride);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      burst_valid && burst_ready && !i_flush |->
+      burst_first_offset < burst_plane_words && burst_last_offset < burst_plane_words)
+  else $error("gve_fetch: source read outside the picture rows of job %0d", burst.job);
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_push |-> o_job_ready)
   else $error("gve_fetch: job pushed while a descriptor queue is full");
 

@@ -330,7 +330,7 @@ module gve_fetch_walk
       ctu_stride_r <= walk_stride_r;
       cols_y_r <= (walk_wrem8_r >= 8'd4) ? 3'd4 : walk_wrem8_r[2:0];
       cols_c_r <= (walk_wrem8_r >= 8'd3) ? 2'd2 : 2'd1;
-      rows_y_m1_r <= (walk_hrem8_r >= 8'd4) ? 5'd31 : {walk_hrem8_r[1:0], 3'b111};
+      rows_y_m1_r <= (walk_hrem8_r >= 8'd4) ? 5'd31 : {walk_hrem8_r[1:0] - 2'd1, 3'b111};
     end else if (burst_fire) begin
       if (split && !part_r) begin
         part_r <= 1'b1;
