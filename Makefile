@@ -13,7 +13,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 KNOWN_ISSUES := dv/known_issues.txt
 
 # Shipped tops, each linted and elaborated on its own
-LINT_TOPS := gve_fifo gve_skid gve_ram_sp gve_ram_1r1w gve_bin gve_xfm gve_inv gve_cabac gve_fetch gve_dec gve_rate gve_regs gve_pack
+LINT_TOPS := gve_top
 
 COMMON_SOURCES := \
 	rtl/common/gve_fifo.sv \
@@ -152,4 +152,4 @@ pnr:
 	@echo "pnr: $(SYN_TOP), log in $(SYN_WORK)/$@.log"
 	@$(SYN_FLOW) finish > $(SYN_WORK)/$@.log 2>&1 \
 		|| { tail -40 $(SYN_WORK)/$@.log; echo "FAIL pnr $(SYN_TOP)"; exit 1; }
-	@$(PYTHON) syn/pnr_report.py $(SYN_TOP) $(SYN_LOGS) $(SYN_REPORTS)
+	@$(PYTHON) syn/pnr_report.py $(SYN_TOP) $(SYN_LOGS)

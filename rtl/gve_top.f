@@ -66,3 +66,17 @@ rtl/pack/gve_pack_bursts.sv
 rtl/pack/gve_pack_recon.sv
 rtl/pack/gve_pack_axi.sv
 rtl/pack/gve_pack.sv
+rtl/nbr/gve_nbr_pkg.sv
+rtl/intra/gve_intra_pkg.sv
+rtl/nbr/gve_nbr_edge.sv
+rtl/nbr/gve_nbr_query.sv
+rtl/nbr/gve_nbr_recon.sv
+rtl/nbr/gve_nbr_ref.sv
+rtl/nbr/gve_nbr_commit.sv
+rtl/nbr/gve_nbr_wout.sv
+rtl/nbr/gve_nbr.sv
+rtl/intra/gve_intra_line.sv
+rtl/intra/gve_intra_pred.sv
+rtl/intra/gve_intra_core.sv
+rtl/intra/gve_intra.sv
+rtl/gve_top.sv
