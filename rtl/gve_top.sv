@@ -86,9 +86,11 @@ module gve_top
   logic                             err_read_valid;
   job_idx_t                         err_read_job;
   logic           [            1:0] err_read_resp;
+  logic           [           31:0] err_read_addr;
   logic                             err_write_valid;
   job_idx_t                         err_write_job;
   logic           [            1:0] err_write_resp;
+  logic           [           31:0] err_write_addr;
   logic                             err_stream_valid;
   job_idx_t                         err_stream_job;
   cand_cause_e                      err_stream_cause;
@@ -238,9 +240,11 @@ module gve_top
       .i_err_read_valid  (err_read_valid),
       .i_err_read_job    (err_read_job),
       .i_err_read_resp   (err_read_resp),
+      .i_err_read_addr   (err_read_addr),
       .i_err_write_valid (err_write_valid),
       .i_err_write_job   (err_write_job),
       .i_err_write_resp  (err_write_resp),
+      .i_err_write_addr  (err_write_addr),
       .i_err_stream_valid(err_stream_valid),
       .i_err_stream_job  (err_stream_job),
       .i_err_stream_cause(err_stream_cause),
@@ -310,6 +314,7 @@ module gve_top
       .o_err_read_valid   (err_read_valid),
       .o_err_read_job     (err_read_job),
       .o_err_read_resp    (err_read_resp),
+      .o_err_read_addr    (err_read_addr),
       .o_err_stream_valid (err_stream_valid),
       .o_err_stream_job   (err_stream_job),
       .o_err_stream_cause (err_stream_cause)
@@ -600,7 +605,8 @@ module gve_top
       .o_idle           (pack_idle),
       .o_err_write_valid(err_write_valid),
       .o_err_write_job  (err_write_job),
-      .o_err_write_resp (err_write_resp)
+      .o_err_write_resp (err_write_resp),
+      .o_err_write_addr (err_write_addr)
   );
 
 endmodule

@@ -73,6 +73,7 @@ module gve_fetch
     output logic               o_err_read_valid,
     output job_idx_t           o_err_read_job,
     output logic        [ 1:0] o_err_read_resp,
+    output logic        [31:0] o_err_read_addr,
     output logic               o_err_stream_valid,
     output job_idx_t           o_err_stream_job,
     output cand_cause_e        o_err_stream_cause
@@ -171,6 +172,7 @@ module gve_fetch
       .o_err_valid  (o_err_read_valid),
       .o_err_job    (o_err_read_job),
       .o_err_resp   (o_err_read_resp),
+      .o_err_addr   (o_err_read_addr),
       .o_idle       (o_idle)
   );
 

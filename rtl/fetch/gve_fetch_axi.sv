@@ -39,14 +39,17 @@ module gve_fetch_axi
     output logic              o_err_valid,
     output job_idx_t          o_err_job,
     output logic       [ 1:0] o_err_resp,
+    output logic       [31:0] o_err_addr,
     output logic              o_idle
 );
 
   localparam logic [READ_COUNT_W-1:0] READ_LIMIT = READ_COUNT_W'(MAX_READS);
+  localparam int BURST_ADDR_W = 29;
+  localparam int INFO_W = BURST_ADDR_W + $bits(burst_t);
 
   logic active_r;
   logic ar_valid_r;
-  logic [28:0] ar_addr_r;
+  logic [BURST_ADDR_W-1:0] ar_addr_r;
   logic [1:0] ar_len_r;
   logic ar_free;
   logic ar_load;
@@ -57,7 +60,9 @@ module gve_fetch_axi
   // Outstanding burst records
   logic info_push_ready;
   logic info_valid;
+  logic [INFO_W-1:0] info_data;
   burst_t info;
+  logic [BURST_ADDR_W-1:0] info_addr;
   logic info_pop;
   logic [READ_COUNT_W-1:0] info_count;
 
@@ -79,6 +84,7 @@ module gve_fetch_axi
   logic err_valid_r;
   job_idx_t err_job_r;
   logic [1:0] err_resp_r;
+  logic [BURST_ADDR_W-1:0] err_addr_r;
   logic idle_r;
   word_addr_t word_addr;
   logic unused_rid;
@@ -154,9 +160,9 @@ module gve_fetch_axi
   assign o_axi_rready = active_r;
   assign o_idle = idle_r;
 
-  // Remember each burst until its last beat
+  // Remember each burst and its address until its last beat
   gve_fifo #(
-      .WIDTH($bits(burst_t)),
+      .WIDTH(INFO_W),
       .DEPTH(MAX_READS)
   ) u_info (
       .i_clk       (i_clk),
@@ -164,12 +170,14 @@ module gve_fetch_axi
       .i_flush     (i_flush),
       .i_push_valid(ar_load),
       .o_push_ready(info_push_ready),
-      .i_push_data (i_burst),
+      .i_push_data ({i_burst_addr, i_burst}),
       .o_pop_valid (info_valid),
       .i_pop_ready (info_pop),
-      .o_pop_data  (info),
+      .o_pop_data  (info_data),
       .o_count     (info_count)
   );
+
+  assign {info_addr, info} = info_data;
 
   // Register each read beat
   always_ff @(posedge i_clk) begin
@@ -246,6 +254,7 @@ module gve_fetch_axi
       write_data_r <= {beat_data_r, gather_r[2][column], gather_r[1][column], gather_r[0][column]};
       err_job_r <= info.job;
       err_resp_r <= beat_resp_r;
+      err_addr_r <= info_addr;
     end
   end
 
@@ -258,11 +267,45 @@ module gve_fetch_axi
   assign o_err_valid = err_valid_r;
   assign o_err_job = err_job_r;
   assign o_err_resp = err_resp_r;
+  assign o_err_addr = {err_addr_r, 3'b000};
 
   assign unused_rid = ^{i_axi_rid, info_valid};
 
   // Assertions
 `ifndef SYNTHESIS
+  logic [31:0] accepted_addr_r[MAX_READS];
+  logic [$clog2(MAX_READS)-1:0] accepted_head_r;
+  logic [$clog2(MAX_READS)-1:0] accepted_tail_r;
+  logic [31:0] oldest_addr;
+
+  // Track accepted read addresses in return order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      accepted_head_r <= '0;
+      accepted_tail_r <= '0;
+    end else begin
+      if (ar_fire) begin
+        accepted_tail_r <= accepted_tail_r + 1'b1;
+      end
+      if (info_pop) begin
+        accepted_head_r <= accepted_head_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_fire) begin
+      accepted_addr_r[accepted_tail_r] <= o_axi_araddr;
+    end
+  end
+
+  assign oldest_addr = accepted_addr_r[accepted_head_r];
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_valid_r && beat_resp_r[1] |=> o_err_addr == $past(
+      oldest_addr
+  ))
+  else $error("gve_fetch_axi: error address is not that of the oldest outstanding read");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(

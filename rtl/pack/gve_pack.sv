@@ -44,7 +44,8 @@ module gve_pack
     output logic                            o_idle,
     output logic                            o_err_write_valid,
     output gve_pkg::job_idx_t               o_err_write_job,
-    output logic                     [ 1:0] o_err_write_resp
+    output logic                     [ 1:0] o_err_write_resp,
+    output logic                     [31:0] o_err_write_addr
 );
 
   logic word_valid;
@@ -169,7 +170,8 @@ module gve_pack
       .o_idle              (o_idle),
       .o_err_write_valid   (o_err_write_valid),
       .o_err_write_job     (o_err_write_job),
-      .o_err_write_resp    (o_err_write_resp)
+      .o_err_write_resp    (o_err_write_resp),
+      .o_err_write_addr    (o_err_write_addr)
   );
 
 endmodule

@@ -52,7 +52,8 @@ module gve_pack_axi
     output logic                            o_idle,
     output logic                            o_err_write_valid,
     output gve_pkg::job_idx_t               o_err_write_job,
-    output logic                     [ 1:0] o_err_write_resp
+    output logic                     [ 1:0] o_err_write_resp,
+    output offset_t                         o_err_write_addr
 );
 
   localparam int DIFF_WIDTH = OFFSET_WIDTH + 1;
@@ -60,6 +61,8 @@ module gve_pack_axi
   localparam int ORDER_COUNT_WIDTH = $clog2(ORDER_DEPTH + 1);
   localparam int SLICE_COUNT_WIDTH = $clog2(gve_job_pkg::QUEUE_DEPTH + 1);
   localparam int PENDING_COUNT_WIDTH = $clog2(gve_job_pkg::AXI_MAX_WRITES_PER_ID + 1);
+  localparam int STREAM_ENTRY_WIDTH = WORD_ADDR_WIDTH + $bits(stream_pending_t);
+  localparam int RECON_ENTRY_WIDTH = WORD_ADDR_WIDTH + $bits(recon_pending_t);
   localparam logic [OUTSTANDING_WIDTH-1:0] MAX_OUTSTANDING =
       OUTSTANDING_WIDTH'(gve_job_pkg::AXI_MAX_WRITES_PER_ID);
   localparam logic [2:0] AXI_SIZE_8_BYTES = 3'd3;
@@ -123,10 +126,14 @@ module gve_pack_axi
   offset_t wrptr_nxt;
   logic stream_pending_valid;
   logic stream_pending_ready;
+  logic [STREAM_ENTRY_WIDTH-1:0] stream_pending_entry;
   stream_pending_t stream_pending;
+  word_addr_t stream_pending_addr;
   logic recon_pending_valid;
   logic recon_pending_ready;
+  logic [RECON_ENTRY_WIDTH-1:0] recon_pending_entry;
   recon_pending_t recon_pending;
+  word_addr_t recon_pending_addr;
   logic stream_pending_push_ready;
   logic recon_pending_push_ready;
   logic [PENDING_COUNT_WIDTH-1:0] stream_pending_count;
@@ -134,6 +141,7 @@ module gve_pack_axi
   logic err_valid_r;
   gve_pkg::job_idx_t err_job_r;
   logic [1:0] err_resp_r;
+  word_addr_t err_addr_r;
   logic write_error_r;
 
   // Completion
@@ -284,7 +292,7 @@ module gve_pack_axi
     end
   end
 
-  // Match responses to bursts in order per ID
+  // Match responses to bursts in order per ID, keeping each burst's address for error reports
   assign b_fire = i_axi_bvalid && o_axi_bready;
   assign b_recon = (i_axi_bid == gve_job_pkg::AXI_ID_RECON);
   assign b_error = i_axi_bresp[1];
@@ -292,7 +300,7 @@ module gve_pack_axi
   assign recon_pending_ready = b_fire && b_recon;
 
   gve_fifo #(
-      .WIDTH($bits(stream_pending_t)),
+      .WIDTH(STREAM_ENTRY_WIDTH),
       .DEPTH(gve_job_pkg::AXI_MAX_WRITES_PER_ID)
   ) u_stream_pending_fifo (
       .i_clk       (i_clk),
@@ -300,15 +308,15 @@ module gve_pack_axi
       .i_flush     (i_flush),
       .i_push_valid(aw_fire && (aw_source_r == SOURCE_STREAM)),
       .o_push_ready(stream_pending_push_ready),
-      .i_push_data (aw_stream_r),
+      .i_push_data ({aw_addr_r[OFFSET_WIDTH-1:BYTE_INDEX_WIDTH], aw_stream_r}),
       .o_pop_valid (stream_pending_valid),
       .i_pop_ready (stream_pending_ready),
-      .o_pop_data  (stream_pending),
+      .o_pop_data  (stream_pending_entry),
       .o_count     (stream_pending_count)
   );
 
   gve_fifo #(
-      .WIDTH($bits(recon_pending_t)),
+      .WIDTH(RECON_ENTRY_WIDTH),
       .DEPTH(gve_job_pkg::AXI_MAX_WRITES_PER_ID)
   ) u_recon_pending_fifo (
       .i_clk       (i_clk),
@@ -316,12 +324,15 @@ module gve_pack_axi
       .i_flush     (i_flush),
       .i_push_valid(aw_fire && (aw_source_r == SOURCE_RECON)),
       .o_push_ready(recon_pending_push_ready),
-      .i_push_data (aw_recon_r),
+      .i_push_data ({aw_addr_r[OFFSET_WIDTH-1:BYTE_INDEX_WIDTH], aw_recon_r}),
       .o_pop_valid (recon_pending_valid),
       .i_pop_ready (recon_pending_ready),
-      .o_pop_data  (recon_pending),
+      .o_pop_data  (recon_pending_entry),
       .o_count     (recon_pending_count)
   );
+
+  assign {stream_pending_addr, stream_pending} = stream_pending_entry;
+  assign {recon_pending_addr, recon_pending}   = recon_pending_entry;
 
   // Advance the write pointer on bitstream responses
   always_comb begin
@@ -401,6 +412,7 @@ module gve_pack_axi
     if (b_fire) begin
       err_job_r  <= b_recon ? recon_pending.job : stream_pending.job;
       err_resp_r <= i_axi_bresp;
+      err_addr_r <= b_recon ? recon_pending_addr : stream_pending_addr;
     end
     if (done_join) begin
       done_job_r <= i_slice.job;
@@ -434,11 +446,52 @@ module gve_pack_axi
   assign o_err_write_valid = err_valid_r;
   assign o_err_write_job = err_job_r;
   assign o_err_write_resp = err_resp_r;
+  assign o_err_write_addr = {err_addr_r, {BYTE_INDEX_WIDTH{1'b0}}};
   assign o_idle = !aw_valid_r && !w_valid_r && !order_valid && (stream_outstanding_r == '0)
       && (recon_outstanding_r == '0);
 
   // Assertions
 `ifndef SYNTHESIS
+  localparam int TRACK_DEPTH = gve_job_pkg::AXI_MAX_WRITES_PER_ID;
+  localparam int TRACK_PTR_WIDTH = $clog2(TRACK_DEPTH);
+
+  offset_t accepted_addr_r[2][TRACK_DEPTH];
+  logic [TRACK_PTR_WIDTH-1:0] accepted_head_r[2];
+  logic [TRACK_PTR_WIDTH-1:0] accepted_tail_r[2];
+  logic aw_recon;
+  offset_t oldest_addr;
+
+  // Track accepted write addresses per ID in response order
+  assign aw_recon = (o_axi_awid == gve_job_pkg::AXI_ID_RECON);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      accepted_head_r <= '{default: '0};
+      accepted_tail_r <= '{default: '0};
+    end else begin
+      if (aw_fire) begin
+        accepted_tail_r[aw_recon] <= accepted_tail_r[aw_recon] + 1'b1;
+      end
+      if (b_fire) begin
+        accepted_head_r[b_recon] <= accepted_head_r[b_recon] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_fire) begin
+      accepted_addr_r[aw_recon][accepted_tail_r[aw_recon]] <= o_axi_awaddr;
+    end
+  end
+
+  assign oldest_addr = accepted_addr_r[b_recon][accepted_head_r[b_recon]];
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_fire && b_error |=> o_err_write_addr == $past(
+      oldest_addr
+  ))
+  else $error("gve_pack_axi: error address is not that of the oldest burst of its ID");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
       o_axi_awid

@@ -35,9 +35,11 @@ module gve_regs
     input  logic                                   i_err_read_valid,
     input  gve_pkg::job_idx_t                      i_err_read_job,
     input  logic              [AXI_RESP_WIDTH-1:0] i_err_read_resp,
+    input  logic              [    ADDR_WIDTH-1:0] i_err_read_addr,
     input  logic                                   i_err_write_valid,
     input  gve_pkg::job_idx_t                      i_err_write_job,
     input  logic              [AXI_RESP_WIDTH-1:0] i_err_write_resp,
+    input  logic              [    ADDR_WIDTH-1:0] i_err_write_addr,
     input  logic                                   i_err_stream_valid,
     input  gve_pkg::job_idx_t                      i_err_stream_job,
     input  cand_cause_e                            i_err_stream_cause,
@@ -83,6 +85,8 @@ module gve_regs
   push_check_t err_push_nxt;
   logic [REG_WIDTH-1:0] err_job_r;
   logic [REG_WIDTH-1:0] err_job_nxt;
+  logic [ADDR_WIDTH-1:0] err_addr_r;
+  logic [ADDR_WIDTH-1:0] err_addr_nxt;
 
   // Ring
   logic [ADDR_WIDTH-1:RING_FIELD_LSB] ring_base_r;
@@ -141,6 +145,7 @@ module gve_regs
   logic abort_start;
   abort_error_t abort_error;
   logic [AXI_RESP_WIDTH-1:0] error_resp;
+  logic [ADDR_WIDTH-1:0] error_addr;
   cand_cause_e error_cause;
 
   // Queue side
@@ -272,15 +277,18 @@ module gve_regs
   always_comb begin
     abort_error = '0;
     error_resp  = '0;
+    error_addr  = '0;
     error_cause = CAUSE_NONE;
     if (i_err_write_valid) begin
       abort_error.job = i_err_write_job;
       abort_error.code = JOB_WRITE_ERROR;
       error_resp = i_err_write_resp;
+      error_addr = i_err_write_addr;
     end else if (i_err_read_valid) begin
       abort_error.job = i_err_read_job;
       abort_error.code = JOB_READ_ERROR;
       error_resp = i_err_read_resp;
+      error_addr = i_err_read_addr;
     end else begin
       abort_error.job = i_err_stream_job;
       abort_error.code = JOB_MALFORMED;
@@ -318,6 +326,7 @@ module gve_regs
     err_status_nxt = err_status_r;
     err_push_nxt = err_push_r;
     err_job_nxt = err_job_r;
+    err_addr_nxt = err_addr_r;
     ring_base_nxt = ring_base_r;
     ring_size_nxt = ring_size_r;
     ring_rdptr_nxt = ring_rdptr_r;
@@ -365,6 +374,7 @@ module gve_regs
       err_job_nxt[ERR_JOB_CODE_LSB+:STATUS_WIDTH] = abort_error.code;
       err_job_nxt[ERR_JOB_RESP_LSB+:AXI_RESP_WIDTH] = error_resp;
       err_job_nxt[ERR_JOB_CAUSE_LSB+:CAND_CAUSE_WIDTH] = error_cause;
+      err_addr_nxt = error_addr;
     end
   end
 
@@ -445,8 +455,7 @@ module gve_regs
       REG_ERR_STATUS: read_data[ERR_STATUS_WIDTH-1:0] = err_status_r;
       REG_ERR_PUSH: read_data[PUSH_CHECK_WIDTH-1:0] = err_push_r;
       REG_ERR_JOB: read_data = err_job_r;
-      // The error ports carry no burst address, so ERR_ADDR reads as zero
-      REG_ERR_ADDR: read_data = '0;
+      REG_ERR_ADDR: read_data = err_addr_r;
       REG_RING_BASE: read_data[ADDR_WIDTH-1:RING_FIELD_LSB] = ring_base_r;
       REG_RING_SIZE: read_data[ADDR_WIDTH-1:RING_FIELD_LSB] = ring_size_r;
       REG_RING_WPTR: read_data = i_ring_wrptr;
@@ -515,6 +524,7 @@ module gve_regs
       err_status_r <= '0;
       err_push_r <= '0;
       err_job_r <= '0;
+      err_addr_r <= '0;
       ring_base_r <= '0;
       ring_size_r <= '0;
       ring_rdptr_r <= '0;
@@ -527,6 +537,7 @@ module gve_regs
       err_status_r <= err_status_nxt;
       err_push_r <= err_push_nxt;
       err_job_r <= err_job_nxt;
+      err_addr_r <= err_addr_nxt;
       ring_base_r <= ring_base_nxt;
       ring_size_r <= ring_size_nxt;
       ring_rdptr_r <= ring_rdptr_nxt;
