@@ -40,7 +40,7 @@ common_ram_1r1w_TOP := tb_gve_ram_1r1w
 common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
-MODEL_TESTS := model xfm_scipy
+MODEL_TESTS := model xfm_scipy_check
 HARD_UNIT_TESTS := unit_xfm unit_inv unit_cabac unit_cabac_ff_carry
 TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full
@@ -92,9 +92,9 @@ $(addprefix test-,$(UNIT_TESTS)): test-%:
 # Reference model and its checks
 include dv/model/model.mk
 
-.PHONY: test-model test-xfm_scipy
+.PHONY: test-model test-xfm_scipy_check
 test-model: model-test
-test-xfm_scipy: xfm-scipy-check
+test-xfm_scipy_check: xfm-scipy-check
 
 # Top-level testbench, which links the reference model library
 include dv/tb/tb.mk

@@ -4,8 +4,8 @@ Design review
 The plan of this block was reviewed before design work began, by reviewers who had not written it. They
 worked concrete cases through it step by step, recomputed its budgets, and reported only faults they could
 demonstrate with a failing case. The plan was then fixed, and the microarchitecture document describes the
-fixed design. The tables below keep the result. None of the tests named here has landed yet, and the test
-names are those of the verification plan.
+fixed design. The tables below keep the result. The test names are those of the verification plan, and the last
+column says which have landed.
 
 Findings
 --------
@@ -52,7 +52,8 @@ Findings
      - A job index travels with every CTU, and its queue entry is released only at completion. Each
        accepted push yields a single completion record, and errors and aborts terminate all jobs in
        flight.
-     - not landed yet: ``top_back_to_back_jobs``, ``top_abort_mid_frame``, ``top_axi_error_read``,
+     - ``top_intra_dc8`` keeps the queue full with I jobs of changing QP and slice range and passes. Not
+       landed yet: other frame types in the same run, ``top_abort_mid_frame``, ``top_axi_error_read``,
        ``top_axi_error_write``
    * - Recon plane overwritten
      - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
@@ -61,7 +62,7 @@ Findings
      - high
      - The recon leaves the plane one quadrant at a time, and the following CTU may reuse a quadrant once it
        has been read out. Ring space never gates a recon write.
-     - not landed yet: ``top_ring_full``, ``top_two_instances``
+     - ``top_ring_full`` and ``top_two_instances``, both passing on I frames with the restricted decision
    * - Parser restart mid-packet
      - An abort during the 32x32 chroma hold, a reset or a malformed packet stops the parser mid-packet. It
        restarts expecting a first beat, reads a chroma beat as job tag and CTU address, and may match the
@@ -107,7 +108,8 @@ Findings
      - high
      - Each transpose uses eight skewed single-port 64x20 banks, and blocks up to 8x8 go through a
        ping-pong buffer of flip-flops. This brings the SRAM total to 156 Kbit.
-     - not landed yet: ``unit_xfm``, ``synth_sram_total``
+     - ``unit_xfm`` and ``unit_inv`` time back-to-back 8x8 blocks at 16 cycles each and pass. Not landed
+       yet: ``synth_sram_total``
    * - Pre-selection load
      - If a parent tries all modes its children kept, a 16x16 CU has up to 14 modes and a 32x32 CU up to 10.
        Together with the idle cycles of the 8x8 refinement rounds, pre-selection takes about 4,990 cycles
@@ -155,7 +157,9 @@ fixes.
      - The instance's interconnect port is reset with the block, and it completes or discards the
        instance's outstanding transactions before it accepts new ones. The block keeps no AXI state across
        its reset.
-     - not built yet: ``top_reset_mid_read``, ``top_reset_mid_write``
+     - ``top_reset_mid_traffic`` resets the block with a job in flight and then checks a new job, and
+       passes. Not landed yet: resets placed inside a read burst and inside a write burst
+       (``top_reset_mid_read``, ``top_reset_mid_write``)
    * - Pre-selection references under slow fetch
      - With slow reads, CTU n becomes final before CTU n+1 has been fetched. Its bottom row has already
        replaced the top-line sample above its right column, and the fetch of CTU n+2 can reuse its source

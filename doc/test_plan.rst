@@ -211,7 +211,7 @@ whether a test has landed.
      - Intra frames with the restricted decision of the first release (every CU 8x8, DC), through coder and
        packer. The bytes equal the reference encoder's in its restricted mode, and the C decoder decodes
        them.
-     - planned
+     - landed, passes
    * - ``top_intra_full``
      - Intra frames of every clip at QP 22, 27, 32 and 37 with the full decision.
      - planned
@@ -221,7 +221,7 @@ whether a test has landed.
    * - ``top_partial_ctu``
      - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
        the picture, unavailable samples past the edge.
-     - planned
+     - landed for 72x40 and 200x120 intra frames, passes
    * - ``top_narrow_picture``
      - Sizes 32x64 and 64x96, where pre-selection waits for the CTU above or above-right.
      - planned
@@ -240,11 +240,11 @@ whether a test has landed.
    * - ``top_ring_full``
      - A small ring whose read pointer the host holds. The pipeline stalls back to the stream, nothing is
        lost after release, and the reference frame in memory matches the decoder.
-     - planned
+     - landed for intra frames, passes
    * - ``top_two_instances``
      - Two instances on one memory model with heavy write backpressure. Both streams and both reference
        frames match.
-     - planned
+     - landed for intra frames, passes
    * - ``top_abort_mid_frame``
      - A host abort in mid-frame with two jobs in flight and jobs queued. One record per push with the
        aborted and discarded codes, and a clean job afterwards.
@@ -262,6 +262,14 @@ whether a test has landed.
    * - ``top_malformed_packet``
      - A malformed packet, then a good job. The parser resynchronizes on the next first beat.
      - planned
+   * - ``top_reset_first_cycle``
+     - Registers read in the first cycle after reset ends, after several resets, then a job encodes
+       bit-exactly.
+     - landed, passes
+   * - ``top_reset_mid_traffic``
+     - A reset with a job in flight, with the memory port reset with the block, then a new job encodes
+       bit-exactly.
+     - landed, passes
    * - ``top_reset_mid_packet``
      - A reset in the middle of a stream packet, then a good job.
      - planned
@@ -331,21 +339,21 @@ whether a test has landed.
      - planned
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
-     - planned
+     - landed, passes
    * - ``unit_inv``
      - The ``gve_inv`` testbench.
-     - planned
+     - landed, passes
    * - ``unit_cabac``
      - The ``gve_cabac`` testbench. It measures the sustained context bin rate and checks the range after
        every bin.
-     - planned
+     - landed, passes
    * - ``unit_cabac_ff_carry``
      - Bin sequences that leave runs of tens of thousands of pending 0xFF bytes before a carry, compared
        with the model's bytes.
-     - planned
+     - landed, passes
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
-     - planned
+     - landed, passes
    * - ``synth_sram_total``
      - ``make synth`` reports the macro bits per instance. The limit is the specification's 160 Kbit.
      - planned

@@ -29,25 +29,31 @@ memory. The bitstream format is the project's own and is given in the format spe
                                                         +--------+  +-------+  +-------+
 ```
 
-## Status
+## Features
 
-The specification, the shared packages, the common library, the reference model and the testbenches are
-in place. Of the eleven units, these are built and pass their own tests or checks:
-
-| Unit | Built | Checked by |
-| --- | --- | --- |
-| `gve_xfm` transform and quantizer | all sizes, 8 samples per cycle | `unit_xfm` against the reference model |
-| `gve_inv` inverse path | all sizes, 8 samples per cycle | `unit_inv` against the reference model |
-| `gve_cabac` arithmetic coder | one context bin and four bypass bins per cycle | `unit_cabac`, `unit_cabac_ff_carry` |
-| `gve_bin` binarizer | every syntax element | lint and elaboration only (tested at the top level) |
-
-The top level `gve_top` is not assembled yet, so the top-level tests fail to build and are listed as known
-issues. The remaining units are listed under known issues as not built.
+- `gve_top` with its final ports: APB4 registers, a 64-bit AXI4 manager, a 64-bit AXI4-Stream candidate
+  input with a first-beat marker in TUSER, and completion and error interrupts. One clock, one synchronous
+  active-low reset.
+- Eight-entry job queue. An entry stays allocated until its job's completion record is written, and every
+  CTU carries its job index through the pipeline, so jobs with different parameters follow each other
+  without a gap.
+- The restricted decision of the format specification: every CU is 8x8 intra DC, coded through the full
+  residual syntax. The bitstream equals the reference encoder's byte for byte, and the C decoder rebuilds
+  exactly the reconstruction that the block writes to memory, on ffmpeg clips with partial CTUs at the
+  right and bottom edges.
+- Transform and inverse transform for 4 to 32 points at 8 samples per cycle, with skewed eight-bank
+  transposes and flip-flop ping-pong buffers for 8x8 and smaller blocks.
+- Arithmetic coder with one context bin and four bypass bins per cycle, and carry resolution through a
+  counter of outstanding 0xFF bytes passed on as runs.
+- Packer with slice headers from the queue entry, AXI4 bursts into the ring under the host read pointer,
+  and recon write-out on its own ID that never waits for ring space.
+- Intra prediction cores for all 35 modes and every block size. The full decision does not use them yet.
 
 ## Running the checks
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, Verible, gcc, Python 3 with NumPy and SciPy, and
-ffmpeg with the DejaVu fonts. `.ci/run` installs ffmpeg, the fonts (Debian packages) and SciPy (PyPI).
+ffmpeg with the DejaVu fonts. `.ci/run` installs ffmpeg and the fonts from Debian's packages and SciPy from
+PyPI, then runs the test command:
 
 ```
 make lint elab test
@@ -58,39 +64,62 @@ make lint elab test
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on every shipped top, waivers in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys `read_slang`, fails on latches, combinational loops, undriven or multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on `gve_top`, waivers in `rtl/lint_waivers.vlt` |
+| `make elab` | Yosys `read_slang` of `gve_top`, fails on latches, combinational loops, undriven or multiply driven nets |
 | `make test` | unit tests, reference model self-tests, the SciPy transform check and the top-level tests |
+| `make test-<name>` | one test, for example `make test-top_intra_dc8` |
+| `make synth`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
+
+The reference model's command-line tool (`build/model/gve_model`, built by `make model`) encodes and decodes
+YUV files, so you can reproduce a test result outside the simulator.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| Cycles per CTU, full decision, QP 22 to 37, no memory stalls | at most 5,200 | not measured, the full decision is not built | none yet |
+| Cycles per CTU, restricted decision, QP 22 to 37, 908 CTUs of 64x64 to 200x120 clips | none | 3,013 | `make test-top_intra_dc8` |
+| Sustained coder rate | 1 context bin per cycle | 1.000 | `make test-unit_cabac` |
 | Back-to-back 8x8 forward transforms | 16 cycles each | 15.83 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8 inverse transforms | 16 cycles each | 16.00 cycles | `make test-unit_inv` |
-| Sustained coder rate | 1 context bin per cycle | 1.000 | `make test-unit_cabac` |
-| Cycles per CTU at QP 22 to 37 | at most 5,200 | not measured (no top level) | `make test-top_intra_dc8` |
-| Rate-distortion cost against exhaustive search | within 4% | not measured | none yet |
-| SRAM per instance | at most 160 Kbit | not measured | `make synth` |
+| Rate-distortion cost against exhaustive search | within 4% | not measured, the exhaustive search is not built | none yet |
+| SRAM per instance | at most 160 Kbit | not measured for `gve_top` | `make synth` |
+
+The restricted-decision figure was measured with the testbench's default memory timing. It is not the
+target's figure, which needs the full decision.
 
 ## Known issues
 
-- The top level `gve_top` is not assembled, so every top-level test fails to build.
-- `gve_regs`, `gve_fetch`, `gve_nbr`, `gve_intra`, `gve_dec`, `gve_rate` and `gve_pack` are not in the
-  shipped build yet.
+- The full decision is not built: pre-selection, 16x16 and 32x32 candidates, inter candidates, the split
+  comparison and regeneration. The block runs the restricted decision, and `VERSION` 1.0 says so.
+- The pre-selection core of `gve_intra` is not built and its ports are held idle. Its source request names
+  only a CTU, which is not enough to fetch the source it needs.
+- Inter is not reachable: `gve_dec` has no port for a CU's candidate count and motion vectors from
+  `gve_fetch`. P jobs with candidate packets are not tested and may stall, because `gve_fetch` frees
+  candidate blocks by following inter jobs.
+- `ERR_ADDR` now carries the failing burst's address, but no landed test injects an AXI error yet.
 - 16x16 and 32x32 blocks take 71 and 202 cycles in `gve_xfm` and 72 and 200 cycles in `gve_inv`, against
   64 and 192 in the cycle budget, because each unit has one 16x16 level store.
+- Each intra core fetches and filters its references before it predicts, without overlap (about 15 cycles
+  per 8x8 block). With the full decision this is expected, but not yet measured, to exceed the plan's
+  1,472 cycles per CTU for each core.
+- `gve_dec` frees a recon slot once the CU's commit is accepted, and `gve_nbr` copies the slot after that.
+  Intra jobs cannot overtake the copy, because their reference fetch waits for every accepted commit. An
+  inter job's recon, which needs no reference fetch, could reach the same slot before the copy ends, so
+  this must be closed before inter lands.
 - The reference model's exhaustive-search mode is not implemented.
-- No synthesis or timing result exists for the shipped build.
+- The coverage, formal and mutant targets are not built yet.
+- No synthesis, timing or layout result exists for `gve_top`.
 
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | packages, common library, units, macro simulation models, file lists |
+| `rtl/` | packages, common library, units, macro simulation models, the file list `gve_top.f` |
 | `dv/model/` | C reference encoder and decoder, command-line tool, DPI wrapper |
 | `dv/tb/` | top-level testbench |
 | `dv/unit/` | unit testbenches |
 | `dv/tests/cases/` | the clip generator (clips are made at test time) |
 | `doc/` | format, interface and architecture specifications, design review, verification plan |
 | `sw/include/` | register header |
+| `syn/` | synthesis and layout configuration |
