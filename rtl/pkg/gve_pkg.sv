@@ -375,10 +375,10 @@ package gve_pkg;
   localparam int unsigned PRESEL_32 = 2;
 
   typedef struct packed {
-    ctu_tag_t                                ctu;
-    logic [15:0][PRESEL_8-1:0][MODE_W-1:0]   modes_8;
-    logic [3:0][PRESEL_16-1:0][MODE_W-1:0]   modes_16;
-    logic [PRESEL_32-1:0][MODE_W-1:0]        modes_32;
+    ctu_tag_t                              ctu;
+    logic [15:0][PRESEL_8-1:0][MODE_W-1:0] modes_8;
+    logic [3:0][PRESEL_16-1:0][MODE_W-1:0] modes_16;
+    logic [PRESEL_32-1:0][MODE_W-1:0]      modes_32;
   } presel_t;
 
   // Decision controller to neighbour store
@@ -387,9 +387,11 @@ package gve_pkg;
     COMMIT_CTU_FINAL = 1'b1
   } commit_kind_e;
 
+  // A CU commit waits until the recon of the job named by tag is written
   typedef struct packed {
     commit_kind_e      kind;
     ctu_tag_t          ctu;
+    tag_t              tag;
     cu_size_e          size;
     logic [ZIDX_W-1:0] zidx;
     logic              from_slot;
