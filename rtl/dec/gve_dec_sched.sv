@@ -565,6 +565,7 @@ module gve_dec_sched
         commit_r <= '{
             kind: COMMIT_CU,
             ctu: ctu_r,
+            tag: chroma_tag_r,
             size: CU_8,
             zidx: z_r,
             from_slot: 1'b1,
@@ -578,6 +579,7 @@ module gve_dec_sched
         commit_r <= '{
             kind: COMMIT_CTU_FINAL,
             ctu: ctu_r,
+            tag: '0,
             size: CU_32,
             zidx: '0,
             from_slot: 1'b0,
