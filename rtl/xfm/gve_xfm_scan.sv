@@ -32,7 +32,9 @@ module gve_xfm_scan
   } emit_state_e;
 
   // Buffers
-  level_t quarter_r[LEVEL_BUFFERS][QUARTER_SIZE][QUARTER_SIZE];
+  // Pack the level store so that synthesis keeps it in flip-flops. As an
+  // unpacked array it becomes an eight-row memory above the flow's macro limit.
+  level_t [LEVEL_BUFFERS-1:0][QUARTER_SIZE-1:0][QUARTER_SIZE-1:0] quarter_r;
   slot_state_e [LEVEL_BUFFERS-1:0] buffer_state_r;
   slot_state_e [LEVEL_BUFFERS-1:0] buffer_state_nxt;
   block_meta_t [LEVEL_BUFFERS-1:0] buffer_meta_r;
