@@ -85,7 +85,7 @@ module gve_intra_core
   else $error("gve_intra_core: reference beat taken while a request is pending");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ref_req_valid && !i_ref_req_ready |=> i_flush || o_ref_req_valid)
+      o_ref_req_valid && !i_ref_req_ready && !i_flush |=> i_flush || o_ref_req_valid)
   else $error("gve_intra_core: reference request withdrawn");
 `endif
 

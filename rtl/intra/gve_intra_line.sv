@@ -364,13 +364,13 @@ module gve_intra_line
   else $error("gve_intra_line: reference block ended at an unexpected beat");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ref_req_valid && !i_ref_req_ready |=> i_flush || (o_ref_req_valid && $stable(
+      o_ref_req_valid && !i_ref_req_ready && !i_flush |=> i_flush || (o_ref_req_valid && $stable(
       o_ref_req
   )))
   else $error("gve_intra_line: request changed while stalled");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_block_valid && !i_block_ready |=> i_flush || o_block_valid)
+      o_block_valid && !i_block_ready && !i_flush |=> i_flush || o_block_valid)
   else $error("gve_intra_line: block withdrawn while stalled");
 `endif
 

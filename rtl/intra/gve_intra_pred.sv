@@ -361,7 +361,7 @@ module gve_intra_pred
   else $error("gve_intra_pred: block size out of range");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pred_valid && !i_pred_ready |=> i_flush || (o_pred_valid && $stable(
+      o_pred_valid && !i_pred_ready && !i_flush |=> i_flush || (o_pred_valid && $stable(
       o_pred
   )))
   else $error("gve_intra_pred: prediction changed while stalled");

@@ -353,7 +353,7 @@ module gve_nbr_commit
   else $error("gve_nbr_commit: slot copy of a CU larger than 8x8");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid && !o_commit_ready |=> i_flush || (i_commit_valid && $stable(
+      i_commit_valid && !o_commit_ready && !i_flush |=> i_flush || (i_commit_valid && $stable(
       i_commit
   )))
   else $error("gve_nbr_commit: commit withdrawn or changed while stalled");

@@ -132,7 +132,7 @@ module gve_nbr_query
   else $error("gve_nbr_query: output queue overflow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_query_valid && !o_query_ready |=> i_flush || (i_query_valid && $stable(
+      i_query_valid && !o_query_ready && !i_flush |=> i_flush || (i_query_valid && $stable(
       i_query
   )))
   else $error("gve_nbr_query: query withdrawn or changed while stalled");

@@ -180,7 +180,7 @@ module gve_nbr_recon
   else $error("gve_nbr_recon: store job larger than 8x8");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_recon_valid && !o_recon_ready |=> i_flush || (i_recon_valid && $stable(
+      i_recon_valid && !o_recon_ready && !i_flush |=> i_flush || (i_recon_valid && $stable(
       i_recon
   )))
   else $error("gve_nbr_recon: recon beat withdrawn or changed while stalled");

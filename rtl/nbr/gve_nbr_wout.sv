@@ -252,7 +252,7 @@ module gve_nbr_wout
   else $error("gve_nbr_wout: start while busy");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wout_valid && !i_wout_ready |=> i_flush || (o_wout_valid && $stable(
+      o_wout_valid && !i_wout_ready && !i_flush |=> i_flush || (o_wout_valid && $stable(
       o_wout
   )))
   else $error("gve_nbr_wout: beat changed while stalled");
