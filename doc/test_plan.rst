@@ -246,16 +246,22 @@ whether a test has landed.
        frames match.
      - landed for intra frames, passes
    * - ``top_abort_mid_frame``
-     - A host abort in mid-frame with two jobs in flight and jobs queued. One record per push with the
-       aborted and discarded codes, and a clean job afterwards.
-     - planned
+     - A host abort in mid-frame with a full queue of eight intra jobs, two of them in flight. In one round
+       ``CTRL.ENABLE`` is cleared before the abort, so the queued jobs are known exactly, and in the other it
+       stays 1. One record per push in push order with the ``OK``, ``ABORTED`` and ``DISCARDED`` codes, a
+       push during the abort refused with ``PUSH_ABORT``, the status and interrupt bits, the block idle, and
+       a clean job afterwards that matches the model and the decoder.
+     - landed, fails on design assertions during the abort flush
    * - ``top_axi_error_read``
-     - A read error response with two jobs in flight. The failing job reports the error and the others are
-       aborted or discarded.
-     - planned
+     - SLVERR on a luma read and DECERR on a Cr read of the second of eight jobs. The failing job reports
+       ``READ_ERROR``, the others ``OK``, ``ABORTED`` or ``DISCARDED``, with ``ERR_STATUS``, ``ERR_JOB``,
+       ``ERR_ADDR`` (the failing burst's address from the memory model) and the error interrupt checked, and
+       a clean job afterwards.
+     - landed, fails on design assertions during the abort flush
    * - ``top_axi_error_write``
-     - As ``top_axi_error_read`` for a write error response.
-     - planned
+     - As ``top_axi_error_read``, with SLVERR on a recon write and DECERR on a bitstream write inside the
+       second job's slice.
+     - landed, fails on design assertions during the abort flush
    * - ``top_abort_during_hold``
      - An abort while the 32x32 chroma is held at the stream, then a new job on flat content.
      - planned

@@ -171,6 +171,12 @@ class gve_tb_axi_port;
   int unsigned discarded;
   int unsigned errors_sent;
 
+  // First burst given an error response since the last clear
+  int unsigned error_bursts;
+  bit first_error_write;
+  bit [31:0] first_error_addr;
+  logic [1:0] first_error_resp;
+
   // State of the transactions
   local gve_tb_burst_t reads[$];
   local gve_tb_burst_t writes[$];
@@ -210,6 +216,25 @@ class gve_tb_axi_port;
 
   function int unsigned progress();
     return read_beats + write_beats;
+  endfunction
+
+  function void clear_errors();
+    error_bursts = 0;
+    first_error_write = 0;
+    first_error_addr = 0;
+    first_error_resp = RESP_OKAY;
+  endfunction
+
+  function void note_error(bit write, bit [31:0] addr, logic [1:0] resp);
+    if (error_bursts == 0) begin
+      first_error_write = write;
+      first_error_addr  = addr;
+      first_error_resp  = resp;
+    end
+    error_bursts++;
+    gve_tb_log::info(
+        $sformatf(
+        "%s: %s burst at 0x%08h gets response %0d", name, write ? "write" : "read", addr, resp));
   endfunction
 
   function bit idle();
@@ -452,11 +477,12 @@ class gve_tb_axi_port;
     if (!inside_regions(read_regions, beat.addr + i * 8, 0, 0))
       gve_tb_log::error($sformatf(
                         "%s: read at 0x%08h outside the source planes", name, beat.addr + i * 8));
-    burst.id = beat.id;
+    burst.id   = beat.id;
     burst.addr = beat.addr;
-    burst.len = beat.len;
+    burst.len  = beat.len;
     burst.beat = 0;
     burst.resp = mem.burst_response(0, index, beat.addr, beat.len + 1);
+    if (burst.resp != RESP_OKAY) note_error(0, beat.addr, burst.resp);
     burst.ready_cycle = cycle + rng.between(read_latency_min, read_latency_max);
     reads.push_back(burst);
     reads_open++;
@@ -491,11 +517,12 @@ class gve_tb_axi_port;
                         AXI_MAX_WRITES_PER_ID,
                         beat.id
                         ));
-    burst.id = beat.id;
+    burst.id   = beat.id;
     burst.addr = beat.addr;
-    burst.len = beat.len;
+    burst.len  = beat.len;
     burst.beat = 0;
     burst.resp = mem.burst_response(1, index, beat.addr, beat.len + 1);
+    if (burst.resp != RESP_OKAY) note_error(1, beat.addr, burst.resp);
     burst.ready_cycle = 0;
     writes.push_back(burst);
     writes_open[beat.id]++;

@@ -30,6 +30,7 @@ class gve_tb_env;
   int unsigned throttle_cycles = 2000;
   int unsigned poll_cycles = 32;
   bit host_enabled;
+  bit host_busy;
   int unsigned rptr;
   int unsigned wptr;
   int unsigned last_advance;
@@ -388,11 +389,25 @@ class gve_tb_env;
     forever begin
       repeat (poll_cycles) @(posedge vif.clk);
       if (!host_enabled || vif.rst_n !== 1'b1) continue;
+      host_busy = 1;
       if (vif.irq_done === 1'b1) read_records();
       else if (++polls % 16 == 0) check_done_flag();
       service_ring();
       scoreboard.check_records();
+      host_busy = 0;
     end
+  endtask
+
+  // Stop the host ring model after its current pass, so that a test can read
+  // records and move the read pointer on its own
+  task pause_host();
+    host_enabled = 0;
+    while (host_busy) @(posedge vif.clk);
+  endtask
+
+  task resume_host();
+    last_advance = gve_tb_cycle();
+    host_enabled = 1;
   endtask
 
   function int unsigned cycles_per_ctu();

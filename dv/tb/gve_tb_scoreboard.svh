@@ -94,6 +94,11 @@ class gve_tb_scoreboard;
     return capture_start + capture.size();
   endfunction
 
+  // Skip the bytes of unfinished slices, which the host drops after an abort
+  function void drop_unfinished();
+    next_slice = captured_end();
+  endfunction
+
   function void expect_job(gve_tb_job job);
     expected_jobs.push_back(job);
   endfunction

@@ -382,6 +382,410 @@ module gve_tb_top;
           "the ring never filled: at most %0d of %0d bytes unread", env.max_unread, env.ring_size));
   endtask
 
+  // Abort rounds
+
+  localparam int ALLOW_OK = 1 << JOB_OK;
+  localparam int ALLOW_ABORTED = 1 << JOB_ABORTED;
+  localparam int ALLOW_DISCARDED = 1 << JOB_DISCARDED;
+
+  // Clips of the jobs behind the two long ones
+  string tail_clips[$] = '{"gradient", "scroll", "flat", "testsrc2", "scroll", "gradient"};
+  int tail_widths[$] = '{64, 72, 96, 64, 96, 72};
+  int tail_heights[$] = '{64, 40, 64, 64, 64, 40};
+
+  function automatic int unsigned status_field(logic [31:0] status, int lsb);
+    return int'((status >> lsb) & 32'hF);
+  endfunction
+
+  // Order of the codes in push order: done, then in flight, then queued
+  function automatic int status_rank(int status);
+    if (status == int'(JOB_OK)) return 0;
+    if (status == int'(JOB_DISCARDED)) return 2;
+    return 1;
+  endfunction
+
+  function automatic int first_allowed(int mask);
+    for (int code = 0; code < 8; code++) if (mask[code]) return code;
+    return int'(JOB_OK);
+  endfunction
+
+  // Create the picture of job n of an abort round
+  function automatic gve_tb_picture round_picture(gve_tb_env env, int round, int n);
+    if (n == 0) return env.new_picture("testsrc2", 96, 64, round % 3, FRAME_I);
+    if (n == 1) return env.new_picture("noise", 200, 120, round % 3, FRAME_I);
+    return env.new_picture(
+        tail_clips[n-2], tail_widths[n-2], tail_heights[n-2], (round + n) % 3, FRAME_I
+    );
+  endfunction
+
+  function automatic int round_qp(int n);
+    return (n == 0) ? 32 : (n == 1) ? 27 : 22 + 3 * (n % 4);
+  endfunction
+
+  task automatic push_round_job(gve_tb_env env, gve_tb_picture picture, int qp,
+                                ref gve_tb_job jobs[$]);
+    gve_tb_job job;
+    env.push(picture, 0, picture.ctu_total(), qp, job);
+    jobs.push_back(job);
+  endtask
+
+  // Poll STATUS until the masked bits match
+  task automatic wait_status(gve_tb_env env, logic [31:0] mask, logic [31:0] value,
+                             int unsigned limit, string what, output logic [31:0] status);
+    int unsigned start = gve_tb_cycle();
+    forever begin
+      env.apb.read(REG_STATUS, status);
+      if ((status & mask) == value) return;
+      if (gve_tb_cycle() - start > limit) begin
+        gve_tb_log::error(
+            $sformatf(
+            "%s: %s not reached within %0d cycles, STATUS 0x%08h", env.name, what, limit, status));
+        return;
+      end
+    end
+  endtask
+
+  // Check the queue after all pushes of a round
+  task automatic check_queue_full(gve_tb_env env, int pushed);
+    logic [31:0] status;
+    int unsigned level;
+    env.apb.read(REG_STATUS, status);
+    level = status_field(status, STATUS_QUEUE_LEVEL_LSB);
+    gve_tb_log::info($sformatf("%s: %0d jobs pushed, STATUS 0x%08h", env.name, pushed, status));
+    if (level + status_field(status, STATUS_CPL_LEVEL_LSB) != pushed)
+      gve_tb_log::error(
+          $sformatf(
+          "%s: QUEUE_LEVEL plus CPL_LEVEL is not %0d, STATUS 0x%08h", env.name, pushed, status));
+    if (status[STATUS_QUEUE_FULL_BIT] != (level == QUEUE_DEPTH))
+      gve_tb_log::error($sformatf("%s: QUEUE_FULL wrong, STATUS 0x%08h", env.name, status));
+  endtask
+
+  // Wait for the abort to end, then check the registers, the records and the
+  // ring, and run the software sequence after an abort. The host ring model
+  // is paused, so every record of the round is still in the FIFO.
+  task automatic finish_abort(gve_tb_env env, gve_tb_job jobs[$], int allowed[$], bit enable,
+                              logic [31:0] error_status, logic [31:0] error_job,
+                              logic [31:0] error_addr, logic [31:0] error_optional = 0);
+    logic [31:0] status;
+    logic [31:0] expected;
+    logic [31:0] wptr;
+    logic [31:0] info;
+    logic [31:0] length;
+    logic [31:0] offset;
+    gve_tb_record_t records[$];
+    int unsigned slice_end = 0;
+    int rank = 0;
+    int stopped = 0;
+    bit error_expected = (error_status != 0);
+
+    wait_status(env, 32'h1 << STATUS_ABORTING_BIT, 0, 200000, "end of the abort", status);
+    gve_tb_log::info($sformatf("%s: abort over, STATUS 0x%08h", env.name, status));
+
+    // Idle block with every record waiting
+    expected = (jobs.size() << STATUS_CPL_LEVEL_LSB) | (32'h1 << STATUS_CPL_VALID_BIT);
+    if (status !== expected)
+      gve_tb_log::error(
+          $sformatf("%s: STATUS 0x%08h after the abort, expected 0x%08h", env.name, status, expected
+          ));
+    env.apb.read_check(REG_CTRL, 32'(enable) << CTRL_ENABLE_BIT, '1, "CTRL after the abort");
+    env.apb.read_check(REG_INT_STATUS,
+                       (32'(error_expected) << INT_ERROR_BIT) | (32'h1 << INT_DONE_BIT), '1,
+                       "INT_STATUS after the abort");
+    if (env.vif.irq_done !== 1'b1 || env.vif.irq_error !== error_expected)
+      gve_tb_log::error($sformatf(
+                        "%s: o_irq_done %b o_irq_error %b after the abort, expected 1 and %0d",
+                        env.name,
+                        env.vif.irq_done,
+                        env.vif.irq_error,
+                        error_expected
+                        ));
+    env.apb.read_check(REG_ERR_STATUS, error_status, ~error_optional, "ERR_STATUS after the abort");
+    env.apb.read_check(REG_ERR_JOB, error_job, '1, "ERR_JOB after the abort");
+    env.apb.read_check(REG_ERR_ADDR, error_addr, '1, "ERR_ADDR after the abort");
+    env.apb.read_check(REG_ERR_PUSH, 0, '1, "ERR_PUSH after the abort");
+    env.apb.read(REG_RING_WPTR, wptr);
+
+    // Pop every record
+    forever begin
+      gve_tb_record_t record;
+      env.apb.read(REG_CPL_INFO, info);
+      if (!info[CPL_INFO_VALID_BIT] || records.size() > jobs.size()) break;
+      env.apb.read(REG_CPL_LENGTH, length);
+      env.apb.read(REG_CPL_OFFSET, offset);
+      record.tag = int'(info[CPL_INFO_TAG_LSB+:TAG_WIDTH]);
+      record.status = int'(info[CPL_INFO_STATUS_LSB+:STATUS_WIDTH]);
+      record.length = length;
+      record.offset = offset;
+      record.cycle = gve_tb_cycle();
+      records.push_back(record);
+      env.records_seen++;
+    end
+    if (records.size() != jobs.size())
+      gve_tb_log::error($sformatf(
+                        "%s: %0d records after the abort, expected one per push (%0d)",
+                        env.name,
+                        records.size(),
+                        jobs.size()
+                        ));
+
+    // Status of each job. An OK record needs RING_WPTR past the end of its slice.
+    foreach (jobs[i]) begin
+      int mask = allowed[i];
+      slice_end += (jobs[i].expected.size() + 7) & ~32'h7;
+      if (slice_end > wptr) mask &= ~ALLOW_OK;
+      jobs[i].expected_status = job_status_e'(3'(first_allowed(mask)));
+      if (i >= records.size()) continue;
+      if (mask[records[i].status]) jobs[i].expected_status = job_status_e'(3'(records[i].status));
+      gve_tb_log::info($sformatf(
+                       "%s: record %0d: tag %0d status %0d, allowed mask 0x%02h for %s",
+                       env.name,
+                       i,
+                       records[i].tag,
+                       records[i].status,
+                       mask,
+                       jobs[i].label()
+                       ));
+      if (status_rank(records[i].status) < rank)
+        gve_tb_log::error($sformatf(
+                          "%s: record %0d has status %0d after a record of a later state",
+                          env.name,
+                          i,
+                          records[i].status
+                          ));
+      if (status_rank(records[i].status) > rank) rank = status_rank(records[i].status);
+      if (status_rank(records[i].status) == 1) stopped++;
+    end
+    if (stopped == 0) gve_tb_log::error($sformatf("%s: no job was stopped in flight", env.name));
+
+    // Check the records, then drop the unfinished slices
+    foreach (records[i]) env.scoreboard.add_record(records[i]);
+    env.service_ring();
+    env.scoreboard.check_records();
+    if (env.scoreboard.pending() != 0 || env.scoreboard.records.size() != 0)
+      gve_tb_log::error($sformatf(
+                        "%s: %0d jobs and %0d records left unchecked after the abort",
+                        env.name,
+                        env.scoreboard.pending(),
+                        env.scoreboard.records.size()
+                        ));
+    env.scoreboard.drop_unfinished();
+    env.apb.read_check(REG_RING_RPTR, wptr, '1, "RING_RPTR moved to RING_WPTR");
+
+    // Clear the sticky bits
+    env.apb.write(REG_ERR_STATUS, (32'h1 << ERR_STATUS_WIDTH) - 1);
+    env.apb.write(REG_INT_STATUS, (32'h1 << INT_DONE_BIT) | (32'h1 << INT_ERROR_BIT));
+    env.apb.read_check(REG_ERR_STATUS, 0, '1, "ERR_STATUS after clearing");
+    env.apb.read_check(REG_INT_STATUS, 0, '1, "INT_STATUS after clearing");
+    env.apb.read_check(REG_STATUS, 0, '1, "STATUS after the records");
+    if (env.vif.irq_done !== 1'b0 || env.vif.irq_error !== 1'b0)
+      gve_tb_log::error($sformatf("%s: an interrupt is still high after clearing", env.name));
+    if (!env.port.idle())
+      gve_tb_log::error($sformatf("%s: AXI transactions open after the abort", env.name));
+  endtask
+
+  // Encode one job after an abort, which must match the model
+  task automatic run_clean_job(gve_tb_env env, int round);
+    gve_tb_picture picture;
+    env.apb.write(REG_CTRL, 32'h1 << CTRL_ENABLE_BIT);
+    env.resume_host();
+    picture = env.new_picture((round == 0) ? "testsrc2" : "scroll", 72, 40, 2, FRAME_I);
+    env.push_picture(picture, 27);
+    env.drain();
+    env.check_idle();
+    gve_tb_log::info($sformatf("%s: round %0d, job after the abort checked", env.name, round));
+  endtask
+
+  // Host aborts with a full queue, first with CTRL.ENABLE cleared and then
+  // with it held at 1
+  task automatic test_abort_mid_frame();
+    gve_tb_env env = envs[0];
+    set_profile(env.port, "random");
+    for (int round = 0; round < 2; round++) begin
+      bit hold_enable = (round == 1);
+      gve_tb_job jobs[$];
+      gve_tb_job late;
+      int allowed[$];
+      logic [31:0] status;
+      logic [31:0] wptr;
+      int unsigned slice_end;
+      int unsigned done;
+      int unsigned in_flight;
+      int unsigned start;
+      logic [31:0] optional;
+
+      gve_tb_log::info($sformatf("round %0d: host abort, CTRL.ENABLE %0d", round, hold_enable));
+      env.configure();
+      env.pause_host();
+      for (int n = 0; n < QUEUE_DEPTH; n++)
+      push_round_job(env, round_picture(env, round, n), round_qp(n), jobs);
+      check_queue_full(env, QUEUE_DEPTH);
+
+      // Stage a job that the abort must refuse
+      late = new();
+      late.picture = jobs[1].picture;
+      late.first_ctu = 0;
+      late.ctu_count = 1;
+      late.qp = 30;
+      late.tag = 250 - round;
+      env.stage(late);
+
+      // Wait for the second job: in flight with the first in round 0, past
+      // its first bytes alone otherwise
+      slice_end = (jobs[0].expected.size() + 7) & ~32'h7;
+      start = gve_tb_cycle();
+      forever begin
+        env.apb.read(REG_STATUS, status);
+        if (round == 0 && status_field(status, STATUS_IN_FLIGHT_LSB) >= 2) break;
+        if (status_field(
+                status, STATUS_CPL_LEVEL_LSB
+            ) >= 1 && status_field(
+                status, STATUS_IN_FLIGHT_LSB
+            ) >= 1) begin
+          env.apb.read(REG_RING_WPTR, wptr);
+          if (wptr >= slice_end + 256) break;
+        end
+        if (gve_tb_cycle() - start > 2_000_000) begin
+          gve_tb_log::error($sformatf(
+                            "round %0d: the second job never ran, STATUS 0x%08h", round, status));
+          return;
+        end
+      end
+      gve_tb_log::info($sformatf("round %0d: abort point, STATUS 0x%08h", round, status));
+
+      // With ENABLE cleared no job can start, so the queued jobs are known
+      if (!hold_enable) begin
+        env.apb.write(REG_CTRL, 0);
+        env.apb.read(REG_STATUS, status);
+        in_flight = status_field(status, STATUS_IN_FLIGHT_LSB);
+      end else begin
+        in_flight = QUEUE_DEPTH;
+      end
+      done = QUEUE_DEPTH - status_field(status, STATUS_QUEUE_LEVEL_LSB);
+      optional = (done == 0) ? 32'h1 << ERR_PUSH_FULL_BIT : 0;
+      foreach (jobs[i])
+      allowed.push_back(
+          (i < done) ? ALLOW_OK : (i < done + in_flight) ? ALLOW_OK | ALLOW_ABORTED :
+                            ALLOW_DISCARDED);
+      if (hold_enable) foreach (jobs[i]) if (i >= done) allowed[i] |= ALLOW_DISCARDED;
+      gve_tb_log::info($sformatf("round %0d: STATUS 0x%08h before the abort", round, status));
+      env.apb.write(REG_CTRL, (32'(hold_enable) << CTRL_ENABLE_BIT) | (32'h1 << CTRL_ABORT_BIT));
+
+      // A push during the abort is refused. The queue can still be full at
+      // its access edge, so PUSH_FULL may be set as well.
+      env.apb.write(REG_JOB_PUSH, 1, 1'b1);
+      env.apb.read(REG_STATUS, status);
+      if (!status[STATUS_ABORTING_BIT])
+        gve_tb_log::error(
+            $sformatf("round %0d: ABORTING not set after the abort, STATUS 0x%08h", round, status));
+      finish_abort(env, jobs, allowed, hold_enable, 32'h1 << ERR_PUSH_ABORT_BIT, 0, 0, optional);
+      run_clean_job(env, round);
+    end
+  endtask
+
+  // One error round: an error response on a burst of the second job. With
+  // hold_enable clear, the jobs behind it are pushed while CTRL.ENABLE is 0.
+  task automatic run_error_round(gve_tb_env env, int round, bit write, string target,
+                                 logic [1:0] resp, bit hold_enable);
+    gve_tb_job jobs[$];
+    gve_tb_picture pictures[$];
+    int allowed[$];
+    logic [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    int unsigned start;
+    job_status_e code = write ? JOB_WRITE_ERROR : JOB_READ_ERROR;
+    logic [31:0] error_job;
+
+    gve_tb_log::info($sformatf(
+                     "round %0d: %s on %s, CTRL.ENABLE %0d",
+                     round,
+                     (resp == RESP_SLVERR) ? "SLVERR" : "DECERR",
+                     target,
+                     hold_enable
+                     ));
+    env.configure();
+    env.pause_host();
+    env.port.clear_errors();
+    for (int n = 0; n < QUEUE_DEPTH; n++) pictures.push_back(round_picture(env, round, n));
+    push_round_job(env, pictures[0], round_qp(0), jobs);
+
+    // Error range inside the second job's buffers, away from its first CTU row
+    case (target)
+      "source luma": begin
+        low  = pictures[1].src_base[0] + 64 * pictures[1].src_stride[0];
+        high = pictures[1].src_base[0] + 96 * pictures[1].src_stride[0];
+      end
+      "source Cr": begin
+        low  = pictures[1].src_base[2] + 16 * pictures[1].src_stride[2];
+        high = pictures[1].src_base[2] + 32 * pictures[1].src_stride[2];
+      end
+      "recon luma": begin
+        low  = pictures[1].rec_base[0] + 64 * pictures[1].rec_stride[0];
+        high = pictures[1].rec_base[0] + 96 * pictures[1].rec_stride[0];
+      end
+      default: begin
+        // Bursts are at most 128 bytes, so a burst that touches this range
+        // carries bytes of the second slice only
+        low  = env.ring_base + ((jobs[0].expected.size() + 7) & ~32'h7) + 512;
+        high = low + 8;
+      end
+    endcase
+    env.mem.add_error(write, env.index, low, high, resp, 1);
+    push_round_job(env, pictures[1], round_qp(1), jobs);
+
+    // Freeze the queue behind the second job
+    if (!hold_enable) begin
+      wait_status(env,
+                  32'hF << STATUS_QUEUE_LEVEL_LSB | 32'hF << STATUS_IN_FLIGHT_LSB |
+                  32'hF << STATUS_CPL_LEVEL_LSB,
+                  32'h1 << STATUS_QUEUE_LEVEL_LSB |
+                  32'h1 << STATUS_IN_FLIGHT_LSB | 32'h1 << STATUS_CPL_LEVEL_LSB,
+                  2_000_000, "second job started, first done", status);
+      env.apb.write(REG_CTRL, 0);
+    end
+    for (int n = 2; n < QUEUE_DEPTH; n++) push_round_job(env, pictures[n], round_qp(n), jobs);
+    check_queue_full(env, QUEUE_DEPTH);
+    env.apb.read_check(REG_ERR_STATUS, 0, '1, "ERR_STATUS before the error");
+
+    // Wait for the error interrupt
+    start = gve_tb_cycle();
+    while (env.vif.irq_error !== 1'b1 && gve_tb_cycle() - start < 4_000_000) @(posedge clk);
+    if (env.vif.irq_error !== 1'b1) begin
+      gve_tb_log::error(
+          $sformatf(
+          "round %0d: no error interrupt, %0d error bursts sent", round, env.port.error_bursts));
+      return;
+    end
+    gve_tb_log::info(
+        $sformatf("round %0d: error interrupt, burst at 0x%08h", round, env.port.first_error_addr));
+    if (env.port.error_bursts == 0 || env.port.first_error_write != write)
+      gve_tb_log::error($sformatf("round %0d: the interrupt came without the injected error", round
+                        ));
+
+    foreach (jobs[i])
+      allowed.push_back(
+          (i == 0) ? ALLOW_OK | ALLOW_ABORTED : (i == 1) ? 1 << code :
+                          hold_enable ? ALLOW_ABORTED | ALLOW_DISCARDED : ALLOW_DISCARDED);
+    error_job = (jobs[1].tag << ERR_JOB_TAG_LSB) | (32'(code) << ERR_JOB_CODE_LSB) |
+        (32'(resp) << ERR_JOB_RESP_LSB);
+    finish_abort(env, jobs, allowed, hold_enable,
+                 32'h1 << (write ? ERR_AXI_WRITE_BIT : ERR_AXI_READ_BIT), error_job,
+                 env.port.first_error_addr);
+    run_clean_job(env, round);
+  endtask
+
+  task automatic test_axi_error_read();
+    set_profile(envs[0].port, "random");
+    run_error_round(envs[0], 0, 0, "source luma", RESP_SLVERR, 0);
+    run_error_round(envs[0], 1, 0, "source Cr", RESP_DECERR, 1);
+  endtask
+
+  task automatic test_axi_error_write();
+    set_profile(envs[0].port, "random");
+    run_error_round(envs[0], 0, 1, "recon luma", RESP_SLVERR, 0);
+    run_error_round(envs[0], 1, 1, "bitstream", RESP_DECERR, 1);
+  endtask
+
   initial begin
     int unsigned idle_limit;
     int unsigned total_limit;
@@ -431,6 +835,9 @@ module gve_tb_top;
       "top_reset_mid_traffic": test_reset_mid_traffic();
       "top_two_instances": test_two_instances();
       "top_ring_full": test_ring_full();
+      "top_abort_mid_frame": test_abort_mid_frame();
+      "top_axi_error_read": test_axi_error_read();
+      "top_axi_error_write": test_axi_error_write();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -24,7 +24,7 @@ TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0
 
 # Tests, each printing PASS or FAIL; top_two_instances runs on the two-instance build
 TB_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
-	top_ring_full
+	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write
 TB_TARGETS := $(subst _,-,$(TB_TESTS))
 
 .PHONY: tb-build tb-cases $(TB_TARGETS)
