@@ -52,9 +52,10 @@ Findings
      - A job index travels with every CTU, and its queue entry is released only at completion. Each
        accepted push yields a single completion record, and errors and aborts terminate all jobs in
        flight.
-     - ``top_intra_dc8`` keeps the queue full with I jobs of changing QP and slice range and passes. Not
-       landed yet: other frame types in the same run, ``top_abort_mid_frame``, ``top_axi_error_read``,
-       ``top_axi_error_write``
+     - ``top_intra_dc8`` keeps the queue full with I jobs of changing QP and slice range, and
+       ``top_abort_mid_frame``, ``top_axi_error_read`` and ``top_axi_error_write`` check one record per
+       pushed job after an abort or an AXI error with two jobs in flight. All pass on I frames. Not landed
+       yet: other frame types in the same run
    * - Recon plane overwritten
      - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
        its first quadrant lands in the single recon plane over data that was not yet written out. Memory

@@ -251,17 +251,17 @@ whether a test has landed.
        stays 1. One record per push in push order with the ``OK``, ``ABORTED`` and ``DISCARDED`` codes, a
        push during the abort refused with ``PUSH_ABORT``, the status and interrupt bits, the block idle, and
        a clean job afterwards that matches the model and the decoder.
-     - landed, fails on design assertions during the abort flush
+     - landed, passes
    * - ``top_axi_error_read``
      - SLVERR on a luma read and DECERR on a Cr read of the second of eight jobs. The failing job reports
        ``READ_ERROR``, the others ``OK``, ``ABORTED`` or ``DISCARDED``, with ``ERR_STATUS``, ``ERR_JOB``,
        ``ERR_ADDR`` (the failing burst's address from the memory model) and the error interrupt checked, and
        a clean job afterwards.
-     - landed, fails on design assertions during the abort flush
+     - landed, passes
    * - ``top_axi_error_write``
      - As ``top_axi_error_read``, with SLVERR on a recon write and DECERR on a bitstream write inside the
        second job's slice.
-     - landed, fails on design assertions during the abort flush
+     - landed, passes
    * - ``top_abort_during_hold``
      - An abort while the 32x32 chroma is held at the stream, then a new job on flat content.
      - planned
