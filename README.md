@@ -47,6 +47,9 @@ memory. The bitstream format is the project's own and is given in the format spe
   counter of outstanding 0xFF bytes passed on as runs.
 - Packer with slice headers from the queue entry, AXI4 bursts into the ring under the host read pointer,
   and recon write-out on its own ID that never waits for ring space.
+- Abort and AXI error handling: one completion record per pushed job, with the failing job's status,
+  `ABORTED` for the other jobs in flight and `DISCARDED` for queued jobs, and the failing burst's address
+  in `ERR_ADDR`.
 - Intra prediction cores for all 35 modes and every block size. The full decision does not use them yet.
 
 ## Running the checks
@@ -97,7 +100,6 @@ target's figure, which needs the full decision.
 - Inter is not reachable: `gve_dec` has no port for a CU's candidate count and motion vectors from
   `gve_fetch`. P jobs with candidate packets are not tested and may stall, because `gve_fetch` frees
   candidate blocks by following inter jobs.
-- `ERR_ADDR` now carries the failing burst's address, but no landed test injects an AXI error yet.
 - 16x16 and 32x32 blocks take 71 and 202 cycles in `gve_xfm` and 72 and 200 cycles in `gve_inv`, against
   64 and 192 in the cycle budget, because each unit has one 16x16 level store.
 - Each intra core fetches and filters its references before it predicts, without overlap (about 15 cycles
