@@ -102,7 +102,9 @@ module gve_dec_slots
   end
 
   // Group storage
-  level_group_t groups_r[SLOTS][SLOT_GROUPS];
+  // Packed, so that synthesis keeps the slots in flip-flops instead of
+  // inferring a memory above the flow's macro limit
+  level_group_t [SLOTS-1:0][SLOT_GROUPS-1:0] groups_r;
 
   always_ff @(posedge i_clk) begin
     if (store) groups_r[pending.info.slot][entry] <= group;

@@ -107,6 +107,7 @@ module gve_fetch_cand_parse
   logic packet_table_r;
   logic [RECORDS-1:0] record_mask_r;
   logic [RECORDS-1:0] record_mask;
+  record_pos_t position_table[RECORDS];
   logic [2:0] ctu_w8;
   logic [2:0] ctu_h8;
   record_idx_t record_r;
@@ -288,6 +289,7 @@ module gve_fetch_cand_parse
     localparam int EXTENT = 1 << POSITION.size;
     assign record_mask[record] = (3'(POSITION.x) + 3'(EXTENT) <= ctu_w8)
         && (3'(POSITION.y) + 3'(EXTENT) <= ctu_h8);
+    assign position_table[record] = POSITION;
   end
 
   // Walk the records of the packet
@@ -324,7 +326,7 @@ module gve_fetch_cand_parse
       || (i_winner_inter && i_winner_cand == cand_r)));
 
   // Keep the lowest cause that a beat shows
-  assign expected = record_position(int'(record_r));
+  assign expected = position_table[record_r];
 
   // A component is in range when its top bits only extend the sign of an
   // 8-bit value
@@ -432,7 +434,13 @@ module gve_fetch_cand_parse
 
   // Track the position inside the packet
   always_ff @(posedge i_clk) begin
-    if (head_advance) begin
+    if (!i_rst_n) begin
+      record_r <= '0;
+      part_r   <= PART_HEADER;
+      count_r  <= '0;
+      cand_r   <= 1'b0;
+      index_r  <= '0;
+    end else if (head_advance) begin
       packet_job_r <= head_job_r;
       packet_table_r <= i_table_idx;
       record_mask_r <= record_mask;

@@ -138,7 +138,11 @@ module gve_fetch_cand_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (!streaming_r) begin
+    if (!i_rst_n) begin
+      block_r <= '0;
+      beat_r  <= '0;
+      count_r <= '0;
+    end else if (!streaming_r) begin
       block_r <= i_lookup_head;
       beat_r  <= '0;
       count_r <= '0;

@@ -229,7 +229,11 @@ module gve_fetch_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (walk_take) begin
+    if (!i_rst_n) begin
+      walk_left_r <= '0;
+      walk_x_r <= '0;
+      walk_y_r <= '0;
+    end else if (walk_take) begin
       walk_job_r <= setup_job_r;
       walk_addr_r <= setup_first_r;
       walk_x_r <= CTU_COORD_W'(setup_rem_r);
@@ -318,7 +322,11 @@ module gve_fetch_walk
 
   // Step through rows and planes
   always_ff @(posedge i_clk) begin
-    if (ctu_start) begin
+    if (!i_rst_n) begin
+      plane_r <= PLANE_Y;
+      row_r   <= '0;
+      part_r  <= 1'b0;
+    end else if (ctu_start) begin
       ctu_slot_r <= fill_ptr_r;
       ctu_job_r <= walk_job_r;
       plane_r <= PLANE_Y;
