@@ -308,7 +308,7 @@ module gve_intra_line
   // Track the first available sample in visiting order while capturing: the
   // lowest available left sample, else the corner, else the first above sample
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_REQUEST) begin
+    if (!i_rst_n || state_r == ST_REQUEST) begin
       left_found_r <= 1'b0;
       top_found_r  <= 1'b0;
     end else if (beat_take && beat_count_r != '0) begin

@@ -51,8 +51,8 @@ module gve_nbr_wout
   item_t item_r;
   pix_row_t hold_r;
 
-  logic [PIC_DIM_W-1:0] width;
-  logic [PIC_DIM_W-1:0] height;
+  logic [PIC_DIM_W-1:0] width_r;
+  logic [PIC_DIM_W-1:0] height_r;
   logic [PIC_DIM_W-1:0] item_x;
   logic [PIC_DIM_W-1:0] item_y;
   logic [PIC_DIM_W-1:0] limit_x;
@@ -74,8 +74,8 @@ module gve_nbr_wout
   // through quadrants outside the picture.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      width  <= i_job_table[i_ctu.job].width;
-      height <= i_job_table[i_ctu.job].height;
+      width_r  <= i_job_table[i_ctu.job].width;
+      height_r <= i_job_table[i_ctu.job].height;
     end
   end
 
@@ -84,16 +84,16 @@ module gve_nbr_wout
     if (comp_r == COMP_Y) begin
       item_x  = {ctu_r.x, quad_r[0], segment_r, 3'b000};
       item_y  = {ctu_r.y, quad_r[1], row_r};
-      limit_x = width;
-      limit_y = height;
+      limit_x = width_r;
+      limit_y = height_r;
     end else begin
       item_x  = PIC_DIM_W'({ctu_r.x, quad_r[0], 3'b000});
       item_y  = PIC_DIM_W'({ctu_r.y, quad_r[1], row_r[2:0]});
-      limit_x = width >> 1;
-      limit_y = height >> 1;
+      limit_x = width_r >> 1;
+      limit_y = height_r >> 1;
     end
     in_picture = (item_x < limit_x) && (item_y < limit_y);
-    last_quad  = {{ctu_r.y, 5'b10000} < height, {ctu_r.x, 5'b10000} < width};
+    last_quad  = {{ctu_r.y, 5'b10000} < height_r, {ctu_r.x, 5'b10000} < width_r};
   end
 
   // Walk luma rows, then Cb and Cr rows, in each quadrant
