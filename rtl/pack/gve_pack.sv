@@ -174,4 +174,24 @@ module gve_pack
       .o_err_write_addr    (o_err_write_addr)
   );
 
+  // Assertions
+`ifndef SYNTHESIS
+  a_done_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> !$isunknown(
+      {o_done_job, o_done_status, o_done_length, o_done_offset}
+  ))
+  else $error("gve_pack: completion with unknown fields");
+
+  a_ring_wrptr_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_wrptr[2:0] == 3'd0)
+  else $error("gve_pack: ring write pointer not 8-byte aligned");
+
+  a_run_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_run_valid && !o_run_ready |=> i_run_valid && $stable(
+      i_run
+  ))
+  else $error("gve_pack: byte run changed while stalled");
+`endif
+
 endmodule
