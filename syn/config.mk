@@ -1,0 +1,73 @@
+# Flow configuration for ASAP7
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+SYN_TOP ?= gve_top
+SYN_FILE_LIST ?= $(REPO_ROOT)/rtl/gve_top.f
+
+# Design
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = $(SYN_TOP)
+
+# Read the shipped file list
+# The macro models under rtl/macros are never read here, because the macros
+# must stay black boxes taken from their LEF and Liberty views.
+SYN_LIST_WORDS := $(shell sed -e 's://.*$$::' -e 's:#.*$$::' $(SYN_FILE_LIST))
+SYN_LIST_SOURCES := $(filter %.sv %.v %.svh %.vh,$(SYN_LIST_WORDS))
+SYN_LIST_INCDIRS := $(patsubst +incdir+%,%,$(filter +incdir+%,$(SYN_LIST_WORDS)))
+SYN_LIST_OTHER := $(filter-out $(SYN_LIST_SOURCES) $(filter +incdir+%,$(SYN_LIST_WORDS)),$(SYN_LIST_WORDS))
+
+ifeq ($(strip $(SYN_LIST_SOURCES)),)
+  $(error $(SYN_FILE_LIST) names no source file)
+endif
+ifneq ($(strip $(SYN_LIST_OTHER)),)
+  $(error $(SYN_FILE_LIST) has entries this flow cannot read: $(SYN_LIST_OTHER))
+endif
+ifneq ($(filter rtl/macros/%,$(SYN_LIST_SOURCES)),)
+  $(error $(SYN_FILE_LIST) names macro models, which must not be synthesized)
+endif
+
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(filter-out %.svh %.vh,$(SYN_LIST_SOURCES)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(REPO_ROOT)/,$(SYN_LIST_INCDIRS))
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# SRAM macros instantiated by the RAM wrappers
+SYN_MACROS = \
+	fakeram_64x20 \
+	fakeram_256x64 \
+	fakeram7_64x25 \
+	fakeram7_64x256 \
+	fakeram7_128x64 \
+	fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+# The macro views have one corner only, so they are timed as they are at both.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 35
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Reset timing during floorplan
+# The floorplan repairs timing while i_rst_n is still one unbuffered net to
+# every register, so paths from it are cut for that step only and are timed
+# again from placement on, once the placer has buffered the net.
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/reset_cut.tcl
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/reset_restore.tcl
