@@ -801,7 +801,10 @@ entries.
 An allocated job is in one of two states:
 
 - Queued, from the push until the block starts the job. The block starts
-  queued jobs one at a time, in push order, while ``CTRL.ENABLE`` is 1.
+  queued jobs one at a time, in push order, while ``CTRL.ENABLE`` is 1. The
+  next job can start as soon as the fetch unit has taken the previous one,
+  well before that job completes, so the only way to keep a pushed job queued
+  is to push it while ``CTRL.ENABLE`` is 0.
 - In flight, from its start until its completion record is written. Several
   jobs can be in flight at once, because CTUs of consecutive jobs share the
   pipeline. ``STATUS.IN_FLIGHT`` counts them.
