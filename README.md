@@ -86,10 +86,16 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8 forward transforms | 16 cycles each | 15.83 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8 inverse transforms | 16 cycles each | 16.00 cycles | `make test-unit_inv` |
 | Rate-distortion cost against exhaustive search | within 4% | not measured, the exhaustive search is not built | none yet |
-| SRAM per instance | at most 160 Kbit | not measured for `gve_top` | `make synth` |
+| SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, see below | `make synth` |
+| Cell area of `gve_top` at the slow corner, macros included | none | 70,211 um2, 488,530 cells, 60,086 flip-flops | `make synth` |
 
 The restricted-decision figure was measured with the testbench's default memory timing. It is not the
 target's figure, which needs the full decision.
+
+The synthesis figures are for the restricted decision. Because `gve_dec` then issues only 8x8 jobs,
+synthesis removes the 16x16 and 32x32 paths of `gve_xfm` and `gve_inv`, including their sixteen 64x20
+transpose macros (20 Kbit). With them the macro total is 154.25 Kbit. No timing or layout result exists
+for `gve_top`.
 
 ## Known issues
 
@@ -111,7 +117,8 @@ target's figure, which needs the full decision.
   this must be closed before inter lands.
 - The reference model's exhaustive-search mode is not implemented.
 - The coverage, formal and mutant targets are not built yet.
-- No synthesis, timing or layout result exists for `gve_top`.
+- No timing or layout result exists for `gve_top`, and its synthesis figures leave out the logic that the
+  restricted decision does not use.
 
 ## Layout
 
