@@ -103,7 +103,6 @@ module gve_xfm
       .o_count     (job_count)
   );
 
-  // Form residual rows
   // Take the prediction of the job at the head from its own source
   assign pred_valid = job.intra ? i_pred_intra_valid : i_pred_cand_valid;
   assign pred = job.intra ? i_pred_intra.samples : i_pred_cand.samples;
@@ -118,6 +117,7 @@ module gve_xfm
   assign level_ready = i_level_ready_rate && i_level_ready_inv && i_level_ready_dec;
   assign o_level_push = level_valid && level_ready;
 
+  // Form residual rows
   gve_xfm_resid u_resid (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
