@@ -52,6 +52,18 @@ int gve_rlps(int p, int range) {
 
 /* Encoder */
 
+/* Longest run of pending 0xFF bytes that a carry turned into 0x00, over every
+   encoder since the last clear */
+static int longest_carry_run;
+
+void gve_carry_run_clear(void) { longest_carry_run = 0; }
+
+int gve_carry_run_longest(void) { return longest_carry_run; }
+
+static void note_carry_run(int64_t run) {
+  if (run > longest_carry_run) longest_carry_run = run > 0x7FFFFFFF ? 0x7FFFFFFF : (int)run;
+}
+
 static void emit_byte(gve_cabac_enc *enc, int byte) {
   if (enc->size == enc->cap) {
     enc->cap = enc->cap ? enc->cap * 2 : 4096;
@@ -84,6 +96,7 @@ static void write_out(gve_cabac_enc *enc) {
   } else if (enc->num_buffered > 0) {
     int carry = (int)(lead >> 8);
     enc->carries += carry;
+    if (carry) note_carry_run(enc->num_buffered - 1);
     emit_byte(enc, (enc->buffered_byte + carry) & 0xFF);
     enc->buffered_byte = (int)(lead & 0xFF);
     for (int64_t i = 0; i < enc->num_buffered - 1; i++) emit_byte(enc, (0xFF + carry) & 0xFF);
@@ -180,6 +193,7 @@ void gve_enc_flush(gve_cabac_enc *enc) {
 
   /* Resolve the buffered bytes */
   if ((enc->low >> (32 - enc->bits_left)) != 0) {
+    if (enc->num_buffered > 0) note_carry_run(enc->num_buffered - 1);
     emit_byte(enc, (enc->buffered_byte + 1) & 0xFF);
     for (int64_t i = 0; i < enc->num_buffered - 1; i++) emit_byte(enc, 0x00);
     enc->low -= (uint64_t)1 << (32 - enc->bits_left);

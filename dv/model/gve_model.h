@@ -119,6 +119,8 @@ void gve_enc_bypass(gve_cabac_enc *enc, int bin);
 void gve_enc_bypass4(gve_cabac_enc *enc, int value);
 void gve_enc_term(gve_cabac_enc *enc, int bin);
 void gve_enc_flush(gve_cabac_enc *enc);
+void gve_carry_run_clear(void);
+int gve_carry_run_longest(void);
 
 /* Arithmetic decoder */
 typedef struct {
