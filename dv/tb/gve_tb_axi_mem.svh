@@ -177,6 +177,17 @@ class gve_tb_axi_port;
   bit [31:0] first_error_addr;
   logic [1:0] first_error_resp;
 
+  // Reset point: after the chosen beat of a burst with more beats, the port
+  // offers no R beat and takes no W beat until the test has reset the instance
+  local bit reset_point_armed;
+  local bit reset_point_write;
+  local int reset_point_id;
+  local int unsigned reset_point_beat;
+  local int unsigned reset_point_skip;
+  bit reset_point_reached;
+  int unsigned reset_point_beats;
+  int unsigned reset_point_cycle;
+
   // State of the transactions
   local gve_tb_burst_t reads[$];
   local gve_tb_burst_t writes[$];
@@ -249,6 +260,41 @@ class gve_tb_axi_port;
   // True while a read burst has beats still owed
   function bit read_burst_open();
     return reads.size() > 0 && reads[0].beat > 0;
+  endfunction
+
+  // Stop after beat index beat of a read or write burst that has more beats,
+  // on write ID id or on any ID when id is negative, passing over the first
+  // skip such bursts
+  function void arm_reset_point(bit write, int unsigned beat, int id = -1, int unsigned skip = 0);
+    reset_point_armed = 1;
+    reset_point_write = write;
+    reset_point_beat = beat;
+    reset_point_id = id;
+    reset_point_skip = skip;
+    reset_point_reached = 0;
+  endfunction
+
+  function void check_reset_point(bit write, gve_tb_burst_t burst, int unsigned cycle);
+    if (!reset_point_armed || reset_point_write != write) return;
+    if (burst.beat != reset_point_beat || burst.beat >= burst.len) return;
+    if (reset_point_id >= 0 && int'(burst.id) != reset_point_id) return;
+    if (reset_point_skip > 0) begin
+      reset_point_skip--;
+      return;
+    end
+    reset_point_armed   = 0;
+    reset_point_reached = 1;
+    reset_point_beats   = burst.len + 1;
+    reset_point_cycle   = cycle;
+    gve_tb_log::info($sformatf(
+                     "%s: reset point after %s beat %0d of %0d, burst at 0x%08h ID %0d",
+                     name,
+                     write ? "W" : "R",
+                     burst.beat,
+                     burst.len + 1,
+                     burst.addr,
+                     burst.id
+                     ));
   endfunction
 
   function void add_read_region(string name, bit [31:0] base, int unsigned stride,
@@ -402,7 +448,8 @@ class gve_tb_axi_port;
     foreach (last_b_cycle[i]) last_b_cycle[i] = 0;
     ar_pending = 0;
     aw_pending = 0;
-    w_pending  = 0;
+    w_pending = 0;
+    reset_point_reached = 0;
   endfunction
 
   task run();
@@ -433,7 +480,7 @@ class gve_tb_axi_port;
       if (vif.rready !== 1'b1 || vif.bready !== 1'b1)
         gve_tb_log::error($sformatf("%s: RREADY or BREADY low outside reset", name));
       accept_ar(cycle);
-      accept_r();
+      accept_r(cycle);
       accept_aw();
       accept_w(cycle);
       accept_b();
@@ -489,9 +536,10 @@ class gve_tb_axi_port;
     read_bursts++;
   endfunction
 
-  function void accept_r();
+  function void accept_r(int unsigned cycle);
     if (!(r_valid_now && vif.rready === 1'b1)) return;
     read_beats++;
+    check_reset_point(0, reads[0], cycle);
     if (reads[0].beat == reads[0].len) begin
       void'(reads.pop_front());
       reads_open--;
@@ -585,6 +633,7 @@ class gve_tb_axi_port;
     end
     writes[0].data.push_back(vif.wdata);
     writes[0].strb.push_back(strb);
+    check_reset_point(1, writes[0], cycle);
 
     // Store the burst only when complete, so that a reset drops a partial one
     if (last) begin
@@ -616,14 +665,14 @@ class gve_tb_axi_port;
   function void drive_next(int unsigned cycle, bit force_ready);
     ar_ready_now = (reads.size() < max_reads) && (force_ready || rng.percent(ar_ready_percent));
     aw_ready_now = (writes.size() < max_writes) && (force_ready || rng.percent(aw_ready_percent));
-    w_ready_now  = force_ready || rng.percent(w_ready_percent);
+    w_ready_now  = !reset_point_reached && (force_ready || rng.percent(w_ready_percent));
     vif.arready <= ar_ready_now;
     vif.awready <= aw_ready_now;
     vif.wready  <= w_ready_now;
 
     // Hold an R beat until it is taken
     if (!(r_valid_now && vif.rready !== 1'b1)) begin
-      r_valid_now = reads.size() > 0 && reads[0].ready_cycle <= cycle &&
+      r_valid_now = reads.size() > 0 && reads[0].ready_cycle <= cycle && !reset_point_reached &&
           rng.percent(r_valid_percent);
       if (r_valid_now) begin
         vif.rid   <= reads[0].id;
