@@ -43,7 +43,8 @@ UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram
 MODEL_TESTS := model xfm_scipy_check
 HARD_UNIT_TESTS := unit_xfm unit_inv unit_cabac unit_cabac_ff_carry
 TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
-	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write
+	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write \
+	top_coder_rate top_carry_chain top_reset_mid_read top_reset_mid_write
 TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet

@@ -786,6 +786,8 @@ module gve_tb_top;
     run_error_round(envs[0], 1, 1, "bitstream", RESP_DECERR, 1);
   endtask
 
+  `include "gve_tb_tests_periph.svh"
+
   initial begin
     int unsigned idle_limit;
     int unsigned total_limit;
@@ -838,6 +840,10 @@ module gve_tb_top;
       "top_abort_mid_frame": test_abort_mid_frame();
       "top_axi_error_read": test_axi_error_read();
       "top_axi_error_write": test_axi_error_write();
+      "top_coder_rate": test_coder_rate();
+      "top_carry_chain": test_carry_chain();
+      "top_reset_mid_read": test_reset_mid_read();
+      "top_reset_mid_write": test_reset_mid_write();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

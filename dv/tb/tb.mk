@@ -24,7 +24,8 @@ TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0
 
 # Tests, each printing PASS or FAIL; top_two_instances runs on the two-instance build
 TB_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
-	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write
+	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write \
+	top_coder_rate top_carry_chain top_reset_mid_read top_reset_mid_write
 TB_TARGETS := $(subst _,-,$(TB_TESTS))
 
 .PHONY: tb-build tb-cases $(TB_TARGETS)
@@ -34,6 +35,19 @@ tb-cases: $(TB_CASES)/done
 $(TB_CASES)/done: dv/tests/cases/gen_cases.sh
 	@dv/tests/cases/gen_cases.sh $(TB_CASES)
 	@touch $@
+
+# Search the model for an input with a long carry-resolved 0xFF run
+TB_CARRY_SEARCH := $(BUILD)/search/gve_carry_search
+
+$(TB_CARRY_SEARCH): dv/tests/cases/gve_carry_search.c dv/model/gve_model.h $(TB_MODEL_LIB)
+	@mkdir -p $(dir $@)
+	@$(MODEL_CC) $(MODEL_CFLAGS) -Idv/model $< $(TB_MODEL_LIB) -lm -o $@
+
+$(TB_CASES)/carry_64x64.txt: $(TB_CARRY_SEARCH)
+	@mkdir -p $(TB_CASES)
+	@$(TB_CARRY_SEARCH) $(TB_CASES)
+
+top-carry-chain: $(TB_CASES)/carry_64x64.txt
 
 tb-build: $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim
 
