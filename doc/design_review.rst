@@ -158,9 +158,10 @@ fixes.
      - The instance's interconnect port is reset with the block, and it completes or discards the
        instance's outstanding transactions before it accepts new ones. The block keeps no AXI state across
        its reset.
-     - ``top_reset_mid_traffic`` resets the block with a job in flight and then checks a new job, and
-       passes. Not landed yet: resets placed inside a read burst and inside a write burst
-       (``top_reset_mid_read``, ``top_reset_mid_write``)
+     - ``top_reset_mid_traffic`` resets the block with a job in flight. ``top_reset_mid_read`` and
+       ``top_reset_mid_write`` reset it right after a chosen beat inside a source read burst and inside a
+       bitstream or recon write burst. Each then checks an access in the first cycle after the reset and a
+       new job against the model, and all three pass
    * - Pre-selection references under slow fetch
      - With slow reads, CTU n becomes final before CTU n+1 has been fetched. Its bottom row has already
        replaced the top-line sample above its right column, and the fetch of CTU n+2 can reuse its source

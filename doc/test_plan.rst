@@ -66,6 +66,14 @@ partial CTUs at the right and the bottom. These sizes are planned next:
 * 256x144, the size of most random tests
 * 1920x1080, the largest picture, whose bottom CTU row is 24 lines high
 
+The ``carry`` input is made from the reference model instead of ffmpeg, by a small search program in the
+test case folder (``gve_carry_search``). It encodes seeded noise at 64x64, sets a run of 34 bytes inside the
+slice to zero, decodes the edited slice and encodes the decoded picture again, with the blocks that decoded
+as before kept at their source. Where the quantizer gives back the decoded levels, the new slice carries
+the zeros, and its encoder held them as pending 0xFF bytes until a carry. The model's coder counts the
+longest such run, and the search keeps the first input whose run reaches 32 bytes, trying QP 22, 27, 32
+and 37. It writes one frame for each decision mode, with its QP and run, next to the clips.
+
 Tests in the ten-minute CI set use pictures up to 256x144. The 1920x1080 runs will form a longer set that
 is run outside the per-landing CI.
 
@@ -95,7 +103,8 @@ model.
      - Each instance reaches the model through its own port, which is reset together with that instance.
        On that reset the port drops an unfinished write burst and every response and read beat still owed
        to the instance before it accepts a new request, as the interface specification requires of the
-       interconnect in its section Reset.
+       interconnect in its section Reset. A test can have the port stop after a chosen beat of a
+       multi-beat read or write burst and hold the rest of the burst until the test resets the instance.
    * - Candidate-stream source
      - Stands in for the motion-estimation engine. It gets each CTU's candidates from the reference model
        (motion search against the model's own reconstruction of the previous frame) and sends them as
@@ -237,6 +246,19 @@ whether a test has landed.
      - A push to a full queue and pushes with invalid parameters are refused, with the sticky status bit
        and the error interrupt, and get no completion record.
      - planned
+   * - ``top_coder_rate``
+     - The noise clip at 200x120 and QP 22 as one slice, with a ring that never fills and a memory that
+       never stalls. From the first bin offered to ``gve_cabac`` to the last bin it takes, the test counts
+       context bins, the cycles in which the coder holds a context bin, and the cycles in which ``gve_bin``
+       has syntax and the coder is ready but no bin is offered. It prints the context bins per cycle. It
+       fails if the coder holds a context bin when the packer has not held back its output in that cycle
+       or the one before, and the bytes must equal the model's and decode to the recon.
+     - landed, passes
+   * - ``top_carry_chain``
+     - The ``carry`` input, with the QP that the search chose for the decision mode in use. The model's
+       coder must resolve a run of at least 16 pending 0xFF bytes with a carry in this slice, and the
+       block's bytes must equal the model's and decode to the recon. The test prints the longest run.
+     - landed, passes
    * - ``top_ring_full``
      - A small ring whose read pointer the host holds. The pipeline stalls back to the stream, nothing is
        lost after release, and the reference frame in memory matches the decoder.
@@ -283,13 +305,16 @@ whether a test has landed.
      - A reset during an APB access and an APB access in the first cycle after reset.
      - planned
    * - ``top_reset_mid_read``
-     - A reset during a source read burst. No late beat of the old burst reaches the next job, whose output
-       matches the model.
-     - planned
+     - A reset right after R beat 1, 2 or 3 of a four-beat source read of the noise clip at QP 22, under
+       random memory timing. The memory port holds the rest of the burst until the reset and then drops
+       it. In the first cycle after the reset an APB read returns the reset value of ``STATUS`` and a
+       stream beat is offered. No AXI transaction is left open, and the next job's bytes equal the model's
+       and decode to its recon, so no late beat of the old burst reached it.
+     - landed, passes
    * - ``top_reset_mid_write``
-     - A reset during a bitstream or recon write burst. The port finishes or drops the burst, and the next
-       job's writes are complete and correct.
-     - planned
+     - As ``top_reset_mid_read``, with the reset after W beat 1, 2 and 8 of 16-beat bitstream bursts and
+       after W beat 1 of a two-beat recon burst. The next job's writes are complete and correct.
+     - landed, passes
    * - ``top_reset_one_of_two``
      - One of two instances is reset mid-traffic. The other instance's output is unchanged.
      - planned
