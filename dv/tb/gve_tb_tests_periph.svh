@@ -16,6 +16,8 @@ int unsigned coder_term_bins;
 int unsigned coder_stalls;
 int unsigned coder_held_stalls;
 int unsigned binarizer_stalls;
+int unsigned syntax_headers;
+int unsigned syntax_groups;
 int unsigned coder_stalls_at_last;
 int unsigned coder_held_at_last;
 int unsigned binarizer_stalls_at_last;
@@ -47,6 +49,10 @@ always @(posedge clk) begin
         else coder_stalls++;
       end
       if (syntax_valid && bin_ready && !bin_valid) binarizer_stalls++;
+      if (syntax_valid && g_instance[0].u_top.syntax_ready === 1'b1) begin
+        if (g_instance[0].u_top.syntax.is_group) syntax_groups++;
+        else syntax_headers++;
+      end
     end
 
     // Count the bins of each kind and mark the last transfer
@@ -101,6 +107,11 @@ task automatic test_coder_rate();
                    coder_stalls_at_last,
                    coder_held_at_last,
                    binarizer_stalls_at_last
+                   ));
+  gve_tb_log::info($sformatf(
+                   "syntax beats taken by gve_bin: %0d CU headers, %0d level groups",
+                   syntax_headers,
+                   syntax_groups
                    ));
   $display("coder rate: %.3f context bins per cycle (%0d context bins, %0d bin beats, %0d cycles)",
            rate, coder_context_bins, coder_context_bins + coder_bypass_beats + coder_term_bins,
