@@ -279,11 +279,14 @@ large enough for the largest possible CTU, so decision can complete a CTU even w
 
 Per cycle, ``gve_bin`` emits either one context-coded bin or as many as four bypass bins, each with its
 context index. It holds no neighbor state, because decision stores every neighbor-dependent value in the
-record. ``gve_cabac`` sustains one context-coded bin per cycle, with the updated context forwarded when the
-next bin uses the same context, and codes up to four bypass bins per cycle. The LPS range is computed by a
-small multiplier from the range and the probability, and renormalization brings the range back into its
-bounds after each bin. A counter of practically unlimited width tracks pending 0xFF bytes, and a resolved
-run reaches the packer as one byte value with a repeat count.
+record. It takes the next syntax beat in the cycle that emits the last bin of the current one, skips
+uncoded elements without a cycle of their own, and selects each coefficient remainder one codeword ahead
+of its emission, so a bin leaves in every cycle while syntax waits. ``gve_cabac`` sustains one
+context-coded bin per cycle, with the updated context forwarded when the next bin uses the same context,
+and codes up to four bypass bins per cycle. The LPS range is computed by a small multiplier from the range
+and the probability, and renormalization brings the range back into its bounds after each bin. A counter of
+practically unlimited width tracks pending 0xFF bytes, and a resolved run reaches the packer as one byte
+value with a repeat count.
 
 ``gve_pack`` takes the slice header fields from the job's queue entry, assembles 64-bit words and writes them
 as bursts into the ring as long as the ring has room below the host read pointer.

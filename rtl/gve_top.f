@@ -7,6 +7,7 @@ rtl/common/gve_ram_sp.sv
 rtl/common/gve_ram_1r1w.sv
 rtl/bin/gve_bin_pkg.sv
 rtl/bin/gve_bin_resid.sv
+rtl/bin/gve_bin_group.sv
 rtl/bin/gve_bin.sv
 rtl/xfm/gve_xfm_coef_pkg.sv
 rtl/xfm/gve_xfm_pkg.sv

@@ -38,6 +38,7 @@ module gve_bin
   } state_e;
 
   state_e state_r;
+  state_e state_step;
   state_e state_nxt;
   cu_record_t header_r;
   logic slice_start_r;
@@ -46,51 +47,57 @@ module gve_bin
   logic [CODE_W-1:0] code_bits_nxt;
   logic [CODE_LEN_W-1:0] code_len_r;
   logic [CODE_LEN_W-1:0] code_len_nxt;
-  logic last_group_seen_r;
-  logic last_group_seen_nxt;
-  logic block_done_seen_r;
-  logic block_done_seen_nxt;
 
   logic out_valid_r;
   bin_t out_bin_r;
   logic advance;
+  logic offer_valid;
   logic emit;
   bin_t emit_bin;
+  logic want_header;
+  logic want_group;
+  logic header_load;
+  logic group_load;
 
   // Residual engine
-  logic resid_group_valid;
-  logic resid_group_ready;
-  logic resid_bin_valid;
-  logic resid_bin_ready;
+  logic resid_active;
+  logic resid_take;
+  logic resid_group_end;
+  logic resid_block_end;
+  logic resid_idle_next;
   bin_t resid_bin;
-  logic resid_block_done;
   logic in_resid;
-  logic resid_finished;
 
-  gve_bin_resid u_resid (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_group_valid(resid_group_valid),
-      .o_group_ready(resid_group_ready),
-      .i_group      (i_syntax.group),
-      .o_bin_valid  (resid_bin_valid),
-      .i_bin_ready  (resid_bin_ready),
-      .o_bin        (resid_bin),
-      .o_block_done (resid_block_done)
+  gve_bin_group u_resid (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_load     (group_load),
+      .i_group    (i_syntax.group),
+      .o_active   (resid_active),
+      .o_bin      (resid_bin),
+      .o_group_end(resid_group_end),
+      .o_block_end(resid_block_end),
+      .i_take     (resid_take)
   );
 
-  assign in_resid = (state_r == ST_RESID_Y) || (state_r == ST_RESID_CB) || (state_r == ST_RESID_CR);
-  assign resid_group_valid = in_resid && !last_group_seen_r && i_syntax_valid && i_syntax.is_group;
-  assign resid_bin_ready = in_resid && advance;
-  assign resid_finished = block_done_seen_r && !resid_bin_valid;
-  assign advance = !out_valid_r || i_bin_ready;
+  function automatic logic is_resid(input state_e state);
+    return (state == ST_RESID_Y) || (state == ST_RESID_CB) || (state == ST_RESID_CR);
+  endfunction
 
-  always_comb begin
-    o_syntax_ready = 1'b0;
-    if (state_r == ST_IDLE) o_syntax_ready = 1'b1;
-    else if (in_resid && !last_group_seen_r) o_syntax_ready = resid_group_ready;
-  end
+  // First coded bin of a CU header
+  function automatic state_e first_state(input logic split0_coded, input logic split1_coded,
+                                         input logic inter_slice);
+    if (split0_coded) return ST_SPLIT0;
+    if (split1_coded) return ST_SPLIT1;
+    return inter_slice ? ST_INTER : ST_MPM_FLAG;
+  endfunction
+
+  assign in_resid = is_resid(state_r);
+  assign advance = !out_valid_r || i_bin_ready;
+  assign offer_valid = (state_r != ST_IDLE) && (!in_resid || resid_active);
+  assign emit = offer_valid && advance;
+  assign resid_take = emit && in_resid;
 
   // Codewords of the header fields
   codeword_t mode_code;
@@ -102,6 +109,7 @@ module gve_bin
   logic mvd_y_above_one;
   logic [2:0] code_emit_count;
   state_e after_split1;
+  state_e after_cu;
 
   assign mvd_x_nonzero = (header_r.mvd.x != '0);
   assign mvd_y_nonzero = (header_r.mvd.y != '0);
@@ -109,11 +117,12 @@ module gve_bin
   assign mvd_y_above_one = mvd_y_nonzero && (header_r.mvd.y != mvd_comp_t'(1)) && (header_r.mvd.y != mvd_comp_t'(-1));
   assign mvd_x_code = mvd_code(header_r.mvd.x, mvd_x_above_one);
   assign mvd_y_code = mvd_code(header_r.mvd.y, mvd_y_above_one);
-  // CU size and position are not needed to binarize
+  // CU size and position are not needed to binarize, and the first split flag is read on capture
   logic unused_header_fields;
-  assign unused_header_fields = ^{header_r.size, header_r.zidx};
+  assign unused_header_fields = ^{header_r.size, header_r.zidx, header_r.split0_coded};
 
   assign after_split1 = header_r.inter_slice ? ST_INTER : ST_MPM_FLAG;
+  assign after_cu = header_r.ctu_end ? ST_TERM : ST_IDLE;
   assign code_emit_count = (code_len_r > CODE_LEN_W'(4)) ? 3'd4 : code_len_r[2:0];
 
   always_comb begin
@@ -127,188 +136,163 @@ module gve_bin
     end
   end
 
-  // Header sequencer
+  // Step through the coded header elements, one bin per state
   always_comb begin
-    state_nxt = state_r;
-    emit = 1'b0;
+    state_step = state_r;
     emit_bin = '0;
     emit_bin.kind = BIN_CTX;
-    code_bits_nxt = code_bits_r;
-    code_len_nxt = code_len_r;
-    last_group_seen_nxt = last_group_seen_r;
-    block_done_seen_nxt = block_done_seen_r || resid_block_done;
-    slice_start_nxt = slice_start_r;
 
     case (state_r)
       ST_IDLE: ;
 
       ST_SPLIT0: begin
-        if (!header_r.split0_coded) begin
-          state_nxt = ST_SPLIT1;
-        end else if (advance) begin
-          emit = 1'b1;
-          emit_bin.ctx = CTX_SPLIT + ctx_idx_t'(header_r.split0_inc);
-          emit_bin.value = header_r.split0;
-          state_nxt = ST_SPLIT1;
-        end
+        emit_bin.ctx = CTX_SPLIT + ctx_idx_t'(header_r.split0_inc);
+        emit_bin.value = header_r.split0;
+        state_step = header_r.split1_coded ? ST_SPLIT1 : after_split1;
       end
 
       ST_SPLIT1: begin
-        if (!header_r.split1_coded) begin
-          state_nxt = after_split1;
-        end else if (advance) begin
-          emit = 1'b1;
-          emit_bin.ctx = CTX_SPLIT + ctx_idx_t'(header_r.split1_inc);
-          emit_bin.value = header_r.split1;
-          state_nxt = after_split1;
-        end
+        emit_bin.ctx = CTX_SPLIT + ctx_idx_t'(header_r.split1_inc);
+        emit_bin.value = header_r.split1;
+        state_step = after_split1;
       end
 
       ST_INTER: begin
-        if (advance) begin
-          emit = 1'b1;
-          emit_bin.ctx = CTX_INTER;
-          emit_bin.value = !header_r.intra;
-          state_nxt = header_r.intra ? ST_MPM_FLAG : ST_MVD_GT0_X;
-        end
+        emit_bin.ctx = CTX_INTER;
+        emit_bin.value = !header_r.intra;
+        state_step = header_r.intra ? ST_MPM_FLAG : ST_MVD_GT0_X;
       end
 
       ST_MPM_FLAG: begin
-        if (advance) begin
-          emit = 1'b1;
-          emit_bin.ctx = CTX_MPM_FLAG;
-          emit_bin.value = header_r.mpm_flag;
-          code_bits_nxt = mode_code.bits;
-          code_len_nxt = mode_code.length;
-          state_nxt = ST_MODE_CODE;
-        end
+        emit_bin.ctx = CTX_MPM_FLAG;
+        emit_bin.value = header_r.mpm_flag;
+        state_step = ST_MODE_CODE;
       end
 
       ST_MODE_CODE, ST_MVD_CODE_X, ST_MVD_CODE_Y: begin
-        if (code_len_r == '0) begin
-          if (state_r == ST_MVD_CODE_X) begin
-            code_bits_nxt = mvd_y_code.bits;
-            code_len_nxt = mvd_y_nonzero ? mvd_y_code.length : '0;
-            state_nxt = ST_MVD_CODE_Y;
-          end else begin
-            state_nxt = ST_CBF_Y;
-          end
-        end else if (advance) begin
-          emit = 1'b1;
-          emit_bin.kind = BIN_BYPASS;
-          emit_bin.bypass = code_bits_r[CODE_W-1-:4];
-          emit_bin.bypass_count = code_emit_count;
-          code_bits_nxt = code_bits_r << 4;
-          code_len_nxt = code_len_r - CODE_LEN_W'(code_emit_count);
-        end
+        emit_bin.kind = BIN_BYPASS;
+        emit_bin.bypass = code_bits_r[CODE_W-1-:4];
+        emit_bin.bypass_count = code_emit_count;
+        if (code_len_r <= CODE_LEN_W'(4))
+          state_step = (state_r == ST_MVD_CODE_X && mvd_y_nonzero) ? ST_MVD_CODE_Y : ST_CBF_Y;
       end
 
       ST_MVD_GT0_X: begin
-        if (advance) begin
-          emit = 1'b1;
-          emit_bin.ctx = CTX_MVD_GT0;
-          emit_bin.value = mvd_x_nonzero;
-          state_nxt = ST_MVD_GT0_Y;
-        end
+        emit_bin.ctx = CTX_MVD_GT0;
+        emit_bin.value = mvd_x_nonzero;
+        state_step = ST_MVD_GT0_Y;
       end
 
       ST_MVD_GT0_Y: begin
-        if (advance) begin
-          emit = 1'b1;
-          emit_bin.ctx = CTX_MVD_GT0;
-          emit_bin.value = mvd_y_nonzero;
-          state_nxt = ST_MVD_GT1_X;
-        end
+        emit_bin.ctx   = CTX_MVD_GT0;
+        emit_bin.value = mvd_y_nonzero;
+        if (mvd_x_nonzero) state_step = ST_MVD_GT1_X;
+        else if (mvd_y_nonzero) state_step = ST_MVD_GT1_Y;
+        else state_step = ST_CBF_Y;
       end
 
       ST_MVD_GT1_X: begin
-        if (!mvd_x_nonzero) begin
-          state_nxt = ST_MVD_GT1_Y;
-        end else if (advance) begin
-          emit = 1'b1;
-          emit_bin.ctx = CTX_MVD_GT1;
-          emit_bin.value = mvd_x_above_one;
-          state_nxt = ST_MVD_GT1_Y;
-        end
+        emit_bin.ctx = CTX_MVD_GT1;
+        emit_bin.value = mvd_x_above_one;
+        state_step = mvd_y_nonzero ? ST_MVD_GT1_Y : ST_MVD_CODE_X;
       end
 
       ST_MVD_GT1_Y: begin
-        if (!mvd_y_nonzero || advance) begin
-          if (mvd_y_nonzero) begin
-            emit = 1'b1;
-            emit_bin.ctx = CTX_MVD_GT1;
-            emit_bin.value = mvd_y_above_one;
-          end
-          code_bits_nxt = mvd_x_code.bits;
-          code_len_nxt = mvd_x_nonzero ? mvd_x_code.length : '0;
-          state_nxt = ST_MVD_CODE_X;
-        end
+        emit_bin.ctx = CTX_MVD_GT1;
+        emit_bin.value = mvd_y_above_one;
+        state_step = mvd_x_nonzero ? ST_MVD_CODE_X : ST_MVD_CODE_Y;
       end
 
       ST_CBF_Y: begin
-        if (advance) begin
-          emit = 1'b1;
-          emit_bin.ctx = CTX_CBF_LUMA + ctx_idx_t'(header_r.intra);
-          emit_bin.value = header_r.cbf_luma;
-          last_group_seen_nxt = 1'b0;
-          block_done_seen_nxt = 1'b0;
-          state_nxt = header_r.cbf_luma ? ST_RESID_Y : ST_CBF_CB;
-        end
+        emit_bin.ctx = CTX_CBF_LUMA + ctx_idx_t'(header_r.intra);
+        emit_bin.value = header_r.cbf_luma;
+        state_step = header_r.cbf_luma ? ST_RESID_Y : ST_CBF_CB;
       end
 
-      ST_CBF_CB, ST_CBF_CR: begin
-        if (advance) begin
-          emit = 1'b1;
-          emit_bin.ctx = CTX_CBF_CHROMA + ctx_idx_t'(header_r.intra);
-          emit_bin.value = (state_r == ST_CBF_CB) ? header_r.cbf_cb : header_r.cbf_cr;
-          last_group_seen_nxt = 1'b0;
-          block_done_seen_nxt = 1'b0;
-          if (state_r == ST_CBF_CB) state_nxt = ST_CBF_CR;
-          else if (header_r.cbf_cb) state_nxt = ST_RESID_CB;
-          else if (header_r.cbf_cr) state_nxt = ST_RESID_CR;
-          else state_nxt = ST_TERM;
-        end
+      ST_CBF_CB: begin
+        emit_bin.ctx = CTX_CBF_CHROMA + ctx_idx_t'(header_r.intra);
+        emit_bin.value = header_r.cbf_cb;
+        state_step = ST_CBF_CR;
       end
 
-      // Residual bins pass straight through until the block is drained
+      ST_CBF_CR: begin
+        emit_bin.ctx   = CTX_CBF_CHROMA + ctx_idx_t'(header_r.intra);
+        emit_bin.value = header_r.cbf_cr;
+        if (header_r.cbf_cb) state_step = ST_RESID_CB;
+        else if (header_r.cbf_cr) state_step = ST_RESID_CR;
+        else state_step = after_cu;
+      end
+
+      // Pass residual bins through until the block's last one
       ST_RESID_Y, ST_RESID_CB, ST_RESID_CR: begin
-        if (resid_group_valid && resid_group_ready && i_syntax.group.last)
-          last_group_seen_nxt = 1'b1;
-        if (resid_bin_valid && advance) begin
-          emit = 1'b1;
-          emit_bin = resid_bin;
-        end
-        if (resid_finished) begin
-          last_group_seen_nxt = 1'b0;
-          block_done_seen_nxt = 1'b0;
+        emit_bin = resid_bin;
+        if (resid_block_end) begin
           case (state_r)
-            ST_RESID_Y: state_nxt = ST_CBF_CB;
-            ST_RESID_CB: state_nxt = header_r.cbf_cr ? ST_RESID_CR : ST_TERM;
-            default: state_nxt = ST_TERM;
+            ST_RESID_Y: state_step = ST_CBF_CB;
+            ST_RESID_CB: state_step = header_r.cbf_cr ? ST_RESID_CR : after_cu;
+            default: state_step = after_cu;
           endcase
         end
       end
 
       ST_TERM: begin
-        if (!header_r.ctu_end) begin
-          state_nxt = ST_IDLE;
-        end else if (advance) begin
-          emit = 1'b1;
-          emit_bin.kind = BIN_TERM;
-          emit_bin.value = header_r.ctu.last;
-          state_nxt = ST_IDLE;
-        end
+        emit_bin.kind = BIN_TERM;
+        emit_bin.value = header_r.ctu.last;
+        state_step = ST_IDLE;
       end
 
-      default: state_nxt = ST_IDLE;
+      default: state_step = ST_IDLE;
     endcase
 
+    if (!emit) state_step = state_r;
+  end
+
+  // Fetch the next beat behind the last bin of the current one
+  assign resid_idle_next = !resid_active || (resid_take && resid_group_end);
+  assign want_header = (state_step == ST_IDLE);
+  assign want_group = is_resid(state_step) && resid_idle_next;
+  assign o_syntax_ready = want_header || want_group;
+  assign header_load = want_header && i_syntax_valid;
+  assign group_load = want_group && i_syntax_valid;
+  assign state_nxt = header_load ? first_state(
+      i_syntax.header.split0_coded, i_syntax.header.split1_coded, i_syntax.header.inter_slice
+  ) : state_step;
+
+  // Load the codeword of a bypass state on entry
+  always_comb begin
+    code_bits_nxt = code_bits_r;
+    code_len_nxt  = code_len_r;
+    if (emit && state_step != state_r) begin
+      case (state_step)
+        ST_MODE_CODE: begin
+          code_bits_nxt = mode_code.bits;
+          code_len_nxt  = mode_code.length;
+        end
+        ST_MVD_CODE_X: begin
+          code_bits_nxt = mvd_x_code.bits;
+          code_len_nxt  = mvd_x_code.length;
+        end
+        ST_MVD_CODE_Y: begin
+          code_bits_nxt = mvd_y_code.bits;
+          code_len_nxt  = mvd_y_code.length;
+        end
+        default: ;
+      endcase
+    end else if (emit) begin
+      code_bits_nxt = code_bits_r << 4;
+      code_len_nxt  = code_len_r - CODE_LEN_W'(code_emit_count);
+    end
+  end
+
+  always_comb begin
+    slice_start_nxt = slice_start_r;
     if (emit) slice_start_nxt = 1'b0;
+    if (header_load) slice_start_nxt = i_syntax.header.ctu.first && (i_syntax.header.zidx == '0);
   end
 
   // Header capture
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE && i_syntax_valid) header_r <= i_syntax.header;
+    if (header_load) header_r <= i_syntax.header;
   end
 
   always_ff @(posedge i_clk) begin
@@ -317,22 +301,13 @@ module gve_bin
       slice_start_r <= 1'b0;
       code_bits_r <= '0;
       code_len_r <= '0;
-      last_group_seen_r <= 1'b0;
-      block_done_seen_r <= 1'b0;
       out_valid_r <= 1'b0;
       out_bin_r <= '0;
     end else begin
+      state_r <= state_nxt;
+      slice_start_r <= slice_start_nxt;
       code_bits_r <= code_bits_nxt;
       code_len_r <= code_len_nxt;
-      last_group_seen_r <= last_group_seen_nxt;
-      block_done_seen_r <= block_done_seen_nxt;
-      if (state_r == ST_IDLE && i_syntax_valid) begin
-        state_r <= ST_SPLIT0;
-        slice_start_r <= i_syntax.header.ctu.first && (i_syntax.header.zidx == '0);
-      end else begin
-        state_r <= state_nxt;
-        slice_start_r <= slice_start_nxt;
-      end
       if (emit) begin
         out_valid_r <= 1'b1;
         out_bin_r <= emit_bin;
@@ -356,15 +331,20 @@ module gve_bin
   ))
   else $error("bin output changed while stalled");
 
-  a_header_first :
+  a_header_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      state_r == ST_IDLE && i_syntax_valid |-> !i_syntax.is_group)
+      header_load |-> !i_syntax.is_group)
   else $error("level group arrived without a CU header");
 
-  a_group_in_block :
+  a_group_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      in_resid && !last_group_seen_r && i_syntax_valid |-> i_syntax.is_group)
+      group_load |-> i_syntax.is_group)
   else $error("CU header arrived inside a residual block");
+
+  a_code_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r inside {ST_MODE_CODE, ST_MVD_CODE_X, ST_MVD_CODE_Y} |-> code_len_r != '0)
+  else $error("empty header codeword in emission");
 
   a_syntax_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -1,0 +1,497 @@
+// Residual group sequencer
+
+module gve_bin_group
+  import gve_pkg::*;
+  import gve_bin_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_flush,
+    input  logic         i_load,
+    input  level_group_t i_group,
+    output logic         o_active,
+    output bin_t         o_bin,
+    output logic         o_group_end,
+    output logic         o_block_end,
+    input  logic         i_take
+);
+
+  typedef enum logic [3:0] {
+    PH_LAST_X,
+    PH_LAST_Y,
+    PH_LAST_SUFFIX,
+    PH_CSBF,
+    PH_SIG,
+    PH_GT1,
+    PH_GT2,
+    PH_SIGN,
+    PH_REM
+  } phase_e;
+
+  localparam int unsigned ABS_W = LEVEL_W - 1;
+  localparam int unsigned GT1_MAX = 8;
+
+  // Group held while its bins are offered
+  logic active_r;
+  logic [GROUP_SIZE-1:0] sig_r;
+  logic [GROUP_SIZE-1:0][ABS_W-1:0] packed_abs_r;
+  logic [GROUP_SIZE-1:0] packed_neg_r;
+  logic [4:0] sig_count_r;
+  logic chroma_r;
+  tb_size_e coded_r;
+  logic [3:0] group_r;
+  logic first_r;
+  logic last_r;
+
+  // Block state
+  logic [3:0] last_x_r;
+  logic [3:0] last_y_r;
+  logic [3:0] last_pos_r;
+  logic [15:0] csbf_map_r;
+  logic [15:0] csbf_map_nxt;
+  logic [1:0] c1_r;
+  logic [1:0] c1_nxt;
+
+  // Sequencer state
+  phase_e phase_r;
+  phase_e phase_nxt;
+  logic [3:0] position_r;
+  logic [3:0] position_nxt;
+  logic [3:0] coeff_r;
+  logic [3:0] coeff_nxt;
+  logic [2:0] bin_count_r;
+  logic [2:0] bin_count_nxt;
+  logic [1:0] ctx_set_r;
+  logic [1:0] ctx_set_nxt;
+
+  // Remainder selection, pending value and codeword in emission
+  logic [GROUP_SIZE-1:0] rem_done_r;
+  logic [2:0] select_rice_r;
+  logic pend_valid_r;
+  logic [ABS_W-1:0] pend_value_r;
+  logic [2:0] pend_rice_r;
+  logic [CODE_W-1:0] code_bits_r;
+  logic [CODE_W-1:0] code_bits_nxt;
+  logic [CODE_LEN_W-1:0] code_len_r;
+  logic [CODE_LEN_W-1:0] code_len_nxt;
+
+  // Position and last-position values of the held group
+  pos4_t group_xy;
+  logic [3:0] group_raster;
+  logic csbf_right;
+  logic csbf_below;
+  logic [1:0] prev_csbf;
+  logic csbf_coded;
+  logic csbf_own;
+  logic dc_inferred;
+  logic [2:0] x_prefix;
+  logic [2:0] y_prefix;
+  logic [2:0] cmax;
+  logic [1:0] x_suffix_len;
+  logic [1:0] y_suffix_len;
+  logic [3:0] x_suffix;
+  logic [3:0] y_suffix;
+  logic [3:0] suffix_bits;
+  logic [2:0] suffix_count;
+  logic [4:0] gt1_limit;
+  phase_e after_last;
+
+  assign group_xy = group_pos(group_r, coded_r);
+  assign group_raster = {group_xy.y, group_xy.x};
+  assign csbf_right = (group_xy.x < groups_max(coded_r)) ? csbf_map_r[group_raster+4'd1] : 1'b0;
+  assign csbf_below = (group_xy.y < groups_max(coded_r)) ? csbf_map_r[group_raster+4'd4] : 1'b0;
+  assign prev_csbf = {csbf_below, csbf_right};
+  assign csbf_coded = !first_r && (group_r != 4'd0);
+  assign csbf_own = !csbf_coded || (|sig_r);
+  assign dc_inferred = csbf_coded && (sig_r[GROUP_SIZE-1:1] == '0);
+  assign x_prefix = last_prefix(last_x_r);
+  assign y_prefix = last_prefix(last_y_r);
+  assign cmax = last_cmax(coded_r);
+  assign x_suffix_len = (x_prefix > 3'd3) ? 2'((x_prefix >> 1) - 3'd1) : 2'd0;
+  assign y_suffix_len = (y_prefix > 3'd3) ? 2'((y_prefix >> 1) - 3'd1) : 2'd0;
+  assign x_suffix = last_x_r - last_min(x_prefix);
+  assign y_suffix = last_y_r - last_min(y_prefix);
+  assign suffix_bits = ((x_suffix & ((4'd1 << x_suffix_len) - 4'd1)) << y_suffix_len) |
+      (y_suffix & ((4'd1 << y_suffix_len) - 4'd1));
+  assign suffix_count = 3'(x_suffix_len) + 3'(y_suffix_len);
+  assign gt1_limit = (sig_count_r > 5'(GT1_MAX)) ? 5'(GT1_MAX) : sig_count_r;
+  assign after_last = (last_pos_r == 4'd0) ? PH_GT1 : PH_SIG;
+
+  // Level flags of the held group, from prefix ORs rather than a search
+  logic [GT1_MAX-1:0] gt1_flag;
+  logic [GT1_MAX-1:0] gt1_before;
+  logic [GT1_MAX-1:0] gt2_mark;
+  logic [GT1_MAX-1:0] above_two;
+  logic gt2_coded;
+  logic gt2_value;
+  logic [GROUP_SIZE-1:0] rem_needed;
+  logic [GROUP_SIZE-1:0][1:0] base_level;
+
+  always_comb begin
+    for (int k = 0; k < GT1_MAX; k++) begin
+      gt1_flag[k]  = (packed_abs_r[k] > ABS_W'(1));
+      above_two[k] = (packed_abs_r[k] > ABS_W'(2));
+    end
+    for (int k = 0; k < GT1_MAX; k++) begin
+      gt1_before[k] = |(gt1_flag & ((GT1_MAX'(1) << k) - GT1_MAX'(1)));
+    end
+    gt2_mark = gt1_flag & ~gt1_before;
+    for (int k = 0; k < GT1_MAX; k++) begin
+      base_level[k] = gt2_mark[k] ? 2'd3 : 2'd2;
+      rem_needed[k] = above_two[k] || (packed_abs_r[k] == ABS_W'(2) && gt1_before[k]);
+    end
+    for (int k = GT1_MAX; k < GROUP_SIZE; k++) begin
+      base_level[k] = 2'd1;
+      rem_needed[k] = (packed_abs_r[k] != '0);
+    end
+  end
+
+  assign gt2_coded = |gt1_flag;
+  assign gt2_value = |(gt2_mark & above_two);
+
+  // Select the next remainder one codeword ahead of its emission
+  logic [GROUP_SIZE-1:0] rem_left;
+  logic [GROUP_SIZE-1:0] rem_lower;
+  logic [GROUP_SIZE-1:0] rem_pick;
+  logic [ABS_W-1:0] pick_abs;
+  logic [1:0] pick_base;
+  logic select_fire;
+  logic code_load;
+  logic pend_free;
+  codeword_t pend_code;
+
+  always_comb begin
+    rem_left = rem_needed & ~rem_done_r;
+    for (int k = 0; k < GROUP_SIZE; k++) begin
+      rem_lower[k] = |(rem_left & ((GROUP_SIZE'(1) << k) - GROUP_SIZE'(1)));
+    end
+    rem_pick  = rem_left & ~rem_lower;
+    pick_abs  = '0;
+    pick_base = '0;
+    for (int k = 0; k < GROUP_SIZE; k++) begin
+      if (rem_pick[k]) begin
+        pick_abs  = pick_abs | packed_abs_r[k];
+        pick_base = pick_base | base_level[k];
+      end
+    end
+  end
+
+  assign pend_free   = !pend_valid_r || code_load;
+  assign select_fire = active_r && (|rem_left) && pend_free;
+  assign pend_code   = remainder_code(pend_value_r, pend_rice_r);
+
+  // Offer the bin of the current phase and step to the next one
+  bin_t offer;
+  logic group_end;
+  logic sig_end;
+  logic sign_end;
+  logic code_end;
+  logic [4:0] signs_left;
+  logic [2:0] code_count;
+
+  assign sig_end = (position_r == 4'd0) || (position_r == 4'd1 && dc_inferred);
+  assign signs_left = sig_count_r - 5'(coeff_r);
+  assign sign_end = (signs_left <= 5'd4);
+  assign code_end = (code_len_r <= CODE_LEN_W'(4));
+  assign code_count = code_end ? code_len_r[2:0] : 3'd4;
+
+  always_comb begin
+    offer = '0;
+    offer.kind = BIN_CTX;
+    group_end = 1'b0;
+    code_load = 1'b0;
+    phase_nxt = phase_r;
+    position_nxt = position_r;
+    coeff_nxt = coeff_r;
+    bin_count_nxt = bin_count_r;
+    ctx_set_nxt = ctx_set_r;
+    c1_nxt = c1_r;
+    code_bits_nxt = code_bits_r;
+    code_len_nxt = code_len_r;
+
+    case (phase_r)
+      PH_LAST_X: begin
+        offer.ctx   = last_ctx(chroma_r, 1'b0, coded_r, bin_count_r);
+        offer.value = (bin_count_r < x_prefix);
+        if (bin_count_r == x_prefix || bin_count_r + 3'd1 == cmax) begin
+          bin_count_nxt = 3'd0;
+          phase_nxt = PH_LAST_Y;
+        end else begin
+          bin_count_nxt = bin_count_r + 3'd1;
+        end
+      end
+
+      PH_LAST_Y: begin
+        offer.ctx   = last_ctx(chroma_r, 1'b1, coded_r, bin_count_r);
+        offer.value = (bin_count_r < y_prefix);
+        if (bin_count_r == y_prefix || bin_count_r + 3'd1 == cmax) begin
+          bin_count_nxt = 3'd0;
+          position_nxt = last_pos_r - 4'd1;
+          phase_nxt = (suffix_count != 3'd0) ? PH_LAST_SUFFIX : after_last;
+        end else begin
+          bin_count_nxt = bin_count_r + 3'd1;
+        end
+      end
+
+      // Both suffixes fit in one bypass beat of at most four bins
+      PH_LAST_SUFFIX: begin
+        offer.kind = BIN_BYPASS;
+        offer.bypass_count = suffix_count;
+        offer.bypass = suffix_bits << (3'd4 - suffix_count);
+        phase_nxt = after_last;
+      end
+
+      PH_CSBF: begin
+        offer.ctx = (chroma_r ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA) + ctx_idx_t'({csbf_right | csbf_below});
+        offer.value = |sig_r;
+        position_nxt = 4'd15;
+        phase_nxt = PH_SIG;
+        group_end = !(|sig_r);
+      end
+
+      // Significance flags in reverse scan order, skipping an inferred DC
+      PH_SIG: begin
+        offer.ctx   = sig_ctx(chroma_r, coded_r, group_xy, group_r, position_r, prev_csbf);
+        offer.value = sig_r[position_r];
+        if (sig_end && sig_count_r == 5'd0) begin
+          group_end = 1'b1;
+        end else if (sig_end) begin
+          phase_nxt = PH_GT1;
+        end else begin
+          position_nxt = position_r - 4'd1;
+        end
+      end
+
+      PH_GT1: begin
+        offer.ctx   = (chroma_r ? CTX_GT1_CHROMA : CTX_GT1_LUMA) + ctx_idx_t'({ctx_set_r, c1_r});
+        offer.value = (packed_abs_r[coeff_r] > ABS_W'(1));
+        if (offer.value) c1_nxt = 2'd0;
+        else if (c1_r == 2'd1 || c1_r == 2'd2) c1_nxt = c1_r + 2'd1;
+        if (5'(coeff_r) + 5'd1 == gt1_limit) begin
+          coeff_nxt = 4'd0;
+          phase_nxt = gt2_coded ? PH_GT2 : PH_SIGN;
+        end else begin
+          coeff_nxt = coeff_r + 4'd1;
+        end
+      end
+
+      PH_GT2: begin
+        offer.ctx   = (chroma_r ? CTX_GT2_CHROMA : CTX_GT2_LUMA) + ctx_idx_t'(ctx_set_r);
+        offer.value = gt2_value;
+        phase_nxt   = PH_SIGN;
+      end
+
+      // Signs, four per beat, then the first remainder codeword
+      PH_SIGN: begin
+        offer.kind = BIN_BYPASS;
+        offer.bypass = {
+          packed_neg_r[coeff_r],
+          packed_neg_r[coeff_r+4'd1],
+          packed_neg_r[coeff_r+4'd2],
+          packed_neg_r[coeff_r+4'd3]
+        };
+        offer.bypass_count = sign_end ? 3'(signs_left) : 3'd4;
+        coeff_nxt = coeff_r + 4'd4;
+        if (sign_end) begin
+          phase_nxt = PH_REM;
+          code_load = pend_valid_r;
+          group_end = !pend_valid_r;
+        end
+      end
+
+      // Remainders, four bins per beat, with the next codeword loaded behind the last beat
+      PH_REM: begin
+        offer.kind = BIN_BYPASS;
+        offer.bypass = code_bits_r[CODE_W-1-:4];
+        offer.bypass_count = code_count;
+        code_bits_nxt = code_bits_r << 4;
+        code_len_nxt = code_len_r - CODE_LEN_W'(code_count);
+        if (code_end) begin
+          code_load = pend_valid_r;
+          group_end = !pend_valid_r;
+        end
+      end
+
+      default: ;
+    endcase
+
+    if (code_load) begin
+      code_bits_nxt = pend_code.bits;
+      code_len_nxt  = pend_code.length;
+    end
+
+    // Context set and c1 at the start of the level flags
+    if (phase_nxt == PH_GT1 && phase_r != PH_GT1) begin
+      ctx_set_nxt = ((!chroma_r && group_r != 4'd0) ? 2'd2 : 2'd0) + ((c1_r == 2'd0) ? 2'd1 : 2'd0);
+      c1_nxt = 2'd1;
+      coeff_nxt = 4'd0;
+    end
+
+    // Hold every step until the offer is taken
+    if (!i_take) begin
+      code_load = 1'b0;
+      phase_nxt = phase_r;
+      position_nxt = position_r;
+      coeff_nxt = coeff_r;
+      bin_count_nxt = bin_count_r;
+      ctx_set_nxt = ctx_set_r;
+      c1_nxt = c1_r;
+      code_bits_nxt = code_bits_r;
+      code_len_nxt = code_len_r;
+    end
+  end
+
+  assign o_active = active_r;
+  assign o_bin = offer;
+  assign o_group_end = group_end;
+  assign o_block_end = group_end && last_r;
+
+  // Record the own group flag, and clear the map at a block start
+  always_comb begin
+    csbf_map_nxt = csbf_map_r;
+    if (active_r) csbf_map_nxt[group_raster] = csbf_own;
+    if (i_load && i_group.first) csbf_map_nxt = '0;
+  end
+
+  // Tag and empty flag are not needed here
+  logic unused_group_fields;
+  assign unused_group_fields = ^{i_group.tag, i_group.empty};
+
+  // Pack the incoming coefficients in coding order
+  logic [GROUP_SIZE-1:0][ABS_W-1:0] in_abs;
+  logic [GROUP_SIZE-1:0] in_sig;
+  logic [GROUP_SIZE-1:0] in_neg;
+  logic [GROUP_SIZE-1:0][4:0] in_rank;
+  logic [GROUP_SIZE-1:0][ABS_W-1:0] in_packed_abs;
+  logic [GROUP_SIZE-1:0] in_packed_neg;
+
+  always_comb begin
+    for (int n = 0; n < GROUP_SIZE; n++) begin
+      in_sig[n] = (i_group.levels[n] != '0);
+      in_neg[n] = i_group.levels[n][LEVEL_W-1];
+      in_abs[n] = in_neg[n] ? ABS_W'(-$signed(i_group.levels[n])) : i_group.levels[n][ABS_W-1:0];
+    end
+    for (int n = 0; n < GROUP_SIZE; n++) begin
+      in_rank[n] = '0;
+      for (int m = n + 1; m < GROUP_SIZE; m++) in_rank[n] = in_rank[n] + 5'(in_sig[m]);
+    end
+    in_packed_abs = '0;
+    in_packed_neg = '0;
+    for (int k = 0; k < GROUP_SIZE; k++) begin
+      for (int n = 0; n < GROUP_SIZE; n++) begin
+        if (in_sig[n] && in_rank[n] == 5'(k)) begin
+          in_packed_abs[k] = in_abs[n];
+          in_packed_neg[k] = in_neg[n];
+        end
+      end
+    end
+  end
+
+  // Capture a group
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      sig_r <= in_sig;
+      packed_abs_r <= in_packed_abs;
+      packed_neg_r <= in_packed_neg;
+      sig_count_r <= 5'($countones(in_sig));
+      chroma_r <= (i_group.comp != COMP_Y);
+      coded_r <= i_group.coded_size;
+      group_r <= i_group.group;
+      first_r <= i_group.first;
+      last_r <= i_group.last;
+      if (i_group.first) begin
+        last_x_r   <= i_group.last_x;
+        last_y_r   <= i_group.last_y;
+        last_pos_r <= diag4_index('{x: i_group.last_x[1:0], y: i_group.last_y[1:0]});
+      end
+    end
+  end
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      active_r <= 1'b0;
+      phase_r <= PH_LAST_X;
+      position_r <= '0;
+      coeff_r <= '0;
+      bin_count_r <= '0;
+      ctx_set_r <= '0;
+      c1_r <= 2'd1;
+      csbf_map_r <= '0;
+      rem_done_r <= '0;
+      select_rice_r <= '0;
+      pend_valid_r <= 1'b0;
+      pend_value_r <= '0;
+      pend_rice_r <= '0;
+      code_bits_r <= '0;
+      code_len_r <= '0;
+    end else begin
+      csbf_map_r  <= csbf_map_nxt;
+      code_bits_r <= code_bits_nxt;
+      code_len_r  <= code_len_nxt;
+      ctx_set_r   <= ctx_set_nxt;
+      if (i_load) begin
+        active_r <= 1'b1;
+        if (i_group.first) phase_r <= PH_LAST_X;
+        else if (i_group.group != 4'd0) phase_r <= PH_CSBF;
+        else phase_r <= PH_SIG;
+        position_r <= 4'd15;
+        coeff_r <= 4'd0;
+        bin_count_r <= 3'd0;
+        c1_r <= i_group.first ? 2'd1 : c1_nxt;
+        rem_done_r <= '0;
+        select_rice_r <= '0;
+        pend_valid_r <= 1'b0;
+      end else begin
+        if (i_take && group_end) active_r <= 1'b0;
+        phase_r <= phase_nxt;
+        position_r <= position_nxt;
+        coeff_r <= coeff_nxt;
+        bin_count_r <= bin_count_nxt;
+        c1_r <= c1_nxt;
+        if (select_fire) begin
+          rem_done_r   <= rem_done_r | rem_pick;
+          pend_valid_r <= 1'b1;
+          pend_value_r <= pick_abs - ABS_W'(pick_base);
+          pend_rice_r  <= select_rice_r;
+          if (pick_abs > (ABS_W'(3) << select_rice_r) && select_rice_r != 3'd4)
+            select_rice_r <= select_rice_r + 3'd1;
+        end else if (code_load) begin
+          pend_valid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_take_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_take |-> active_r)
+  else $error("bin taken from an idle residual binarizer");
+
+  a_load_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_load |-> !active_r || (i_take && group_end))
+  else $error("group loaded over a group still in emission");
+
+  a_remainder_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      active_r && phase_r == PH_SIGN && sign_end |-> pend_valid_r || rem_left == '0)
+  else $error("remainder selection behind the signs");
+
+  a_code_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      active_r && phase_r == PH_REM |-> code_len_r != '0)
+  else $error("empty remainder codeword in emission");
+
+  a_bypass_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      active_r && o_bin.kind == BIN_BYPASS |-> o_bin.bypass_count inside {[3'd1 : 3'd4]})
+  else $error("bypass beat with bad count");
+
+  a_rice_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_rice_r <= 3'd4)
+  else $error("rice parameter out of range");
+`endif
+
+endmodule
