@@ -252,7 +252,8 @@ whether a test has landed.
        context bins, the cycles in which the coder holds a context bin, and the cycles in which ``gve_bin``
        has syntax and the coder is ready but no bin is offered. It prints the context bins per cycle. It
        fails if the coder holds a context bin when the packer has not held back its output in that cycle
-       or the one before, and the bytes must equal the model's and decode to the recon.
+       or the one before, or if ``gve_bin`` idles with syntax waiting in more than two cycles per refill
+       of the syntax FIFO after it ran empty. The bytes must equal the model's and decode to the recon.
      - landed, passes
    * - ``top_carry_chain``
      - The ``carry`` input, with the QP that the search chose for the decision mode in use. The model's

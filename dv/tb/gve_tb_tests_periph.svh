@@ -18,6 +18,10 @@ int unsigned coder_held_stalls;
 int unsigned binarizer_stalls;
 int unsigned syntax_headers;
 int unsigned syntax_groups;
+int unsigned syntax_refills;
+int unsigned syntax_empty_idle;
+int unsigned syntax_empty_idle_at_last;
+bit syntax_valid_before;
 int unsigned coder_stalls_at_last;
 int unsigned coder_held_at_last;
 int unsigned binarizer_stalls_at_last;
@@ -49,6 +53,8 @@ always @(posedge clk) begin
         else coder_stalls++;
       end
       if (syntax_valid && bin_ready && !bin_valid) binarizer_stalls++;
+      if (syntax_valid && !syntax_valid_before) syntax_refills++;
+      if (!syntax_valid && !bin_valid) syntax_empty_idle++;
       if (syntax_valid && g_instance[0].u_top.syntax_ready === 1'b1) begin
         if (g_instance[0].u_top.syntax.is_group) syntax_groups++;
         else syntax_headers++;
@@ -69,8 +75,10 @@ always @(posedge clk) begin
       coder_stalls_at_last = coder_stalls;
       coder_held_at_last = coder_held_stalls;
       binarizer_stalls_at_last = binarizer_stalls;
+      syntax_empty_idle_at_last = syntax_empty_idle;
     end
-    packer_held_before = packer_held;
+    packer_held_before  = packer_held;
+    syntax_valid_before = syntax_valid;
   end
 end
 
@@ -103,15 +111,17 @@ task automatic test_coder_rate();
                    coder_term_bins
                    ));
   gve_tb_log::info($sformatf(
-                   "coder stalls %0d, coder stalls behind the packer %0d, binarizer stalls %0d",
+                   "coder stalls %0d, coder stalls behind the packer %0d, binarizer stalls %0d, idle with no syntax %0d",
                    coder_stalls_at_last,
                    coder_held_at_last,
-                   binarizer_stalls_at_last
+                   binarizer_stalls_at_last,
+                   syntax_empty_idle_at_last
                    ));
   gve_tb_log::info($sformatf(
-                   "syntax beats taken by gve_bin: %0d CU headers, %0d level groups",
+                   "syntax beats taken by gve_bin: %0d CU headers, %0d level groups, %0d refills after an empty FIFO",
                    syntax_headers,
-                   syntax_groups
+                   syntax_groups,
+                   syntax_refills
                    ));
   $display("coder rate: %.3f context bins per cycle (%0d context bins, %0d bin beats, %0d cycles)",
            rate, coder_context_bins, coder_context_bins + coder_bypass_beats + coder_term_bins,
@@ -121,6 +131,15 @@ task automatic test_coder_rate();
 
   if (env.max_unread > env.ring_size / 2)
     gve_tb_log::error($sformatf("the ring filled to %0d bytes during the rate run", env.max_unread
+                      ));
+  // A beat that arrives after the FIFO ran empty is captured in one cycle and
+  // registered as a bin in the next, so only those two cycles may pass idle.
+  if (binarizer_stalls_at_last > 2 * syntax_refills)
+    gve_tb_log::error($sformatf(
+                      "gve_bin offered no bin in %0d cycles with syntax waiting, bound %0d for %0d refills",
+                      binarizer_stalls_at_last,
+                      2 * syntax_refills,
+                      syntax_refills
                       ));
   if (coder_stalls_at_last != 0)
     gve_tb_log::error($sformatf(
