@@ -10,7 +10,10 @@ module gve_nbr
     input gve_job_pkg::job_desc_t i_job_table[gve_job_pkg::QUEUE_DEPTH],
     input logic [gve_job_pkg::QUEUE_DEPTH-1:0] i_job_valid,
     input logic i_job_push,
+    // Only the placement fields of the job are kept
+    /* verilator lint_off UNUSEDSIGNAL */
     input rdo_job_t i_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic o_job_ready,
     input logic i_recon_valid,
     input row_beat_t i_recon,
@@ -51,7 +54,8 @@ module gve_nbr
 
   // Job queue of the recon writer
   logic job_valid;
-  rdo_job_t job_head;
+  recon_job_t job_in;
+  recon_job_t job_head;
   logic job_pop;
   logic [$clog2(JOB_FIFO_DEPTH+1)-1:0] job_count;
 
@@ -115,7 +119,10 @@ module gve_nbr
   logic final_valid;
   job_idx_t final_job;
   logic [CTU_ADDR_W-1:0] final_addr;
-  logic commit_idle;
+  logic pending_valid;
+  commit_t pending;
+  commit_seq_t commits_accepted;
+  commit_seq_t commits_done;
 
   // Edge columns
   pix_t [CTU_BLOCKS-1:0][CTU_ROWS_LUMA-1:0] column_luma;
@@ -146,8 +153,17 @@ module gve_nbr
 
   assign unused_job_valid = ^i_job_valid;
 
+  // Keep the placement of each job and the commits accepted before it
+  assign job_in.tag = i_job.tag;
+  assign job_in.size = i_job.size;
+  assign job_in.zidx = i_job.zidx;
+  assign job_in.chroma = i_job.chroma;
+  assign job_in.run = i_job.run;
+  assign job_in.slot = i_job.slot;
+  assign job_in.commits = commits_accepted;
+
   gve_fifo #(
-      .WIDTH($bits(rdo_job_t)),
+      .WIDTH($bits(recon_job_t)),
       .DEPTH(JOB_FIFO_DEPTH)
   ) u_job_fifo (
       .i_clk       (i_clk),
@@ -155,7 +171,7 @@ module gve_nbr
       .i_flush     (i_flush),
       .i_push_valid(i_job_push),
       .o_push_ready(o_job_ready),
-      .i_push_data (i_job),
+      .i_push_data (job_in),
       .o_pop_valid (job_valid),
       .i_pop_ready (job_pop),
       .o_pop_data  (job_head),
@@ -209,63 +225,67 @@ module gve_nbr
 
   // Recon writer
   gve_nbr_recon u_recon (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_job_valid  (job_valid),
-      .i_job        (job_head),
-      .o_job_pop    (job_pop),
-      .i_recon_valid(recon_valid),
-      .i_recon      (recon),
-      .o_recon_ready(recon_ready),
-      .o_plane_req  (recon_plane_req),
-      .o_plane_addr (recon_plane_addr),
-      .o_plane_wdata(recon_plane_wdata),
-      .i_plane_gnt  (recon_plane_gnt),
-      .i_quad_free  (quad_free_r),
-      .o_done_valid (recon_done_valid),
-      .o_done_tag   (recon_done_tag)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_job_valid   (job_valid),
+      .i_job         (job_head),
+      .o_job_pop     (job_pop),
+      .i_commits_done(commits_done),
+      .i_recon_valid (recon_valid),
+      .i_recon       (recon),
+      .o_recon_ready (recon_ready),
+      .o_plane_req   (recon_plane_req),
+      .o_plane_addr  (recon_plane_addr),
+      .o_plane_wdata (recon_plane_wdata),
+      .i_plane_gnt   (recon_plane_gnt),
+      .i_quad_free   (quad_free_r),
+      .o_done_valid  (recon_done_valid),
+      .o_done_tag    (recon_done_tag)
   );
 
   // Commit processor
   gve_nbr_commit u_commit (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_commit_valid(i_commit_valid),
-      .i_commit      (i_commit),
-      .o_commit_ready(o_commit_ready),
-      .i_job_push    (i_job_push),
-      .i_job_tag     (i_job.tag),
-      .i_done_valid  (recon_done_valid),
-      .i_done_tag    (recon_done_tag),
-      .o_plane_req   (commit_plane_req),
-      .o_plane_we    (commit_plane_we),
-      .o_plane_addr  (commit_plane_addr),
-      .o_plane_wdata (commit_plane_wdata),
-      .i_plane_rdata (plane_rdata),
-      .o_top_req     (commit_top_req),
-      .o_top_we      (commit_top_we),
-      .o_top_addr    (commit_top_addr),
-      .o_top_wdata   (commit_top_wdata),
-      .i_top_rdata   (top_rdata),
-      .o_info_we     (commit_info_we),
-      .o_info_addr   (commit_info_addr),
-      .o_info_wdata  (commit_info_wdata),
-      .i_quad_free   (quad_free_r),
-      .o_quad_take   (quad_take),
-      .i_wout_idle   (wout_idle),
-      .o_wout_start  (wout_start),
-      .o_wout_ctu    (wout_ctu),
-      .o_load_left   (load_left),
-      .o_corner_valid(corner_valid),
-      .o_corner      (corner_in),
-      .o_ctu_info    (ctu_info),
-      .o_left_info   (left_info),
-      .o_final_valid (final_valid),
-      .o_final_job   (final_job),
-      .o_final_addr  (final_addr),
-      .o_idle        (commit_idle)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_commit_valid    (i_commit_valid),
+      .i_commit          (i_commit),
+      .o_commit_ready    (o_commit_ready),
+      .i_job_push        (i_job_push),
+      .i_job_tag         (i_job.tag),
+      .i_done_valid      (recon_done_valid),
+      .i_done_tag        (recon_done_tag),
+      .o_plane_req       (commit_plane_req),
+      .o_plane_we        (commit_plane_we),
+      .o_plane_addr      (commit_plane_addr),
+      .o_plane_wdata     (commit_plane_wdata),
+      .i_plane_rdata     (plane_rdata),
+      .o_top_req         (commit_top_req),
+      .o_top_we          (commit_top_we),
+      .o_top_addr        (commit_top_addr),
+      .o_top_wdata       (commit_top_wdata),
+      .i_top_rdata       (top_rdata),
+      .o_info_we         (commit_info_we),
+      .o_info_addr       (commit_info_addr),
+      .o_info_wdata      (commit_info_wdata),
+      .i_quad_free       (quad_free_r),
+      .o_quad_take       (quad_take),
+      .i_wout_idle       (wout_idle),
+      .o_wout_start      (wout_start),
+      .o_wout_ctu        (wout_ctu),
+      .o_load_left       (load_left),
+      .o_corner_valid    (corner_valid),
+      .o_corner          (corner_in),
+      .o_ctu_info        (ctu_info),
+      .o_left_info       (left_info),
+      .o_final_valid     (final_valid),
+      .o_final_job       (final_job),
+      .o_final_addr      (final_addr),
+      .o_pending_valid   (pending_valid),
+      .o_pending         (pending),
+      .o_commits_accepted(commits_accepted),
+      .o_commits_done    (commits_done)
   );
 
   // Quadrants of the plane that the next CTU may write
@@ -412,7 +432,8 @@ module gve_nbr
       .o_beat_valid   (ref_beat_valid),
       .o_beat         (ref_beat),
       .i_beat_ready   (ref_beat_ready),
-      .i_commit_idle  (commit_idle),
+      .i_pending_valid(pending_valid),
+      .i_pending      (pending),
       .i_final_valid  (final_valid),
       .i_final_job    (final_job),
       .i_final_addr   (final_addr),
@@ -433,23 +454,24 @@ module gve_nbr
 
   // Neighbor information queries
   gve_nbr_query u_query (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_job_table  (i_job_table),
-      .i_query_valid(query_valid),
-      .i_query      (query),
-      .o_query_ready(query_ready),
-      .o_info_valid (o_info_valid),
-      .o_info       (o_info),
-      .i_info_ready (i_info_ready),
-      .i_commit_idle(commit_idle),
-      .i_ctu_info   (ctu_info),
-      .i_left_info  (left_info),
-      .o_info_req   (query_info_req),
-      .o_info_addr  (query_info_addr),
-      .i_info_gnt   (!commit_info_we),
-      .i_info_rdata (info_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_job_table    (i_job_table),
+      .i_query_valid  (query_valid),
+      .i_query        (query),
+      .o_query_ready  (query_ready),
+      .o_info_valid   (o_info_valid),
+      .o_info         (o_info),
+      .i_info_ready   (i_info_ready),
+      .i_pending_valid(pending_valid),
+      .i_pending      (pending),
+      .i_ctu_info     (ctu_info),
+      .i_left_info    (left_info),
+      .o_info_req     (query_info_req),
+      .o_info_addr    (query_info_addr),
+      .i_info_gnt     (!commit_info_we),
+      .i_info_rdata   (info_rdata)
   );
 
   // Assertions

@@ -40,7 +40,10 @@ module gve_nbr_commit
     output logic                                    o_final_valid,
     output job_idx_t                                o_final_job,
     output logic        [           CTU_ADDR_W-1:0] o_final_addr,
-    output logic                                    o_idle
+    output logic                                    o_pending_valid,
+    output commit_t                                 o_pending,
+    output commit_seq_t                             o_commits_accepted,
+    output commit_seq_t                             o_commits_done
 );
 
   localparam int unsigned FIFO_DEPTH = 4;
@@ -65,10 +68,7 @@ module gve_nbr_commit
   state_e state_nxt;
   logic [STEP_W-1:0] step_r;
   logic [STEP_W-1:0] step_nxt;
-  // The information fields are recorded when the commit is popped
-  /* verilator lint_off UNUSEDSIGNAL */
   commit_t commit_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [TAGS-1:0] recon_done_r;
   pix_row_t held_r;
   logic read_pending_r;
@@ -79,11 +79,15 @@ module gve_nbr_commit
   logic final_valid_r;
   job_idx_t final_job_r;
   logic [CTU_ADDR_W-1:0] final_addr_r;
+  commit_seq_t accepted_r;
+  commit_seq_t done_r;
 
   logic fifo_valid;
   commit_t fifo_commit;
   logic fifo_pop;
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  logic accept;
+  logic finish;
   block_coord_t cbx;
   block_coord_t cby;
   cu_info_t new_info;
@@ -109,6 +113,8 @@ module gve_nbr_commit
   );
 
   assign fifo_pop = (state_r == ST_IDLE) && fifo_valid;
+  assign accept = i_commit_valid && o_commit_ready;
+  assign finish = (state_r != ST_IDLE) && (state_nxt == ST_IDLE);
   assign cbx = zidx_x(commit_r.zidx);
   assign cby = zidx_y(commit_r.zidx);
   assign chroma_base = step_r[2] ? TOP_ADDR_W'(TOP_CR_BASE) : TOP_ADDR_W'(TOP_CB_BASE);
@@ -276,6 +282,8 @@ module gve_nbr_commit
       final_valid_r <= 1'b0;
       final_job_r <= '0;
       final_addr_r <= '0;
+      accepted_r <= '0;
+      done_r <= '0;
     end else begin
       state_r <= state_nxt;
       step_r <= step_nxt;
@@ -286,8 +294,16 @@ module gve_nbr_commit
         final_job_r   <= commit_r.ctu.job;
         final_addr_r  <= commit_r.ctu.addr;
       end
+      if (accept) begin
+        accepted_r <= accepted_r + 1'b1;
+      end
+      if (finish) begin
+        done_r <= done_r + 1'b1;
+      end
       if (i_flush) begin
         final_valid_r <= 1'b0;
+        accepted_r <= '0;
+        done_r <= '0;
       end
     end
   end
@@ -344,7 +360,16 @@ module gve_nbr_commit
   assign o_final_valid = final_valid_r;
   assign o_final_job = final_job_r;
   assign o_final_addr = final_addr_r;
-  assign o_idle = (state_r == ST_IDLE) && !fifo_valid;
+
+  // Oldest commit not yet applied, for the read ordering of references and
+  // queries; commits leave the queue in coding order
+  assign o_pending_valid = (state_r != ST_IDLE) || fifo_valid;
+  assign o_pending = (state_r != ST_IDLE) ? commit_r : fifo_commit;
+
+  // Count commits so that the recon writer can wait for those accepted before
+  // a job; a commit accepted in the same cycle as the job counts as earlier
+  assign o_commits_accepted = accepted_r + commit_seq_t'(accept);
+  assign o_commits_done = done_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -363,6 +388,33 @@ module gve_nbr_commit
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= 3'(FIFO_DEPTH))
   else $error("gve_nbr_commit: queue count out of range");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accepted_r - done_r) <= commit_seq_t'(FIFO_DEPTH + 1))
+  else $error("gve_nbr_commit: more commits outstanding than the queue holds");
+
+  logic popped_r;
+  logic same_ctu;
+  logic [ZIDX_W:0] pop_end;
+  logic [ZIDX_W:0] last_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      popped_r <= 1'b0;
+    end else if (fifo_pop) begin
+      popped_r <= 1'b1;
+    end
+  end
+
+  assign same_ctu = (fifo_commit.ctu.job == commit_r.ctu.job)
+      && (fifo_commit.ctu.addr == commit_r.ctu.addr);
+  assign pop_end = commit_end(fifo_commit);
+  assign last_end = commit_end(commit_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fifo_pop && popped_r && same_ctu && (fifo_commit.kind == COMMIT_CU)
+      && (commit_r.kind == COMMIT_CU) |-> pop_end >= last_end)
+  else $error("gve_nbr_commit: commits of a CTU out of coding order");
 `endif
 
 endmodule

@@ -73,6 +73,23 @@ package gve_nbr_pkg;
     pix_row_t    data;
   } plane_write_t;
 
+  // Commit sequence numbers, compared as signed differences
+  localparam int unsigned COMMIT_SEQ_W = 5;
+
+  typedef logic [COMMIT_SEQ_W-1:0] commit_seq_t;
+
+  // Job fields the recon writer needs, with the count of commits accepted
+  // before the job was pushed
+  typedef struct packed {
+    tag_t              tag;
+    cu_size_e          size;
+    logic [ZIDX_W-1:0] zidx;
+    logic              chroma;
+    run_mode_e         run;
+    logic [SLOT_W-1:0] slot;
+    commit_seq_t       commits;
+  } recon_job_t;
+
   // Geometry helpers
   localparam int unsigned CTU_BLOCKS = 4;
   localparam int unsigned CTU_ROWS_LUMA = 32;
@@ -107,6 +124,24 @@ package gve_nbr_pkg;
                                             input logic [SLOT_WORD_W-1:0] word);
     return plane_addr_t'(PLANE_SLOT_BASE) + plane_addr_t'(slot) * plane_addr_t'(SLOT_WORDS)
         + plane_addr_t'(word);
+  endfunction
+
+  // First block after a committed node in z-order
+  function automatic logic [ZIDX_W:0] commit_end(input commit_t commit);
+    return {1'b0, commit.zidx} + ((ZIDX_W + 1)'(1) << {commit.size, 1'b0});
+  endfunction
+
+  // A pending commit holds back a read of the block at zidx in ctu when it
+  // belongs to an earlier CTU, or when its node ends before that block.
+  function automatic logic commit_precedes(input commit_t commit, input ctu_tag_t ctu,
+                                           input logic [ZIDX_W-1:0] zidx);
+    if ((commit.ctu.job != ctu.job) || (commit.ctu.addr != ctu.addr)) begin
+      return 1'b1;
+    end
+    if (commit.kind == COMMIT_CTU_FINAL) begin
+      return 1'b0;
+    end
+    return commit_end(commit) <= {1'b0, zidx};
   endfunction
 
   // Quadrant of a split-path plane word

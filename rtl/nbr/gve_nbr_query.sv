@@ -14,7 +14,8 @@ module gve_nbr_query
     output logic o_info_valid,
     output nbr_info_t o_info,
     input logic i_info_ready,
-    input logic i_commit_idle,
+    input logic i_pending_valid,
+    input commit_t i_pending,
     input cu_info_t [CTU_BLOCKS*CTU_BLOCKS-1:0] i_ctu_info,
     input cu_info_t [CTU_BLOCKS-1:0] i_left_info,
     output logic o_info_req,
@@ -35,6 +36,7 @@ module gve_nbr_query
   logic left_ok;
   logic above_ok;
   logic accept;
+  logic ordered;
   logic space;
   nbr_info_t info;
   nbr_info_t out_info;
@@ -77,11 +79,12 @@ module gve_nbr_query
     end
   end
 
-  // Accept one query a cycle once earlier commits have been applied
+  // Accept one query a cycle once the commits of earlier CUs have been applied
+  assign ordered = !(i_pending_valid && commit_precedes(i_pending, i_query.ctu, i_query.zidx));
   assign space = (out_count <= OUT_COUNT_W'(OUT_DEPTH - 2));
-  assign o_info_req = i_query_valid && i_commit_idle && space && (by == '0);
+  assign o_info_req = i_query_valid && ordered && space && (by == '0);
   assign o_info_addr = {i_query.ctu.x, bx};
-  assign accept = i_query_valid && i_commit_idle && space && ((by != '0) || i_info_gnt);
+  assign accept = i_query_valid && ordered && space && ((by != '0) || i_info_gnt);
   assign o_query_ready = accept;
 
   always_ff @(posedge i_clk) begin

@@ -8,11 +8,9 @@ module gve_nbr_recon
     input  logic              i_rst_n,
     input  logic              i_flush,
     input  logic              i_job_valid,
-    // Only the placement fields of the job are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  rdo_job_t          i_job,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  recon_job_t        i_job,
     output logic              o_job_pop,
+    input  commit_seq_t       i_commits_done,
     input  logic              i_recon_valid,
     input  row_beat_t         i_recon,
     output logic              o_recon_ready,
@@ -39,6 +37,8 @@ module gve_nbr_recon
   tag_t done_tag_r;
 
   logic skip_job;
+  commit_seq_t commits_ahead;
+  logic commits_applied;
   logic to_slot;
   logic chroma_regen;
   logic even_row;
@@ -55,6 +55,13 @@ module gve_nbr_recon
 
   // Jobs without recon leave at once
   assign skip_job = i_job_valid && (i_job.run == RUN_COST);
+
+  // Hold the recon until every commit accepted before the job is applied. A
+  // freed slot may still be waiting for its copy, and a regeneration must
+  // land on top of the slot copies of its node.
+  assign commits_ahead = i_job.commits - i_commits_done;
+  assign commits_applied = (commits_ahead == '0) || commits_ahead[COMMIT_SEQ_W-1];
+
   assign to_slot = (i_job.run == RUN_STORE);
   assign chroma_regen = !to_slot && i_job.chroma;
   assign cbx = zidx_x(i_job.zidx);
@@ -106,12 +113,13 @@ module gve_nbr_recon
 
   // Split-path writes wait until the write-out has read the quadrant
   assign write_allowed = to_slot || i_quad_free[plane_quadrant(write_addr)];
-  assign o_plane_req = i_job_valid && !skip_job && i_recon_valid && !even_row && write_allowed;
+  assign o_plane_req = i_job_valid && !skip_job && commits_applied && i_recon_valid && !even_row
+      && write_allowed;
   assign o_plane_addr = write_addr;
   assign o_plane_wdata = write_data;
 
   // Take the beat once its last write is granted
-  assign beat_take = i_job_valid && !skip_job && i_recon_valid
+  assign beat_take = i_job_valid && !skip_job && commits_applied && i_recon_valid
       && (even_row || (o_plane_req && i_plane_gnt && (!chroma_regen || half_r)));
   assign o_recon_ready = beat_take;
   assign block_end = beat_take && i_recon.last;

@@ -14,7 +14,8 @@ module gve_nbr_ref
     output logic [REF_PORTS-1:0] o_beat_valid,
     output ref_beat_t [REF_PORTS-1:0] o_beat,
     input logic [REF_PORTS-1:0] i_beat_ready,
-    input logic i_commit_idle,
+    input logic i_pending_valid,
+    input commit_t i_pending,
     input logic i_final_valid,
     input job_idx_t i_final_job,
     input logic [CTU_ADDR_W-1:0] i_final_addr,
@@ -256,7 +257,8 @@ module gve_nbr_ref
       if (port == REF_PORT_PRE) begin
         eligible[port] = i_req_valid[port] && pre_allowed_r;
       end else begin
-        eligible[port] = i_req_valid[port] && i_commit_idle;
+        eligible[port] = i_req_valid[port] &&
+            !(i_pending_valid && commit_precedes(i_pending, i_req[port].ctu, i_req[port].zidx));
       end
     end
 
