@@ -296,9 +296,68 @@ samples) and, per 8 luma columns, depth, prediction type and either intra mode o
 column keeps the same kind of state for the rightmost edge of the CTU to the left. The recon plane contains
 the split-path recon of the CTU being decided and the 8x8 recon slots.
 
-On request, the store returns the left, above-left and above reference samples of a block, each with an
-availability bit. A sample is unavailable outside the picture or the slice, past the edge of a partial CTU,
-or when it has not been reconstructed yet in coding order.
+The split path is built from commits. When an 8x8 winner is committed, the store copies its recon slot,
+luma and chroma, into the split path. A regeneration writes its recon straight into the split path, over the
+recon of the node's 8x8 CUs (a 16x16 regeneration over its quadrant, a 32x32 regeneration over the whole
+CTU), and its commit only records the node's information. Store jobs that lose write only their slot, and
+cost-only jobs write nothing. Every commit also records depth, prediction type, intra mode and motion vector
+for each 8x8 block that the CU covers.
+
+On request, the store returns the left, above-left and above reference samples of a block of any size, luma
+or chroma, each with an availability bit. A sample is unavailable outside the picture or the slice, past the
+edge of a partial CTU, or when it has not been reconstructed yet in coding order. A neighbour query returns,
+for a CU of any size, the availability, prediction type, depth, intra mode and motion vector of the CUs at
+``(x0 - 1, y0)`` and ``(x0, y0 - 1)``.
+
+Commits are applied one at a time in the order in which they are accepted. A CU commit first waits until the
+recon of the job named by its tag has been written. The following rules keep reads and writes in coding
+order:
+
+* A reference request or neighbour query is held while the oldest commit not yet applied belongs to an
+  earlier CTU, or to a node that ends before the requested CU in z-order. Requests for the node itself or
+  for an earlier CU are served at once, so a regeneration's own fetches never wait for its commit.
+* The recon of a job is written only once every commit accepted before the job, or in the same cycle, has
+  been applied. A slot that a commit has freed can therefore be reused at once: the new job's recon waits
+  until the copy is done. For the same reason a regeneration lands on top of the slot copies of its node.
+
+``gve_dec`` must keep to these rules, or the store reads stale recon or stops:
+
+* A commit's tag names the last job that writes the node's recon (the chroma job of an 8x8 winner or of a
+  regeneration), and that job was pushed in an earlier cycle than the commit.
+* Commits are pushed in coding order, and the CTU's final commit after every CU commit of the CTU.
+* The commit of a node is accepted before any job or query of a later CU that needs its recon or its
+  information is pushed. Inter candidates, which fetch no references, may go ahead.
+* A regeneration is pushed after the commits of the 8x8 CUs of its node have been accepted.
+* A recon slot is free for a new store job from the cycle after the commit that names it is accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 12 22 10 18
+
+   * - Commit
+     - ``kind``
+     - ``size``
+     - ``zidx``
+     - ``from_slot``
+     - ``tag``
+   * - 8x8 winner
+     - ``COMMIT_CU``
+     - ``CU_8``
+     - its 8x8 block
+     - 1
+     - its chroma job
+   * - Regenerated node
+     - ``COMMIT_CU``
+     - ``CU_16``, ``CU_32``
+     - first 8x8 block of the node
+     - 0
+     - the regeneration's chroma job
+   * - CTU final
+     - ``COMMIT_CTU_FINAL``
+     - any
+     - any
+     - 0
+     - any
 
 When a CTU is final, the store saves the top-line sample above the CTU's rightmost column (the next CTU's
 above-left sample) before anything else. It then writes the CTU's last row to the top line and its last
