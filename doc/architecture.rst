@@ -317,8 +317,8 @@ order:
   earlier CTU, or to a node that ends before the requested CU in z-order. Requests for the node itself or
   for an earlier CU are served at once, so a regeneration's own fetches never wait for its commit.
 * The recon of a job is written only once every commit accepted before the job, or in the same cycle, has
-  been applied. A slot that a commit has freed can therefore be reused at once: the new job's recon waits
-  until the copy is done. For the same reason a regeneration lands on top of the slot copies of its node.
+  been applied. A slot that a commit has freed can therefore be reused at once, because the new job's recon
+  waits until the copy is done. For the same reason a regeneration lands on top of the slot copies of its node.
 
 ``gve_dec`` must keep to these rules, or the store reads stale recon or stops:
 

@@ -746,11 +746,17 @@ module tb_gve_nbr #(
 
   // Write-out sink: every picture sample once, equal to the decided recon
   initial begin : wout_sink
+    int hold;
     wout_ready = 1'b0;
+    hold = 0;
     wait (rst_n);
     forever begin
       @(negedge clk);
-      wout_ready = ($urandom_range(0, 4) != 0);
+
+      // Stall now and then for long enough that the next CTU waits for its quadrants
+      if (hold > 0) hold--;
+      else if ($urandom_range(0, 299) == 0) hold = $urandom_range(100, 400);
+      wout_ready = (hold == 0) && ($urandom_range(0, 4) != 0);
       #1;
       if (wout_valid && wout_ready) begin
         int plane_width;
@@ -803,7 +809,10 @@ module tb_gve_nbr #(
   // Script of two slices
   initial begin : script
     int total_samples;
-    void'($urandom(SEED));
+    int seed;
+    seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     errors = 0;
     checked_beats = 0;
     checked_infos = 0;
@@ -841,14 +850,14 @@ module tb_gve_nbr #(
     job_table[1].ctu_count = gve_job_pkg::CTU_COUNT_WIDTH'(WIDTH_CTUS * HEIGHT_CTUS - SECOND_SLICE);
     job_table[0].ctu_count = gve_job_pkg::CTU_COUNT_WIDTH'(SECOND_SLICE);
     $display("tb_gve_nbr: %0dx%0d picture, slices at CTU 0 and %0d, seed %0d", WIDTH, HEIGHT,
-             SECOND_SLICE, SEED);
+             SECOND_SLICE, seed);
 
     repeat (5) @(posedge clk);
     #1;
     rst_n = 1'b1;
     progress();
 
-    code_ctu(0, 0, 1'b1, 1'b0, 4'b0010, 1'b0);
+    code_ctu(0, 0, 1'b1, 1'b0, 4'b0010, 1'b1);
     code_ctu(0, 1, 1'b0, 1'b0, 4'b1001, 1'b1);
     code_ctu(0, 2, 1'b0, 1'b0, 4'b0001, 1'b0);
     code_ctu(0, 3, 1'b0, 1'b1, 4'b0011, 1'b0);
