@@ -361,13 +361,13 @@ module gve_nbr_commit
   assign o_final_job = final_job_r;
   assign o_final_addr = final_addr_r;
 
-  // Oldest commit not yet applied, for the read ordering of references and
-  // queries; commits leave the queue in coding order
+  // Offer the oldest commit not yet applied. Commits leave the queue in coding
+  // order, so this one alone decides whether a read must wait.
   assign o_pending_valid = (state_r != ST_IDLE) || fifo_valid;
   assign o_pending = (state_r != ST_IDLE) ? commit_r : fifo_commit;
 
-  // Count commits so that the recon writer can wait for those accepted before
-  // a job; a commit accepted in the same cycle as the job counts as earlier
+  // Count accepted and applied commits for the recon writer. A commit accepted
+  // in the same cycle as a job counts as earlier than the job.
   assign o_commits_accepted = accepted_r + commit_seq_t'(accept);
   assign o_commits_done = done_r;
 
