@@ -44,7 +44,8 @@ MODEL_TESTS := model xfm_scipy_check
 HARD_UNIT_TESTS := unit_xfm unit_inv unit_cabac unit_cabac_ff_carry
 TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write
-TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)
+MUTANT_TESTS := mutants_units
+TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS) $(MUTANT_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
@@ -107,11 +108,31 @@ include dv/unit/xfm/xfm.mk
 include dv/unit/inv/inv.mk
 include dv/unit/cabac/cabac.mk
 
-.PHONY: test-unit_xfm test-unit_inv test-unit_cabac test-unit_cabac_ff_carry
+.PHONY: test-unit_xfm test-unit_inv test-unit_cabac test-unit_cabac_ff_carry test-prebuild
 test-unit_xfm: unit-xfm
 test-unit_inv: unit-inv
 test-unit_cabac: unit-cabac
 test-unit_cabac_ff_carry: unit-cabac-ff-carry
+
+# Mutants: draw once, then run every row or the rows of the units in CI
+MUTANT_SEED ?= 20261220
+MUTANT_UNITS_CI := cabac xfm inv common
+
+.PHONY: mutants-draw mutants test-mutants_units
+
+mutants-draw:
+	@$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --table dv/mutants/mutants.tsv
+
+mutants:
+	@MUTANT_WORK=$(BUILD)/mutants dv/mutants/run_mutants.sh
+
+test-mutants_units:
+	@MUTANT_WORK=$(BUILD)/mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)" dv/mutants/run_mutants.sh
+
+# Build what several tests share, so that the tests can run side by side
+test-prebuild:
+	@$(MAKE) --no-print-directory $(MODEL_LIB) $(MODEL_CLI) $(MODEL_SHARED) $(MODEL_TEST_BIN) $(CABAC_MODEL_LIB)
+	@$(MAKE) --no-print-directory tb-build tb-cases
 
 # Check the Verible formatting without changing files
 format-check:

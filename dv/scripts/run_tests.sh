@@ -6,7 +6,9 @@ known_issues_file=$1
 shift
 build=${BUILD:-build}
 log_dir="$build/tests"
+jobs=${TEST_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
 mkdir -p "$log_dir"
+rm -f "$log_dir"/*.result
 
 # Load the known issues
 declare -A known_reason
@@ -20,23 +22,47 @@ while read -r name reason; do
   known_reason[$name]=${reason:-no reason given}
 done < "$known_issues_file"
 
-passed=0
-failed=0
-unexpected=0
+# Build what several tests share before they run side by side
+echo "prebuild: model, testbenches and clips"
+if ! ${MAKE:-make} --no-print-directory test-prebuild > "$log_dir/prebuild.log" 2>&1; then
+  tail -20 "$log_dir/prebuild.log"
+  echo "FAIL prebuild, log in $log_dir/prebuild.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
-for test in "$@"; do
-  log="$log_dir/$test.log"
+# Run one test; it passes when it exits cleanly, reports PASS and reports no FAIL
+run_one() {
+  local test=$1
+  local log="$log_dir/$test.log"
+  local start=$SECONDS
+  local result=FAIL
   echo "RUN  $test"
-  start=$SECONDS
-
-  # A test passes when it exits cleanly, reports PASS and reports no FAIL
   if ${MAKE:-make} --no-print-directory "test-$test" > "$log" 2>&1 \
     && grep -q '^PASS' "$log" && ! grep -q '^FAIL' "$log"; then
     result=PASS
+  fi
+  echo "$result $((SECONDS - start))" > "$log_dir/$test.result"
+  echo "DONE $test: $result ($((SECONDS - start)) s)"
+}
+export -f run_one
+export log_dir MAKE
+
+echo "running $# tests, $jobs at a time"
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+
+# Report every test in the registered order
+passed=0
+failed=0
+unexpected=0
+for test in "$@"; do
+  log="$log_dir/$test.log"
+  if [[ -f "$log_dir/$test.result" ]]; then
+    read -r result elapsed < "$log_dir/$test.result"
   else
     result=FAIL
+    elapsed=0
   fi
-  elapsed=$((SECONDS - start))
 
   if [[ $result == PASS ]]; then
     passed=$((passed + 1))
@@ -47,7 +73,7 @@ for test in "$@"; do
     fi
   else
     failed=$((failed + 1))
-    grep -E '^(FAIL|ERROR)|%Error|Assertion' "$log" | head -5 | sed 's/^/     /'
+    grep -E '^(FAIL|ERROR)|%Error|Assertion' "$log" 2>/dev/null | head -5 | sed 's/^/     /'
     if [[ -n "${known_reason[$test]+set}" ]]; then
       echo "FAIL $test (${elapsed} s), known issue: ${known_reason[$test]}"
     else
