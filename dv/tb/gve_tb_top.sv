@@ -844,4 +844,6 @@ module gve_tb_top;
     gve_tb_update_cycles(envs);
     gve_tb_log::finish();
   end
+
+  `include "gve_tb_chain.svh"
 endmodule
