@@ -193,6 +193,25 @@ the split path has lost. ``gve_dec`` can then abandon the path by a cancel:
 Early stop is switched off in the first release. It never changes the decision, and the reference model has
 no equivalent of it.
 
+Prediction cores
+----------------
+
+The forward and the reconstruction cores of ``gve_intra`` each keep one reference line of at most
+4 × 32 + 1 samples (left column, above-left corner and above row) together with a smoothed copy of it. A core
+fetches the references of a block from ``gve_nbr`` and then walks the line at 8 samples per cycle,
+substituting the unavailable samples and smoothing them in the same pass. The walk starts as soon as the
+left column and the corner are in, so it overlaps the arrival of the above row.
+
+Consecutive intra luma jobs of the same CU (same CTU, position and size) reuse the line. Each of them reads
+the plain or the smoothed copy, as its mode requires, and the next block enters the predictor with the last
+row of the previous one, so the 8x8 candidates of a CU follow one another at 8 cycles each. A job of another
+CTU drops the kept line, and every fetch replaces it.
+
+The request for the next block goes out while the current block is still being predicted, provided that
+the whole reply fits in the 6 beats held by the neighbor store's output queue and the core's skid buffer.
+That covers 8x8 luma and chroma blocks up to 8x8. A larger reply is requested only once the line is free,
+because a core that cannot take beats must not hold the neighbor store's reference port.
+
 Intra pre-selection
 -------------------
 
@@ -377,7 +396,8 @@ Blocks of 8x8 and smaller skip the macros and use a ping-pong buffer of flip-flo
 8x8 blocks at 16 cycles per block.
 
 The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all),
-the level slots (3 Kbit), the quantizer's level block (3 Kbit) and the job queue.
+the level slots (3 Kbit), the quantizer's level block (3 Kbit), the job queue and the reference lines of the
+two intra prediction cores (a plain and a smoothed line of 129 samples each, about 2 Kbit per core).
 
 Candidate stream
 ----------------

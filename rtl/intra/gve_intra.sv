@@ -51,6 +51,9 @@ module gve_intra
 );
 
   localparam int unsigned JOB_FIFO_DEPTH = 4;
+  // Reference beats that the neighbour store queue and the skid below hold
+  // for a core whose line is still in use
+  localparam int unsigned REPLY_ROOM = 6;
   localparam int unsigned CORES = 2;
   localparam int unsigned CORE_FWD = 0;
   localparam int unsigned CORE_REC = 1;
@@ -124,7 +127,9 @@ module gve_intra
         .o_data (ref_beat[core])
     );
 
-    gve_intra_core u_core (
+    gve_intra_core #(
+        .REPLY_ROOM(REPLY_ROOM)
+    ) u_core (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_flush        (i_flush),

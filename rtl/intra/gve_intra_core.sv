@@ -4,7 +4,9 @@ module gve_intra_core
   import gve_pkg::*;
   import gve_nbr_pkg::*;
   import gve_intra_pkg::*;
-(
+#(
+    parameter int unsigned REPLY_ROOM = 6
+) (
     input  logic      i_clk,
     input  logic      i_rst_n,
     input  logic      i_flush,
@@ -28,13 +30,19 @@ module gve_intra_core
   tag_t block_tag;
   intra_mode_t block_mode;
   logic [2:0] block_log2_size;
+  logic block_smooth;
   pix_t block_dc;
   pix_t [SIDE_MAX-1:0] left;
   pix_t [SIDE_MAX-1:0] top;
   pix_t corner;
+  pix_t [SIDE_MAX-1:0] left_smooth;
+  pix_t [SIDE_MAX-1:0] top_smooth;
+  pix_t corner_smooth;
 
   // Reference fetch, substitution and smoothing
-  gve_intra_line u_line (
+  gve_intra_line #(
+      .REPLY_ROOM(REPLY_ROOM)
+  ) u_line (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (i_flush),
@@ -52,11 +60,15 @@ module gve_intra_core
       .o_block_tag      (block_tag),
       .o_block_mode     (block_mode),
       .o_block_log2_size(block_log2_size),
+      .o_block_smooth   (block_smooth),
       .o_block_dc       (block_dc),
       .i_block_ready    (block_ready),
       .o_left           (left),
       .o_top            (top),
-      .o_corner         (corner)
+      .o_corner         (corner),
+      .o_left_smooth    (left_smooth),
+      .o_top_smooth     (top_smooth),
+      .o_corner_smooth  (corner_smooth)
   );
 
   // Planar, DC and angular samples, 8 a cycle
@@ -68,11 +80,15 @@ module gve_intra_core
       .i_block_tag      (block_tag),
       .i_block_mode     (block_mode),
       .i_block_log2_size(block_log2_size),
+      .i_block_smooth   (block_smooth),
       .i_block_dc       (block_dc),
       .o_block_ready    (block_ready),
       .i_left           (left),
       .i_top            (top),
       .i_corner         (corner),
+      .i_left_smooth    (left_smooth),
+      .i_top_smooth     (top_smooth),
+      .i_corner_smooth  (corner_smooth),
       .o_lines_free     (lines_free),
       .o_pred_valid     (o_pred_valid),
       .o_pred           (o_pred),

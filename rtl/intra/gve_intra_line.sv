@@ -4,7 +4,9 @@ module gve_intra_line
   import gve_pkg::*;
   import gve_nbr_pkg::*;
   import gve_intra_pkg::*;
-(
+#(
+    parameter int unsigned REPLY_ROOM = 6
+) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_flush,
@@ -25,46 +27,62 @@ module gve_intra_line
     output tag_t                       o_block_tag,
     output intra_mode_t                o_block_mode,
     output logic        [         2:0] o_block_log2_size,
+    output logic                       o_block_smooth,
     output pix_t                       o_block_dc,
     input  logic                       i_block_ready,
     output pix_t        [SIDE_MAX-1:0] o_left,
     output pix_t        [SIDE_MAX-1:0] o_top,
-    output pix_t                       o_corner
+    output pix_t                       o_corner,
+    output pix_t        [SIDE_MAX-1:0] o_left_smooth,
+    output pix_t        [SIDE_MAX-1:0] o_top_smooth,
+    output pix_t                       o_corner_smooth
 );
 
   localparam int unsigned MISSING_FILL = 128;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ST_IDLE,
     ST_REQUEST,
-    ST_FETCH,
-    ST_PICK,
-    ST_SUBSTITUTE,
-    ST_SMOOTH,
-    ST_HAND
+    ST_FETCH
   } state_e;
+
+  // CU whose references the line holds
+  typedef struct packed {
+    ctu_tag_t          ctu;
+    cu_size_e          size;
+    logic [ZIDX_W-1:0] zidx;
+  } line_key_t;
 
   state_e state_r;
   state_e state_nxt;
+  logic hand_r;
+  logic hand_nxt;
   logic cr_pending_r;
   logic cr_pending_nxt;
+  logic kept_r;
+  logic kept_nxt;
+  line_key_t key_r;
   logic [CHUNK_W-1:0] walk_r;
   logic [CHUNK_W-1:0] walk_nxt;
   pix_t carry_r;
-  pix_t carry_nxt;
   logic [DC_SUM_W-1:0] dc_sum_r;
   logic [DC_SUM_W-1:0] dc_sum_nxt;
   ref_req_t req_r;
   tag_t tag_r;
   intra_mode_t mode_r;
   logic [2:0] log2_size_r;
+  logic [2:0] line_log2_size_r;
   logic [3:0] side_beats_r;
   logic last_block_r;
   logic smooth_r;
+  logic luma_line_r;
 
   pix_t [SIDE_MAX-1:0] left_r;
   pix_t [SIDE_MAX-1:0] top_r;
   pix_t corner_r;
+  pix_t [SIDE_MAX-1:0] left_smooth_r;
+  pix_t [SIDE_MAX-1:0] top_smooth_r;
+  pix_t corner_smooth_r;
   logic [SIDE_MAX-1:0] left_avail_r;
   logic [SIDE_MAX-1:0] top_avail_r;
   logic corner_avail_r;
@@ -73,8 +91,17 @@ module gve_intra_line
   pix_t left_first_r;
   pix_t top_first_r;
 
+  line_key_t job_key;
+  logic job_reuse;
+  logic job_fetch;
+  logic [3:0] job_side_beats;
+  logic job_fits;
+  logic job_take;
   logic [CHUNK_W-1:0] walk_last;
   logic beat_take;
+  logic all_captured;
+  logic [CHUNK_W-1:0] beats_needed;
+  logic walk_go;
   logic [CHUNK_W-1:0] beat_count_r;
   logic walk_is_left;
   logic walk_is_corner;
@@ -82,13 +109,36 @@ module gve_intra_line
   pix_row_t visit;
   logic [LANES-1:0] visit_avail;
   pix_t visit_next;
+  logic visit_next_avail;
+  pix_t start;
   pix_row_t visit_out;
+  pix_row_t visit_smooth;
+  pix_t carry_nxt;
   logic [DC_SUM_W-1:0] chunk_sum;
   logic [LANES-1:0][CHUNK_W+3:0] visit_position;
   logic [6:0] block_size;
+  logic [6:0] line_size;
 
   assign walk_last  = {side_beats_r, 1'b0};
   assign block_size = 7'(1) << log2_size_r;
+  assign line_size  = 7'(1) << line_log2_size_r;
+
+  // Decide what the job at the head needs
+  always_comb begin
+    job_key.ctu = i_job.ctu;
+    job_key.size = i_job.size;
+    job_key.zidx = i_job.zidx;
+    job_side_beats = i_job.chroma ? 4'd1 << i_job.size : 4'd2 << i_job.size;
+    job_reuse = i_job.intra && !i_job.chroma && kept_r && (job_key == key_r);
+    job_fetch = i_job.intra && !job_reuse;
+
+    // Ask early only when the whole reply fits in the queues in front of the
+    // line. A larger reply would hold the shared reference port while the
+    // predictor still reads the line, so it waits for the line to be free.
+    job_fits = ({1'b0, job_side_beats, 1'b1} <= 6'(REPLY_ROOM));
+    job_take = (state_r == ST_IDLE) && !hand_r && i_job_valid && i_job.intra
+        && (job_reuse || job_fits || i_lines_free);
+  end
 
   // Gather one chunk in visiting order
   always_comb begin
@@ -99,6 +149,7 @@ module gve_intra_line
     visit = '0;
     visit_avail = '0;
     visit_next = '0;
+    visit_next_avail = 1'b0;
     visit_position = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (walk_is_left) begin
@@ -116,133 +167,167 @@ module gve_intra_line
     end
     if (walk_is_left) begin
       visit_next = (chunk == '0) ? corner_r : left_r[{chunk-1'b1, 3'd7}];
+      visit_next_avail = (chunk == '0) ? corner_avail_r : left_avail_r[{chunk-1'b1, 3'd7}];
     end else if (walk_is_corner) begin
       visit_next = top_r[0];
+      visit_next_avail = top_avail_r[0];
     end else begin
       visit_next = top_r[{chunk+1'b1, 3'd0}];
+      visit_next_avail = top_avail_r[{chunk+1'b1, 3'd0}];
     end
   end
 
-  // Substitute or smooth the chunk
+  // Pick the first available sample in visiting order
+  always_comb begin
+    if (left_found_r) begin
+      start = left_first_r;
+    end else if (corner_avail_r) begin
+      start = corner_r;
+    end else if (top_found_r) begin
+      start = top_first_r;
+    end else begin
+      start = pix_t'(MISSING_FILL);
+    end
+  end
+
+  // Substitute the chunk, then smooth it from the substituted samples
   always_comb begin
     pix_t running;
     pix_t previous_sample;
     pix_t next_sample;
+    pix_t following;
     logic [PIX_W+1:0] filtered;
 
     visit_out = visit;
-    carry_nxt = carry_r;
+    visit_smooth = visit;
     chunk_sum = '0;
-    running = carry_r;
+    running = (walk_r == '0) ? start : carry_r;
     previous_sample = '0;
     next_sample = '0;
     filtered = '0;
 
-    if (state_r == ST_SUBSTITUTE) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (!visit_avail[lane]) begin
-          visit_out[lane] = running;
-        end
-        running = visit_out[lane];
-        if (!walk_is_corner && visit_position[lane] < (CHUNK_W + 4)'(block_size)) begin
-          chunk_sum = chunk_sum + DC_SUM_W'(visit_out[lane]);
-        end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!visit_avail[lane]) begin
+        visit_out[lane] = running;
       end
-      carry_nxt = running;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        previous_sample = (lane == 0) ? carry_r : visit[lane-1];
-        next_sample = (lane == LANES - 1 || walk_is_corner) ? visit_next : visit[lane+1];
-        filtered = (PIX_W + 2)'(previous_sample) + {1'b0, visit[lane], 1'b0}
-            + (PIX_W + 2)'(next_sample) + (PIX_W + 2)'(2);
-        visit_out[lane] = PIX_W'(filtered >> 2);
+      running = visit_out[lane];
+      if (!walk_is_corner && visit_position[lane] < (CHUNK_W + 4)'(line_size)) begin
+        chunk_sum = chunk_sum + DC_SUM_W'(visit_out[lane]);
       end
-      if (walk_r == '0) begin
-        visit_out[0] = visit[0];
-      end
-      if (walk_r == walk_last) begin
-        visit_out[LANES-1] = visit[LANES-1];
-      end
-      carry_nxt = walk_is_corner ? visit[0] : visit[LANES-1];
+    end
+    carry_nxt = walk_is_corner ? visit_out[0] : visit_out[LANES-1];
+    following = visit_next_avail ? visit_next : carry_nxt;
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      previous_sample = (lane == 0) ? carry_r : visit_out[lane-1];
+      next_sample = (lane == LANES - 1 || walk_is_corner) ? following : visit_out[lane+1];
+      filtered = (PIX_W + 2)'(previous_sample) + {1'b0, visit_out[lane], 1'b0}
+          + (PIX_W + 2)'(next_sample) + (PIX_W + 2)'(2);
+      visit_smooth[lane] = PIX_W'(filtered >> 2);
+    end
+    if (walk_r == '0) begin
+      visit_smooth[0] = visit_out[0];
+    end
+    if (walk_r == walk_last) begin
+      visit_smooth[LANES-1] = visit_out[LANES-1];
     end
   end
 
-  // Sequence the block
-  assign beat_take = (state_r == ST_FETCH) && i_ref_valid && i_lines_free;
+  // Walk a chunk as soon as it, the sample after it and the first available
+  // sample are captured. The left column arrives before the above row, so the
+  // walk overlaps the capture of the above row.
+  always_comb begin
+    all_captured = (beat_count_r > walk_last);
+    if (walk_r < CHUNK_W'(side_beats_r)) begin
+      beats_needed = CHUNK_W'(side_beats_r) + 1'b1;
+    end else if (walk_r + CHUNK_W'(2) > walk_last) begin
+      beats_needed = walk_last + 1'b1;
+    end else begin
+      beats_needed = walk_r + CHUNK_W'(2);
+    end
+    walk_go = (state_r == ST_FETCH) && (beat_count_r >= beats_needed)
+        && (walk_r != '0 || left_found_r || corner_avail_r || all_captured);
+  end
+
+  // Sequence the fetch and the hand-over of each block
+  assign beat_take = (state_r == ST_FETCH) && !all_captured && i_ref_valid && i_lines_free;
   assign o_ref_ready = beat_take;
   assign o_ref_req_valid = (state_r == ST_REQUEST);
   assign o_ref_req = req_r;
-  assign o_block_valid = (state_r == ST_HAND);
+  assign o_block_valid = hand_r;
 
   always_comb begin
     state_nxt = state_r;
+    hand_nxt = hand_r;
     cr_pending_nxt = cr_pending_r;
+    kept_nxt = kept_r;
     walk_nxt = walk_r;
     dc_sum_nxt = dc_sum_r;
     o_job_pop = 1'b0;
 
     case (state_r)
       ST_IDLE: begin
-        if (i_job_valid && !i_job.intra) begin
+        if (!hand_r && i_job_valid && !i_job.intra) begin
           o_job_pop = 1'b1;
-        end else if (i_job_valid) begin
+          if (i_job.ctu != key_r.ctu) begin
+            kept_nxt = 1'b0;
+          end
+        end else if (job_take && job_reuse) begin
+          hand_nxt = 1'b1;
+        end else if (job_take) begin
           state_nxt = ST_REQUEST;
+          kept_nxt  = 1'b0;
         end
       end
       ST_REQUEST: begin
         if (i_ref_req_ready) begin
-          state_nxt = ST_FETCH;
-        end
-      end
-      ST_FETCH: begin
-        if (beat_take && i_ref.last) begin
-          state_nxt = ST_PICK;
-        end
-      end
-      ST_PICK: begin
-        state_nxt  = ST_SUBSTITUTE;
-        walk_nxt   = '0;
-        dc_sum_nxt = '0;
-      end
-      ST_SUBSTITUTE: begin
-        walk_nxt   = walk_r + 1'b1;
-        dc_sum_nxt = dc_sum_r + chunk_sum;
-        if (walk_r == walk_last) begin
-          walk_nxt  = '0;
-          state_nxt = smooth_r ? ST_SMOOTH : ST_HAND;
-        end
-      end
-      ST_SMOOTH: begin
-        walk_nxt = walk_r + 1'b1;
-        if (walk_r == walk_last) begin
-          state_nxt = ST_HAND;
+          state_nxt  = ST_FETCH;
+          walk_nxt   = '0;
+          dc_sum_nxt = '0;
         end
       end
       default: begin
-        if (i_block_ready) begin
-          state_nxt = ST_IDLE;
-          cr_pending_nxt = !last_block_r;
-          o_job_pop = last_block_r;
+        if (walk_go) begin
+          walk_nxt   = walk_r + 1'b1;
+          dc_sum_nxt = dc_sum_r + chunk_sum;
+          if (walk_r == walk_last) begin
+            state_nxt = ST_IDLE;
+            hand_nxt  = 1'b1;
+            kept_nxt  = luma_line_r;
+          end
         end
       end
     endcase
 
+    // Release the job with its last block
+    if (hand_r && i_block_ready) begin
+      hand_nxt = 1'b0;
+      cr_pending_nxt = !last_block_r;
+      o_job_pop = last_block_r;
+    end
+
     if (i_flush) begin
       state_nxt = ST_IDLE;
+      hand_nxt = 1'b0;
       cr_pending_nxt = 1'b0;
+      kept_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
+      hand_r <= 1'b0;
       cr_pending_r <= 1'b0;
+      kept_r <= 1'b0;
       walk_r <= '0;
       dc_sum_r <= '0;
       beat_count_r <= '0;
     end else begin
       state_r <= state_nxt;
+      hand_r <= hand_nxt;
       cr_pending_r <= cr_pending_nxt;
+      kept_r <= kept_nxt;
       walk_r <= walk_nxt;
       dc_sum_r <= dc_sum_nxt;
       if (state_r == ST_REQUEST) begin
@@ -253,19 +338,24 @@ module gve_intra_line
     end
   end
 
-  // Load the block parameters from the job
+  // Load the block from the job, and the line geometry when it is fetched
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE && i_job_valid && i_job.intra) begin
+    if (job_take) begin
+      tag_r <= i_job.tag;
+      mode_r <= i_job.mode;
+      log2_size_r <= 3'(i_job.size) + (i_job.chroma ? 3'd2 : 3'd3);
+      last_block_r <= !i_job.chroma || cr_pending_r;
+      smooth_r <= !i_job.chroma && smoothing_needed(i_job.mode, 3'(i_job.size) + 3'd3);
+    end
+    if (job_take && job_fetch) begin
       req_r.ctu <= i_job.ctu;
       req_r.size <= i_job.size;
       req_r.zidx <= i_job.zidx;
       req_r.comp <= !i_job.chroma ? COMP_Y : cr_pending_r ? COMP_CR : COMP_CB;
-      tag_r <= i_job.tag;
-      mode_r <= i_job.mode;
-      log2_size_r <= 3'(i_job.size) + (i_job.chroma ? 3'd2 : 3'd3);
-      side_beats_r <= i_job.chroma ? 4'd1 << i_job.size : 4'd2 << i_job.size;
-      last_block_r <= !i_job.chroma || cr_pending_r;
-      smooth_r <= !i_job.chroma && smoothing_needed(i_job.mode, 3'(i_job.size) + 3'd3);
+      key_r <= job_key;
+      line_log2_size_r <= 3'(i_job.size) + (i_job.chroma ? 3'd2 : 3'd3);
+      side_beats_r <= job_side_beats;
+      luma_line_r <= !i_job.chroma;
     end
   end
 
@@ -290,8 +380,8 @@ module gve_intra_line
       end
     end
 
-    // Write the processed chunk back
-    if (state_r == ST_SUBSTITUTE || state_r == ST_SMOOTH) begin
+    // Write the substituted chunk back
+    if (walk_go) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (walk_is_left) begin
           left_r[{chunk, 3'(LANES-1-lane)}] <= visit_out[lane];
@@ -301,6 +391,22 @@ module gve_intra_line
       end
       if (walk_is_corner) begin
         corner_r <= visit_out[0];
+      end
+    end
+  end
+
+  // Keep the smoothed copy of a luma line
+  always_ff @(posedge i_clk) begin
+    if (walk_go && luma_line_r) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (walk_is_left) begin
+          left_smooth_r[{chunk, 3'(LANES-1-lane)}] <= visit_smooth[lane];
+        end else if (!walk_is_corner) begin
+          top_smooth_r[{chunk, 3'(lane)}] <= visit_smooth[lane];
+        end
+      end
+      if (walk_is_corner) begin
+        corner_smooth_r <= visit_smooth[0];
       end
     end
   end
@@ -331,31 +437,22 @@ module gve_intra_line
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_PICK) begin
-      if (left_found_r) begin
-        carry_r <= left_first_r;
-      end else if (corner_avail_r) begin
-        carry_r <= corner_r;
-      end else if (top_found_r) begin
-        carry_r <= top_first_r;
-      end else begin
-        carry_r <= pix_t'(MISSING_FILL);
-      end
-    end else if (state_r == ST_SUBSTITUTE || state_r == ST_SMOOTH) begin
+    if (walk_go) begin
       carry_r <= carry_nxt;
-      if (state_r == ST_SUBSTITUTE && walk_r == walk_last) begin
-        carry_r <= '0;
-      end
     end
   end
 
   assign o_block_tag = tag_r;
   assign o_block_mode = mode_r;
   assign o_block_log2_size = log2_size_r;
+  assign o_block_smooth = smooth_r;
   assign o_block_dc = pix_t'((dc_sum_r + DC_SUM_W'(block_size)) >> (log2_size_r + 1'b1));
   assign o_left = left_r;
   assign o_top = top_r;
   assign o_corner = corner_r;
+  assign o_left_smooth = left_smooth_r;
+  assign o_top_smooth = top_smooth_r;
+  assign o_corner_smooth = corner_smooth_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -372,6 +469,13 @@ module gve_intra_line
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_block_valid && !i_block_ready && !i_flush |=> i_flush || o_block_valid)
   else $error("gve_intra_line: block withdrawn while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hand_r |-> (log2_size_r == line_log2_size_r))
+  else $error("gve_intra_line: block handed over a line of another size");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> !hand_r)
+  else $error("gve_intra_line: line overwritten under a block being handed over");
 `endif
 
 endmodule

@@ -11,11 +11,15 @@ module gve_intra_pred
     input  tag_t                       i_block_tag,
     input  intra_mode_t                i_block_mode,
     input  logic        [         2:0] i_block_log2_size,
+    input  logic                       i_block_smooth,
     input  pix_t                       i_block_dc,
     output logic                       o_block_ready,
     input  pix_t        [SIDE_MAX-1:0] i_left,
     input  pix_t        [SIDE_MAX-1:0] i_top,
     input  pix_t                       i_corner,
+    input  pix_t        [SIDE_MAX-1:0] i_left_smooth,
+    input  pix_t        [SIDE_MAX-1:0] i_top_smooth,
+    input  pix_t                       i_corner_smooth,
     output logic                       o_lines_free,
     output logic                       o_pred_valid,
     output row_beat_t                  o_pred,
@@ -58,6 +62,7 @@ module gve_intra_pred
   tag_t tag_r;
   kind_e kind_r;
   logic vertical_r;
+  logic smooth_r;
   logic signed [ANGLE_W-1:0] angle_r;
   logic signed [INV_ANGLE_W-1:0] inverse_r;
   logic [2:0] log2_size_r;
@@ -73,6 +78,10 @@ module gve_intra_pred
   /* verilator lint_off UNUSEDSIGNAL */
   beat_t stage4_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic vertical1_r;
+  logic smooth1_r;
+  logic smooth2_r;
+  logic signed [INV_ANGLE_W-1:0] inverse1_r;
   ref_index_t [LANES-1:0] index1_r;
   fact_t [LANES-1:0] fact1_r;
   coord_t [LANES-1:0] x1_r;
@@ -90,7 +99,11 @@ module gve_intra_pred
   logic [LANES-1:0][3:0][PRODUCT_W-1:0] product4_r;
 
   logic issue;
+  logic issue_last;
   logic accept;
+  pix_t [SIDE_MAX-1:0] line_left;
+  pix_t [SIDE_MAX-1:0] line_top;
+  pix_t line_corner;
   beat_t issue_beat;
   coord_t [LANES-1:0] lane_x;
   coord_t [LANES-1:0] lane_y;
@@ -140,12 +153,14 @@ module gve_intra_pred
     endcase
   endfunction
 
-  // Take a block once the previous one has been issued
-  assign o_block_ready = !issuing_r;
-  assign accept = i_block_valid && !issuing_r;
+  // Take the next block with the last beat of the previous one, so that
+  // blocks follow one another without a gap
   assign in_flight = 3'(stage1_r.valid) + 3'(stage2_r.valid) + 3'(stage3_r.valid)
       + 3'(stage4_r.valid);
   assign issue = issuing_r && (OUT_COUNT_W'(in_flight) + out_count < OUT_COUNT_W'(OUT_DEPTH));
+  assign issue_last = issue && (beat_r == beat_last_r);
+  assign o_block_ready = !issuing_r || issue_last;
+  assign accept = i_block_valid && o_block_ready;
   assign o_lines_free = !issuing_r && !stage1_r.valid && !stage2_r.valid;
 
   always_ff @(posedge i_clk) begin
@@ -174,8 +189,14 @@ module gve_intra_pred
       log2_size_r <= i_block_log2_size;
       beat_last_r <= BEAT_COUNT_W'((1 << (2 * i_block_log2_size - 3)) - 1);
       dc_r <= i_block_dc;
-      top_n_r <= i_top[SIDE_IDX_W'(1)<<i_block_log2_size];
-      left_n_r <= i_left[SIDE_IDX_W'(1)<<i_block_log2_size];
+      smooth_r <= i_block_smooth;
+      if (i_block_smooth) begin
+        top_n_r  <= i_top_smooth[SIDE_IDX_W'(1)<<i_block_log2_size];
+        left_n_r <= i_left_smooth[SIDE_IDX_W'(1)<<i_block_log2_size];
+      end else begin
+        top_n_r  <= i_top[SIDE_IDX_W'(1)<<i_block_log2_size];
+        left_n_r <= i_left[SIDE_IDX_W'(1)<<i_block_log2_size];
+      end
       vertical_r <= (i_block_mode >= MODE_W'(18));
       angle_r <= mode_angle(i_block_mode);
       inverse_r <= mode_inverse_angle(i_block_mode);
@@ -243,18 +264,21 @@ module gve_intra_pred
         lane_select_b[lane].side  = SEL_TOP;
         lane_select_b[lane].index = SIDE_IDX_W'(x1_r[lane]);
       end else begin
-        lane_select_a[lane] = project(index1_r[lane], vertical_r, inverse_r, stage1_r.log2_size);
+        lane_select_a[lane] = project(index1_r[lane], vertical1_r, inverse1_r, stage1_r.log2_size);
         lane_select_b[lane] =
-            project(index1_r[lane] + 1'b1, vertical_r, inverse_r, stage1_r.log2_size);
+            project(index1_r[lane] + 1'b1, vertical1_r, inverse1_r, stage1_r.log2_size);
       end
     end
   end
 
-  // Stage 3: read the reference line
+  // Stage 3: read the smoothed or the plain reference line
   always_comb begin
+    line_left = smooth2_r ? i_left_smooth : i_left;
+    line_top = smooth2_r ? i_top_smooth : i_top;
+    line_corner = smooth2_r ? i_corner_smooth : i_corner;
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_sample_a[lane] = lookup(select_a2_r[lane], i_left, i_top, i_corner);
-      lane_sample_b[lane] = lookup(select_b2_r[lane], i_left, i_top, i_corner);
+      lane_sample_a[lane] = lookup(select_a2_r[lane], line_left, line_top, line_corner);
+      lane_sample_b[lane] = lookup(select_b2_r[lane], line_left, line_top, line_corner);
     end
   end
 
@@ -316,6 +340,10 @@ module gve_intra_pred
   end
 
   always_ff @(posedge i_clk) begin
+    vertical1_r <= vertical_r;
+    inverse1_r <= inverse_r;
+    smooth1_r <= smooth_r;
+    smooth2_r <= smooth1_r;
     index1_r <= lane_index;
     fact1_r <= lane_fact;
     x1_r <= lane_x;

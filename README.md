@@ -73,6 +73,12 @@ make lint elab test
 | `make test-<name>` | one test, for example `make test-top_intra_dc8` |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
 
+To see where a CU's time goes in the restricted decision, run the top-level testbench with `+chain`, for
+example `build/tb/one/sim +test=top_intra_dc8 +cases=build/cases +chain` after `make test-top_intra_dc8`.
+At the end of the run it prints, for every step of an 8x8 CU of instance 0 (issue, reference fetch,
+prediction rows, levels, rate, distortion, cost, record, commit and replay), the mean, minimum and maximum
+number of cycles from the CU's luma issue.
+
 The reference model's command-line tool (`build/model/gve_model`, built by `make model`) encodes and decodes
 YUV files, so you can reproduce a test result outside the simulator.
 
@@ -81,7 +87,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Cycles per CTU, full decision, QP 22 to 37, no memory stalls | at most 5,200 | not measured, the full decision is not built | none yet |
-| Cycles per CTU, restricted decision, QP 22 to 37, 908 CTUs of 64x64 to 200x120 clips | none | 3,013 | `make test-top_intra_dc8` |
+| Cycles per CTU, restricted decision, QP 22 to 37, 908 CTUs of 64x64 to 200x120 clips | none | 2,939 | `make test-top_intra_dc8` |
 | Sustained coder rate | 1 context bin per cycle | 1.000 | `make test-unit_cabac` |
 | Back-to-back 8x8 forward transforms | 16 cycles each | 15.83 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8 inverse transforms | 16 cycles each | 16.00 cycles | `make test-unit_inv` |
@@ -108,9 +114,12 @@ for `gve_top`.
   candidate blocks by following inter jobs.
 - 16x16 and 32x32 blocks take 71 and 202 cycles in `gve_xfm` and 72 and 200 cycles in `gve_inv`, against
   64 and 192 in the cycle budget, because each unit has one 16x16 level store.
-- Each intra core fetches and filters its references before it predicts, without overlap (about 15 cycles
-  per 8x8 block). With the full decision this is expected, but not yet measured, to exceed the plan's
-  1,472 cycles per CTU for each core.
+- The reference fetch of a CU's first intra candidate waits until `gve_nbr` has copied the previous CU's
+  recon slot into the recon plane, two cycles per word for twelve words. In the restricted decision this
+  wait is about 20 of the roughly 220 cycles between two CU issues (`+chain` on `make test-top_intra_dc8`).
+- A prediction core sends a reference request while its line is still in use only if the whole reply fits
+  in the neighbor store's output queue and the core's skid buffer (6 beats, so 8x8 luma and chroma up to
+  8x8). The references of 16x16 and 32x32 luma and of 16x16 chroma are requested once the line is free.
 - `gve_dec` frees a recon slot once the CU's commit is accepted, and `gve_nbr` copies the slot after that.
   Intra jobs cannot overtake the copy, because their reference fetch waits for every accepted commit. An
   inter job's recon, which needs no reference fetch, could reach the same slot before the copy ends, so
