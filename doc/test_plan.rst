@@ -357,6 +357,12 @@ whether a test has landed.
      - Bin sequences that leave runs of tens of thousands of pending 0xFF bytes before a carry, compared
        with the model's bytes.
      - landed, passes
+   * - ``unit_intra``
+     - The forward and reconstruction core of ``gve_intra`` against the reference model's substitution and
+       prediction. Random CU sizes, positions, modes, chroma jobs and inter jobs run under random stalls
+       on every port, and a CU is revisited after a job of another CTU. A second phase without stalls
+       checks that the three 8x8 candidates of a CU are 8 cycles apart.
+     - landed, passes
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes

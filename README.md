@@ -91,6 +91,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Sustained coder rate | 1 context bin per cycle | 1.000 | `make test-unit_cabac` |
 | Back-to-back 8x8 forward transforms | 16 cycles each | 15.83 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8 inverse transforms | 16 cycles each | 16.00 cycles | `make test-unit_inv` |
+| Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
 | Rate-distortion cost against exhaustive search | within 4% | not measured, the exhaustive search is not built | none yet |
 | SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, see below | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 70,211 um2, 488,530 cells, 60,086 flip-flops | `make synth` |
