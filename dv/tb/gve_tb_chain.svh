@@ -239,7 +239,7 @@ final begin
       period_sum[kind] += period;
       period_count[kind]++;
       if (kind != 0) continue;
-      if (cu > 0) begin
+      if (cu > 0 && chain_zidx[cu] % 4 != 0) begin
         chain_cus[cu][CH_PREV_COMMIT] = chain_cus[cu-1][CH_COMMIT_DONE];
         chain_cus[cu][CH_PREV_REPLAY] = chain_cus[cu-1][CH_REPLAY_DONE];
       end
