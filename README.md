@@ -104,6 +104,10 @@ synthesis removes the 16x16 and 32x32 paths of `gve_xfm` and `gve_inv`, includin
 transpose macros (20 Kbit). With them the macro total is 154.25 Kbit. No timing or layout result exists
 for `gve_top`.
 
+The `gve_top` figures predate the smoothed reference line that each intra prediction core now keeps. On its
+own, `gve_intra` went from 6,455 to 8,553 flip-flops and from 15,398 to 16,957 um2 of cells with that change
+(`make synth SYN_TOP=gve_intra`).
+
 ## Known issues
 
 - The full decision is not built: pre-selection, 16x16 and 32x32 candidates, inter candidates, the split
