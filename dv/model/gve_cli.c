@@ -129,10 +129,6 @@ static int encode(int argc, char **argv) {
     usage();
     return 2;
   }
-  if (opt.decision == GVE_DECIDE_EXHAUSTIVE) {
-    fprintf(stderr, "gve_model: exhaustive search is not implemented\n");
-    return 3;
-  }
 
   yuv = read_file(input, &yuv_size);
   frame_size = gve_frame_bytes(width, height);
@@ -192,10 +188,12 @@ static int encode(int argc, char **argv) {
         break;
       }
       fwrite(out.data, 1, out.padded, out_file);
-      printf("frame %d %c slice CTU %d+%d: %zu bytes, %lld bins, CUs %lld/%lld/%lld (8/16/32), %lld inter, range %d..%d\n",
+      printf("frame %d %c slice CTU %d+%d: %zu bytes, %lld bins, CUs %lld/%lld/%lld (8/16/32), %lld inter, range %d..%d, "
+             "ssd %lld, J %lld\n",
              f, type ? 'P' : 'I', job.first_ctu, job.ctu_count, out.length, (long long)out.bins,
              (long long)out.cu_sizes[0], (long long)out.cu_sizes[1], (long long)out.cu_sizes[2],
-             (long long)out.inter_cus, out.range_min, out.range_max);
+             (long long)out.inter_cus, out.range_min, out.range_max, (long long)out.ssd,
+             (long long)gve_slice_cost(qp, out.ssd, out.length));
       if (out.cost_violations || out.bank_mismatches || out.range_min < 256 || out.range_max > 510) {
         fprintf(stderr, "gve_model: invariant broken (%lld cost, %lld bank)\n", (long long)out.cost_violations,
                 (long long)out.bank_mismatches);

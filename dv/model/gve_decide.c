@@ -5,12 +5,12 @@
 
 #include "gve_internal.h"
 
-#define MAX_PRESEL 19
+#define MAX_LIST 35
 
 typedef struct {
   int count;
-  int mode[MAX_PRESEL];
-  int64_t cost[MAX_PRESEL];
+  int mode[MAX_LIST];
+  int64_t cost[MAX_LIST];
 } presel_list;
 
 static void zorder_position(int z, int *bx, int *by) {
@@ -268,14 +268,15 @@ static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, con
   if (list->count > 2) list->count = 2;
 }
 
-/* Full decision */
+/* Quadtree decision */
 
 static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, int log2size, const presel_list *intra,
                       gve_cu_result *winner) {
   gve_inter_cands cands;
   gve_cu_result trial;
-  int64_t costs[MAX_PRESEL + GVE_MAX_INTER_CAND];
+  int64_t costs[MAX_LIST + GVE_MAX_INTER_CAND];
   int evaluated = 0;
+  int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE;
 
   memset(&cands, 0, sizeof(cands));
   if (encoder->job.frame_type == GVE_FRAME_P && encoder->opt.cands) {
@@ -283,7 +284,9 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
     if (cands.count > GVE_MAX_INTER_CAND) cands.count = GVE_MAX_INTER_CAND;
   }
 
-  /* Cost every luma candidate, earlier wins on a tie */
+  /* Cost every luma candidate, earlier wins on a tie. The exhaustive search
+     ranks each candidate by its whole CU cost, chroma included, because the
+     chroma follows the luma mode and can outweigh a small luma gain. */
   for (int i = 0; i < intra->count + cands.count; i++) {
     gve_cu_result *target = evaluated == 0 ? winner : &trial;
     if (i < intra->count) {
@@ -292,15 +295,16 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
       int c = i - intra->count;
       eval_luma(encoder, target, bank, x0, y0, log2size, 1, 0, cands.mvx[c], cands.mvy[c]);
     }
-    costs[evaluated++] = target->luma_cost;
+    if (whole) eval_chroma(encoder, target, bank);
+    costs[evaluated++] = target->cost;
     trace_candidate(encoder, target);
-    if (target == &trial && trial.luma_cost < winner->luma_cost) *winner = trial;
+    if (target == &trial && trial.cost < winner->cost) *winner = trial;
   }
 
   for (int i = 0; i < evaluated; i++) {
-    if (winner->luma_cost > costs[i]) encoder->cost_violations++;
+    if (winner->cost > costs[i]) encoder->cost_violations++;
   }
-  eval_chroma(encoder, winner, bank);
+  if (!whole) eval_chroma(encoder, winner, bank);
   trace_winner(encoder, winner);
 }
 
@@ -323,7 +327,17 @@ static void update_cu(gve_encoder *encoder, gve_context *bank, const gve_cu *cu)
   gve_write_cu(&sink, &encoder->state, cu);
 }
 
-void gve_decide_full(gve_encoder *encoder) {
+/* Every intra mode in mode order, so a tie goes to the lower mode */
+static void all_modes(presel_list *list) {
+  list->count = MAX_LIST;
+  for (int mode = 0; mode < MAX_LIST; mode++) {
+    list->mode[mode] = mode;
+    list->cost[mode] = 0;
+  }
+}
+
+/* Quadtree search shared by the full decision and the exhaustive search */
+static void decide_tree(gve_encoder *encoder, int exhaustive) {
   int cx = encoder->ctu_x;
   int cy = encoder->ctu_y;
   int coded32 = gve_split_coded(&encoder->state, cx, cy, 5);
@@ -343,7 +357,12 @@ void gve_decide_full(gve_encoder *encoder) {
     int by;
     zorder_position(z, &bx, &by);
     list8[z].count = 0;
-    if (inside(encoder, cx + bx * 8, cy + by * 8)) presel_8(encoder, cx + bx * 8, cy + by * 8, &list8[z]);
+    if (!inside(encoder, cx + bx * 8, cy + by * 8)) continue;
+    if (exhaustive) {
+      all_modes(&list8[z]);
+    } else {
+      presel_8(encoder, cx + bx * 8, cy + by * 8, &list8[z]);
+    }
   }
   for (int q = 0; q < 4; q++) {
     int x1 = cx + (q & 1) * 16;
@@ -352,6 +371,10 @@ void gve_decide_full(gve_encoder *encoder) {
     coded16[q] = inside(encoder, x1, y1) && gve_split_coded(&encoder->state, x1, y1, 4);
     list16[q].count = 0;
     if (!coded16[q]) continue;
+    if (exhaustive) {
+      all_modes(&list16[q]);
+      continue;
+    }
     for (int i = 0; i < 4; i++) best[i] = list8[q * 4 + i].mode[0];
     presel_large(encoder, x1, y1, 4, best, &list16[q]);
     best16[q] = list16[q].mode[0];
@@ -408,16 +431,22 @@ void gve_decide_full(gve_encoder *encoder) {
   }
 
   /* Compare the CTU split */
+  encoder->decision_cost += coded32 ? 0 : quad_cost[0] + quad_cost[1] + quad_cost[2] + quad_cost[3];
   if (coded32) {
     presel_list list32;
     int64_t split_cost = quad_cost[0] + quad_cost[1] + quad_cost[2] + quad_cost[3];
     int64_t whole_cost;
     int previous = 0;
     split_cost += split_flag_cost(encoder, ctu_bank, cx, cy, 0, 1);
-    presel_large(encoder, cx, cy, 5, best16, &list32);
+    if (exhaustive) {
+      all_modes(&list32);
+    } else {
+      presel_large(encoder, cx, cy, 5, best16, &list32);
+    }
     decide_cu(encoder, ctu_bank, cx, cy, 5, &list32, &alternative);
     whole_cost = alternative.cost + split_flag_cost(encoder, ctu_bank, cx, cy, 0, 0);
     trace_split(encoder, cx, cy, 32, split_cost, whole_cost);
+    encoder->decision_cost += split_cost < whole_cost ? split_cost : whole_cost;
     if (split_cost >= whole_cost) {
       for (int q = 0; q < 4; q++) previous += encoder->split16[q] ? 4 : 1;
       encoder->cus -= previous - 1;
@@ -430,10 +459,16 @@ void gve_decide_full(gve_encoder *encoder) {
   }
 }
 
+void gve_decide_full(gve_encoder *encoder) { decide_tree(encoder, 0); }
+
+void gve_decide_exhaustive(gve_encoder *encoder) { decide_tree(encoder, 1); }
+
 void gve_decide_ctu(gve_encoder *encoder) {
   if (encoder->opt.trace) fprintf(encoder->opt.trace, "ctu %d %d\n", encoder->ctu_x, encoder->ctu_y);
   if (encoder->opt.decision == GVE_DECIDE_FULL) {
     gve_decide_full(encoder);
+  } else if (encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE) {
+    gve_decide_exhaustive(encoder);
   } else {
     gve_decide_restricted(encoder);
   }

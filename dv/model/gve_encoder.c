@@ -85,12 +85,39 @@ static void write_node(gve_encoder *encoder, gve_sink *sink, int x0, int y0, int
 
 int gve_encode_exhaustive(const gve_job *job, const gve_frame *src, const gve_frame *ref, gve_frame *recon,
                           gve_slice_out *out) {
-  (void)job;
-  (void)src;
-  (void)ref;
-  (void)recon;
-  (void)out;
-  return -2;
+  gve_enc_options opt;
+  gve_enc_options_default(&opt);
+  opt.decision = GVE_DECIDE_EXHAUSTIVE;
+  return gve_encode_slice(job, src, ref, recon, &opt, out);
+}
+
+/* Sum of squared differences over the slice's CTUs in all three planes */
+int64_t gve_slice_ssd(const gve_job *job, const gve_frame *src, const gve_frame *recon) {
+  int width_ctu = (job->width + 31) >> 5;
+  int64_t ssd = 0;
+
+  for (int addr = job->first_ctu; addr < job->first_ctu + job->ctu_count; addr++) {
+    for (int cidx = 0; cidx < 3; cidx++) {
+      int shift = cidx ? 1 : 0;
+      int stride = job->width >> shift;
+      int height = job->height >> shift;
+      int x0 = ((addr % width_ctu) << GVE_CTU_LOG2) >> shift;
+      int y0 = ((addr / width_ctu) << GVE_CTU_LOG2) >> shift;
+      int span = GVE_CTU_SIZE >> shift;
+      for (int y = y0; y < y0 + span && y < height; y++) {
+        for (int x = x0; x < x0 + span && x < stride; x++) {
+          int diff = src->plane[cidx][y * stride + x] - recon->plane[cidx][y * stride + x];
+          ssd += diff * diff;
+        }
+      }
+    }
+  }
+  return ssd;
+}
+
+/* Slice cost on the decision's scale: D in units of 2^-13, R in 1/32 bit */
+int64_t gve_slice_cost(int qp, int64_t ssd, size_t length) {
+  return (ssd << 13) + gve_lambda(qp) * 32 * 8 * (int64_t)length;
 }
 
 void gve_slice_out_free(gve_slice_out *out) {
@@ -111,7 +138,6 @@ int gve_encode_slice(const gve_job *job, const gve_frame *src, const gve_frame *
   if (src->width != job->width || src->height != job->height) return -1;
   if (recon->width != job->width || recon->height != job->height) return -1;
   if (job->frame_type == GVE_FRAME_P && (!ref || ref->width != job->width || ref->height != job->height)) return -1;
-  if (opt->decision == GVE_DECIDE_EXHAUSTIVE) return gve_encode_exhaustive(job, src, ref, recon, out);
 
   encoder = (gve_encoder *)calloc(1, sizeof(*encoder));
   if (!encoder) return -1;
@@ -133,11 +159,12 @@ int gve_encode_slice(const gve_job *job, const gve_frame *src, const gve_frame *
     int addr = job->first_ctu + i;
     encoder->ctu_x = (addr % encoder->state.geom.width_ctu) << GVE_CTU_LOG2;
     encoder->ctu_y = (addr / encoder->state.geom.width_ctu) << GVE_CTU_LOG2;
+    if (opt->ctu_start) opt->ctu_start(opt->ctu_user, addr, cabac.ctx);
     gve_decide_ctu(encoder);
     write_node(encoder, &sink, encoder->ctu_x, encoder->ctu_y, GVE_CTU_LOG2);
 
     /* Check the working bank against the coder */
-    if (opt->decision == GVE_DECIDE_FULL) {
+    if (opt->decision != GVE_DECIDE_RESTRICTED) {
       for (int c = 0; c < GVE_NUM_CTX; c++) {
         if (encoder->work[c].p != cabac.ctx[c].p || encoder->work[c].n != cabac.ctx[c].n) {
           encoder->bank_mismatches++;
@@ -165,6 +192,8 @@ int gve_encode_slice(const gve_job *job, const gve_frame *src, const gve_frame *
   out->cus = encoder->cus;
   for (int i = 0; i < 3; i++) out->cu_sizes[i] = encoder->cu_sizes[i];
   out->inter_cus = encoder->inter_cus;
+  out->ssd = gve_slice_ssd(job, src, recon);
+  out->decision_cost = encoder->decision_cost;
 
   gve_enc_free(&cabac);
   gve_pic_state_free(&encoder->state);

@@ -33,6 +33,7 @@ struct gve_encoder {
   int64_t cus;
   int64_t cu_sizes[3];
   int64_t inter_cus;
+  int64_t decision_cost;
 };
 
 typedef struct gve_encoder gve_encoder;
@@ -40,6 +41,7 @@ typedef struct gve_encoder gve_encoder;
 void gve_decide_ctu(gve_encoder *encoder);
 void gve_decide_restricted(gve_encoder *encoder);
 void gve_decide_full(gve_encoder *encoder);
+void gve_decide_exhaustive(gve_encoder *encoder);
 void gve_commit_result(gve_encoder *encoder, const gve_cu_result *result);
 
 #endif

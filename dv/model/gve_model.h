@@ -256,10 +256,15 @@ typedef struct {
 
 typedef void (*gve_cand_fn)(void *user, int x0, int y0, int log2size, gve_inter_cands *cands);
 
+/* Called at every CTU start with the coder's contexts, which equal the CTU bank */
+typedef void (*gve_ctu_fn)(void *user, int ctu_addr, const gve_context *contexts);
+
 typedef struct {
   int decision;
   gve_cand_fn cands;
   void *cands_user;
+  gve_ctu_fn ctu_start;
+  void *ctu_user;
   FILE *trace;
 } gve_enc_options;
 
@@ -275,6 +280,8 @@ typedef struct {
   int64_t cus;
   int64_t cu_sizes[3];
   int64_t inter_cus;
+  int64_t ssd;
+  int64_t decision_cost;
 } gve_slice_out;
 
 void gve_enc_options_default(gve_enc_options *opt);
@@ -282,6 +289,8 @@ int gve_encode_slice(const gve_job *job, const gve_frame *src, const gve_frame *
                      const gve_enc_options *opt, gve_slice_out *out);
 int gve_encode_exhaustive(const gve_job *job, const gve_frame *src, const gve_frame *ref, gve_frame *recon,
                           gve_slice_out *out);
+int64_t gve_slice_ssd(const gve_job *job, const gve_frame *src, const gve_frame *recon);
+int64_t gve_slice_cost(int qp, int64_t ssd, size_t length);
 void gve_slice_out_free(gve_slice_out *out);
 void gve_write_header(const gve_job *job, uint8_t *header);
 int gve_read_header(const uint8_t *data, size_t size, gve_job *job);

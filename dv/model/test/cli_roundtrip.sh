@@ -20,7 +20,7 @@ for frame in range(3):
 open(sys.argv[1], "wb").write(data)
 PY
 
-for mode in restricted full; do
+for mode in restricted full exhaustive; do
   echo "cli: $mode, I frames"
   "$tool" encode -i "$dir/clip.yuv" -w 72 -h 40 -q 30 --mode $mode -o "$dir/i.bin" -r "$dir/i_rec.yuv" >/dev/null
   "$tool" decode -i "$dir/i.bin" -w 72 -h 40 -o "$dir/i_dec.yuv" >/dev/null
@@ -33,9 +33,4 @@ for mode in restricted full; do
   cmp "$dir/p_rec.yuv" "$dir/p_dec.yuv"
 done
 
-echo "cli: exhaustive mode must refuse"
-if "$tool" encode -i "$dir/clip.yuv" -w 72 -h 40 -q 30 --mode exhaustive -o "$dir/x.bin" 2>/dev/null; then
-  echo "cli: exhaustive mode did not refuse"
-  exit 1
-fi
 echo "cli: round trips match"

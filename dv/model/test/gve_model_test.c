@@ -385,7 +385,7 @@ static int roundtrip(const gve_frame *src, const gve_frame *ref, int frame_type,
       for (int i = 0; i < 3; i++) full_sizes[i] += out.cu_sizes[i];
       full_inter += out.inter_cus;
       full_cus += out.cus;
-    } else {
+    } else if (decision == GVE_DECIDE_RESTRICTED) {
       ok &= out.cu_sizes[1] == 0 && out.cu_sizes[2] == 0 && out.inter_cus == 0;
     }
     ok &= out.padded % 8 == 0 && out.padded - out.length < 8;
@@ -491,6 +491,146 @@ static void test_roundtrip(void) {
   }
 }
 
+/* Exhaustive search */
+
+static int64_t encode_cost(const gve_frame *src, const gve_frame *ref, int frame_type, int qp, int decision,
+                           int64_t *sizes, int64_t *decision_cost) {
+  int ctus = ((src->width + 31) >> 5) * ((src->height + 31) >> 5);
+  gve_job job = {src->width, src->height, 0, ctus, frame_type, qp, 3, 0};
+  gve_frame recon;
+  gve_enc_options opt;
+  gve_slice_out out;
+  int64_t cost = -1;
+
+  gve_frame_alloc(&recon, src->width, src->height);
+  gve_frame_fill(&recon, 0);
+  gve_enc_options_default(&opt);
+  opt.decision = decision;
+  if (frame_type == GVE_FRAME_P) opt.cands = test_candidates;
+  if (gve_encode_slice(&job, src, ref, &recon, &opt, &out) == 0) {
+    cost = gve_slice_cost(qp, out.ssd, out.length);
+    *decision_cost = out.decision_cost;
+    for (int i = 0; i < 3 && sizes; i++) sizes[i] += out.cu_sizes[i];
+    gve_slice_out_free(&out);
+  }
+  gve_frame_free(&recon);
+  return cost;
+}
+
+static void test_exhaustive(void) {
+  static const int sizes[][2] = {{64, 64}, {72, 40}, {8, 8}, {40, 24}};
+  static const int qps[] = {22, 27, 32, 37};
+  int64_t exhaustive_sizes[3] = {0, 0, 0};
+  int64_t total_full = 0;
+  int64_t total_exhaustive = 0;
+  int above = 0;
+  char name[160];
+
+  printf("exhaustive search\n");
+  for (size_t s = 0; s < sizeof(sizes) / sizeof(sizes[0]); s++) {
+    for (int pattern = 0; pattern < 5; pattern++) {
+      gve_frame src;
+      gve_frame_alloc(&src, sizes[s][0], sizes[s][1]);
+      make_frame(&src, pattern, 300 + s * 10 + pattern);
+      for (size_t q = 0; q < sizeof(qps) / sizeof(qps[0]); q++) {
+        int64_t full_decision;
+        int64_t exhaustive_decision;
+        int64_t full = encode_cost(&src, NULL, GVE_FRAME_I, qps[q], GVE_DECIDE_FULL, NULL, &full_decision);
+        int64_t exhaustive =
+            encode_cost(&src, NULL, GVE_FRAME_I, qps[q], GVE_DECIDE_EXHAUSTIVE, exhaustive_sizes, &exhaustive_decision);
+        snprintf(name, sizeof(name), "%dx%d pattern %d QP %d exhaustive", sizes[s][0], sizes[s][1], pattern, qps[q]);
+        roundtrip(&src, NULL, GVE_FRAME_I, qps[q], GVE_DECIDE_EXHAUSTIVE, q == 1 ? 1 : 1 << 20, name);
+        check(full >= 0 && exhaustive >= 0, "both searches encode");
+        total_full += full;
+        total_exhaustive += exhaustive;
+        if (exhaustive > full) {
+          above++;
+          printf("  %s: slice J %lld above the full decision's %lld\n", name, (long long)exhaustive, (long long)full);
+        }
+
+        /* A single 8x8 CU starts from the same state in both searches */
+        if (sizes[s][0] == 8 && sizes[s][1] == 8)
+          check(exhaustive_decision <= full_decision, "exhaustive J of a lone 8x8 CU not above the full decision's");
+      }
+      gve_frame_free(&src);
+    }
+  }
+  printf("  exhaustive chose %lld 8x8, %lld 16x16 and %lld 32x32 CUs, J %.4f of the full decision's, "
+         "%d of 80 slices above it\n",
+         (long long)exhaustive_sizes[0], (long long)exhaustive_sizes[1], (long long)exhaustive_sizes[2],
+         (double)total_exhaustive / (double)total_full, above);
+  check(total_exhaustive <= total_full, "exhaustive J summed over the clips not above the full decision's");
+  check(exhaustive_sizes[0] > 0 && exhaustive_sizes[1] > 0 && exhaustive_sizes[2] > 0,
+        "exhaustive search reaches every CU size");
+
+  /* Inter candidates join through the same hook */
+  {
+    gve_frame src;
+    gve_frame ref;
+    gve_frame_alloc(&src, 72, 40);
+    gve_frame_alloc(&ref, 72, 40);
+    make_frame(&ref, 4, 61);
+    make_frame(&src, 4, 61);
+    for (int i = 0; i < 72 * 40; i++) src.plane[0][i] = (uint8_t)(src.plane[0][i] ^ (i % 5 == 0));
+    roundtrip(&src, &ref, GVE_FRAME_P, 27, GVE_DECIDE_EXHAUSTIVE, 2, "72x40 P QP 27 exhaustive");
+    gve_frame_free(&src);
+    gve_frame_free(&ref);
+  }
+}
+
+/* Context state at every CTU start */
+
+typedef struct {
+  int count;
+  int addr[64];
+  gve_context contexts[64][GVE_NUM_CTX];
+} ctu_log;
+
+static void log_ctu(void *user, int ctu_addr, const gve_context *contexts) {
+  ctu_log *log = (ctu_log *)user;
+  if (log->count >= 64) return;
+  log->addr[log->count] = ctu_addr;
+  memcpy(log->contexts[log->count], contexts, sizeof(log->contexts[0]));
+  log->count++;
+}
+
+static int contexts_equal(const gve_context *a, const gve_context *b) {
+  for (int c = 0; c < GVE_NUM_CTX; c++) {
+    if (a[c].p != b[c].p || a[c].n != b[c].n) return 0;
+  }
+  return 1;
+}
+
+static void test_ctu_hook(void) {
+  static ctu_log log;
+  gve_frame src;
+  gve_frame recon;
+  gve_job job = {72, 40, 2, 4, GVE_FRAME_I, 27, 0, 0};
+  gve_enc_options opt;
+  gve_slice_out out;
+  gve_context initial[GVE_NUM_CTX];
+  int ok;
+
+  printf("context state at CTU starts\n");
+  gve_frame_alloc(&src, 72, 40);
+  gve_frame_alloc(&recon, 72, 40);
+  make_frame(&src, 3, 5);
+  gve_enc_options_default(&opt);
+  opt.decision = GVE_DECIDE_FULL;
+  opt.ctu_start = log_ctu;
+  opt.ctu_user = &log;
+  log.count = 0;
+  gve_encode_slice(&job, &src, NULL, &recon, &opt, &out);
+  gve_ctx_init(initial);
+  ok = log.count == 4 && log.addr[0] == 2 && log.addr[3] == 5;
+  ok &= contexts_equal(log.contexts[0], initial);
+  ok &= !contexts_equal(log.contexts[1], initial);
+  check(ok, "the CTU hook sees every CTU start, the first with the initial contexts");
+  gve_slice_out_free(&out);
+  gve_frame_free(&src);
+  gve_frame_free(&recon);
+}
+
 /* Neighbour loss at slice starts */
 
 static void test_slice_isolation(void) {
@@ -561,9 +701,8 @@ static void test_errors(void) {
   gve_slice_out_free(&out);
   job.ctu_count = 5;
   check(gve_encode_slice(&job, &src, NULL, &recon, &opt, &out) != 0, "slice past the picture is refused");
-  opt.decision = GVE_DECIDE_EXHAUSTIVE;
-  job.ctu_count = 1;
-  check(gve_encode_exhaustive(&job, &src, NULL, &recon, &out) != 0, "exhaustive search reports not implemented");
+  job.ctu_count = 5;
+  check(gve_encode_exhaustive(&job, &src, NULL, &recon, &out) != 0, "exhaustive search refuses a slice past the picture");
   gve_frame_free(&src);
   gve_frame_free(&recon);
 }
@@ -579,6 +718,8 @@ int main(void) {
          (long long)full_sizes[1], (long long)full_sizes[2], (long long)full_inter);
   check(full_sizes[0] > 0 && full_sizes[1] > 0 && full_sizes[2] > 0 && full_inter > 0,
         "full decision reaches every CU size and inter");
+  test_exhaustive();
+  test_ctu_hook();
   test_slice_isolation();
   test_errors();
   printf("%d passed, %d failed\n", passed, failed);
