@@ -18,7 +18,7 @@ MODEL_TEST_BIN := $(MODEL_BUILD)/gve_model_test
 MODEL_SHARED := $(MODEL_BUILD)/libgvemodel.so
 MODEL_DPI_SRCS := $(addprefix $(CURDIR)/$(MODEL_DIR)/,$(addsuffix .c,$(MODEL_LIB_NAMES)) gve_dpi.c)
 
-.PHONY: model model-test model-dpi-test xfm-scipy-check
+.PHONY: model model-test model-dpi-test xfm-scipy-check rd-check
 
 $(MODEL_OBJ_DIR)/%.o: $(MODEL_DIR)/%.c $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_OBJ_DIR)
@@ -79,3 +79,9 @@ xfm-scipy-check:
 	else \
 	  echo "FAIL xfm-scipy-check"; exit 1; \
 	fi
+
+# Full decision against the exhaustive search on the 256x144 clips, outside make test
+rd-check:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MODEL_CLI) tb-cases BUILD=$(BUILD) \
+	  || { echo "FAIL rd-check: build error"; exit 1; }
+	@$(MODEL_PYTHON) $(MODEL_DIR)/rd_check.py --tool $(MODEL_CLI) --cases $(BUILD)/cases
