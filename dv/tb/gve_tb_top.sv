@@ -786,6 +786,8 @@ module gve_tb_top;
     run_error_round(envs[0], 1, 1, "bitstream", RESP_DECERR, 1);
   endtask
 
+  `include "gve_tb_tests_full.svh"
+
   initial begin
     int unsigned idle_limit;
     int unsigned total_limit;
@@ -838,6 +840,11 @@ module gve_tb_top;
       "top_abort_mid_frame": test_abort_mid_frame();
       "top_axi_error_read": test_axi_error_read();
       "top_axi_error_write": test_axi_error_write();
+      "top_full_decision": test_full_decision();
+      "top_cycles_qp_sweep": test_cycles_qp_sweep();
+      "top_slow_fetch_preselect": test_slow_fetch_preselect();
+      "top_slice_start_reset": test_slice_start_reset();
+      "top_bank_snapshot_check": test_bank_snapshot_check();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -16,7 +16,8 @@ TB_SOURCES := \
 	$(TB_DIR)/gve_tb_cand_if.sv \
 	$(TB_DIR)/gve_tb_pkg.sv \
 	$(TB_DIR)/gve_tb_top.sv
-TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_DIR)/gve_tb_dpi.c dv/model/gve_model.h
+TB_C_SOURCES := $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_full_dpi.c
+TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_C_SOURCES) dv/model/gve_model.h
 
 TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0 \
 	--timescale 1ns/1ps \
@@ -25,6 +26,8 @@ TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0
 # Tests, each printing PASS or FAIL; top_two_instances runs on the two-instance build
 TB_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write
+TB_TESTS += top_full_decision top_cycles_qp_sweep top_slow_fetch_preselect top_slice_start_reset \
+	top_bank_snapshot_check
 TB_TARGETS := $(subst _,-,$(TB_TESTS))
 
 .PHONY: tb-build tb-cases $(TB_TARGETS)
@@ -42,7 +45,7 @@ $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_
 	@mkdir -p $(TB_BUILD)/$*
 	@echo "tb: building the $* instance testbench"
 	@$(TB_VERILATOR) $(TB_FLAGS) -GINSTANCES=$(if $(filter two,$*),2,1) --Mdir $(TB_BUILD)/$* -o sim \
-		$(TB_RTL) $(TB_SOURCES) $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c -LDFLAGS "$(abspath $(TB_MODEL_LIB)) -lm" \
+		$(TB_RTL) $(TB_SOURCES) $(TB_C_SOURCES) -LDFLAGS "$(abspath $(TB_MODEL_LIB)) -lm" \
 		> $(TB_BUILD)/$*/build.log 2>&1 \
 		|| { tail -n 40 $(TB_BUILD)/$*/build.log; echo "FAIL tb build ($*): see $(TB_BUILD)/$*/build.log"; exit 1; }
 
