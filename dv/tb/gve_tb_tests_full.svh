@@ -39,11 +39,17 @@ typedef struct {
 
 // Internal events of instance 0
 gve_tb_span_t spans[int];
+int unsigned replay_beats;
 int unsigned replay_overlaps;
 int unsigned fetch_waits;
 int current_job = -1;
 int replay_job = -1;
-bit waiting_for_fetch;
+
+// Source read beats of the one slice that top_slow_fetch_preselect runs at a time
+int unsigned read_beats;
+int fetch_width;
+int fetch_height;
+int fetch_first = -1;
 
 // Bank and coder records of top_bank_snapshot_check
 bit bank_watch;
@@ -61,6 +67,22 @@ gve_pkg::ctu_tag_t commit_ctu;
 int start_tag;
 int commit_tag;
 
+// Source read beats of CTUs first to last of the watched picture: one 8-byte
+// beat per 8 luma samples of a row segment, and per started 8 chroma samples
+function automatic int unsigned source_beats(int first, int last);
+  int width_ctu = (fetch_width + CTU_SIZE - 1) / CTU_SIZE;
+  int unsigned beats = 0;
+  for (int addr = first; addr <= last; addr++) begin
+    int x0 = (addr % width_ctu) * CTU_SIZE;
+    int y0 = (addr / width_ctu) * CTU_SIZE;
+    int columns = (fetch_width - x0 < CTU_SIZE) ? fetch_width - x0 : CTU_SIZE;
+    int rows = (fetch_height - y0 < CTU_SIZE) ? fetch_height - y0 : CTU_SIZE;
+    if (y0 >= fetch_height) break;
+    beats += rows * (columns / 8) + rows * ((columns / 2 + 7) / 8);
+  end
+  return beats;
+endfunction
+
 function automatic int tag_of_job(int job);
   return int'(g_instance[0].u_top.job_table[job].tag);
 endfunction
@@ -69,10 +91,9 @@ endfunction
 always @(posedge clk) begin
   if (g_instance[0].u_top.i_rst_n !== 1'b1) begin
     current_job = -1;
-    replay_job = -1;
-    coder_job = -1;
-    coder_addr = -1;
-    waiting_for_fetch = 0;
+    replay_job  = -1;
+    coder_job   = -1;
+    coder_addr  = -1;
   end else begin
     // Start of decision of a CTU
     if (g_instance[0].u_top.ctu_valid && g_instance[0].u_top.ctu_ready) begin
@@ -89,8 +110,8 @@ always @(posedge clk) begin
         current_job = int'(start_ctu.job);
       end
       if (spans.exists(start_tag)) spans[start_tag].ctus_started++;
-      waiting_for_fetch = 0;
     end
+    if (g_instance[0].u_top.i_axi_rvalid && g_instance[0].u_top.o_axi_rready) read_beats++;
 
     // Commit of a whole CTU
     if (g_instance[0].u_top.commit_valid && g_instance[0].u_top.commit_ready &&
@@ -101,15 +122,15 @@ always @(posedge clk) begin
         spans[commit_tag].end_cycle = gve_tb_cycle();
         spans[commit_tag].ended = 1;
       end
-      if (!commit_ctu.last && !g_instance[0].u_top.ctu_valid) waiting_for_fetch = 1;
-    end
-    if (waiting_for_fetch && g_instance[0].u_top.ctu_valid) begin
-      fetch_waits++;
-      waiting_for_fetch = 0;
+      if (!commit_ctu.last && fetch_first >= 0 && read_beats < source_beats(
+              fetch_first, int'(commit_ctu.addr) + 1
+          ))
+        fetch_waits++;
     end
 
     // Replay beats of an earlier slice after the next slice has started
     if (g_instance[0].u_top.replay_valid && g_instance[0].u_top.replay_ready) begin
+      replay_beats++;
       if (!g_instance[0].u_top.replay.is_group)
         replay_job = int'(g_instance[0].u_top.replay.header.ctu.job);
       if (replay_job >= 0 && current_job >= 0 && replay_job != current_job) replay_overlaps++;
@@ -298,11 +319,29 @@ task automatic test_slow_fetch_preselect();
   gve_tb_log::info(
       "top_slow_fetch_preselect: reads 120 to 400 cycles, AR 40%, R 30%, 2 outstanding");
   env.configure();
-  picture = env.new_picture("noise", 256, 144, 0, FRAME_I);
-  env.push_picture(picture, 22);
-  picture = env.new_picture("noise", 200, 120, 1, FRAME_I);
-  env.push_picture(picture, 22, '{3, 10});
-  env.drain();
+
+  // One slice at a time, so that every read beat belongs to the watched slice
+  for (int round = 0; round < 2; round++) begin
+    gve_tb_job job;
+    picture = env.new_picture("noise", (round == 0) ? 256 : 200, (round == 0) ? 144 : 120, round,
+                              FRAME_I);
+    fetch_width = picture.width;
+    fetch_height = picture.height;
+    fetch_first = (round == 0) ? 0 : 3;
+    read_beats = 0;
+    env.push(picture, fetch_first, picture.ctu_total() - fetch_first, 22, job);
+    env.drain();
+    if (read_beats != source_beats(fetch_first, picture.ctu_total() - 1))
+      gve_tb_log::error($sformatf(
+                        "%s: %0d source read beats, expected %0d",
+                        job.label(),
+                        read_beats,
+                        source_beats(
+                            fetch_first, picture.ctu_total() - 1
+                        )
+                        ));
+  end
+  fetch_first = -1;
   env.check_idle();
   gve_tb_log::info(
       $sformatf(
@@ -329,8 +368,9 @@ task automatic test_slice_start_reset();
   env.drain();
   env.check_idle();
   gve_tb_log::info($sformatf(
-                   "top_slice_start_reset: %0d replay beats of a slice after the next slice started",
-                   replay_overlaps
+                   "top_slice_start_reset: %0d of %0d replay beats were of a slice after the next slice started",
+                   replay_overlaps,
+                   replay_beats
                    ));
   if (replay_overlaps == 0)
     gve_tb_log::error(
