@@ -79,7 +79,8 @@ Findings
      - medium
      - Banks are split into luma and chroma halves. A half is copied only after its own last replay, and a
        job is held until the half it needs is ready.
-     - not landed yet: ``top_bank_snapshot_check``
+     - ``top_bank_snapshot_check``, landed for intra frames. It fails until the full decision is in the
+       RTL. On the restricted RTL the CTU bank equals the coder's contexts at every CTU start
    * - Pre-selection references replaced
      - On noisy intra content at QP 22, pre-selection of CTU n+1 is still running when CTU n is decided. CTU
        n+2 is then fetched into CTU n's source slot, and CTU n's recon goes into the top line, so the left
@@ -87,7 +88,7 @@ Findings
      - medium
      - Pre-selection latched both when it started a CTU. That fix was itself too late and was replaced by
        the pre-selection case of the second reading.
-     - not landed yet: ``top_slow_fetch_preselect``
+     - ``top_slow_fetch_preselect``, landed. It fails until the full decision is in the RTL
    * - Candidate buffer freed in order
      - If candidates are kept in a ring that frees from its tail only, the 32x32 luma (2 KB) finds no room
        until quadrant 3 has been decided. Each CTU then ends with about 890 cycles of almost serial work.
@@ -102,7 +103,8 @@ Findings
      - high
      - Separate luma and chroma replay lanes that skip bypass bins. The chain is in the cycle budget, with a
        two-bin luma lane and early stop as remedies.
-     - not landed yet: ``top_cycles_qp_sweep``
+     - ``top_cycles_qp_sweep``, landed. It fails until the full decision is in the RTL. On the restricted
+       RTL the noise clip at QP 22 takes 5,291 cycles per CTU
    * - Transpose in one macro
      - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it
        writes and eight for the column it reads, while the macro gives one.
@@ -169,7 +171,7 @@ fixes.
      - medium
      - When pre-selection of CTU n ends, it saves CTU n's right source column and the top-line sample above
        it, and pre-selection of CTU n+1 reads only those.
-     - not built yet: ``top_slow_fetch_preselect``
+     - ``top_slow_fetch_preselect``, landed. It fails until the full decision is in the RTL
    * - Bank reset at a slice start
      - The previous slice's last chroma replay is still running when the new slice resets the banks. The
        replay then writes the old slice's chroma updates over the reset chroma half, and the new slice's
@@ -177,7 +179,7 @@ fixes.
      - medium
      - Each half is reset only after the previous slice's last replay into it has finished or been
        cancelled, and the new slice's jobs that read it wait for the reset.
-     - not built yet: ``top_slice_start_reset``
+     - ``top_slice_start_reset``, landed. It fails until the full decision is in the RTL
    * - Early stop without a cancel
      - An abandoned split path leaves its jobs held in ``gve_rate`` for replays that never come, and the
        in-order pipe blocks behind them. The candidate blocks of the skipped CUs are never freed, and their

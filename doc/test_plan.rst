@@ -22,8 +22,11 @@ The model has three parts, built from one C11 source tree with gcc 12:
   and reconstruction.
 * The decoder reads the format as the format specification defines it and shares no code with the encoder's
   decision logic. It rebuilds the picture from a slice's bytes.
-* An exhaustive-search mode of the encoder is planned. It tries every intra mode, every inter candidate and
-  every split and reports the mean cost J, which is the baseline of the rate-distortion target.
+* The exhaustive-search mode of the encoder tries all 35 intra modes at every CU size (and every inter
+  candidate that the candidate hook gives it) and every split. It decides bottom-up with the same cost J,
+  context banks and split comparison as the full decision, but ranks each candidate by its whole CU cost,
+  chroma included, because the chroma follows the luma mode. Its cost is the baseline of the
+  rate-distortion target.
 
 A command-line front end runs all three on YUV files, so you can reproduce any test result outside the
 simulator. The DPI wrapper exposes the same entry points to the testbench: encode a job, decode a slice, and
@@ -58,16 +61,16 @@ generates them, so you never need to fetch an input from elsewhere.
      - a plain ``color`` source
      - short streams for stream, abort and reset tests
 
-The script makes each clip at 64x64, 96x64, 72x40 and 200x120, three frames each. The last two leave
-partial CTUs at the right and the bottom. These sizes are planned next:
+The script makes each clip at the sizes below, three frames each. Sizes that are not multiples of 32
+leave partial CTUs at the right or the bottom.
 
 * 8x8, the smallest picture
 * 32x64 and 64x96, pictures one and two CTUs wide
-* 256x144, the size of most random tests
-* 1920x1080, the largest picture, whose bottom CTU row is 24 lines high
+* 64x64, 96x64, 72x40 and 200x120
+* 256x144, the size of the cycle and rate-distortion checks
 
-Tests in the ten-minute CI set use pictures up to 256x144. The 1920x1080 runs will form a longer set that
-is run outside the per-landing CI.
+Tests in the ten-minute CI set use pictures up to 256x144. The largest picture, 1920x1080 with a bottom
+CTU row 24 lines high, is planned for a longer set that is run outside the per-landing CI.
 
 Testbench
 ---------
@@ -142,9 +145,55 @@ Three invariants hold in every run, and a violation fails the test:
 * The cost of the chosen candidate of every CU and node is not above the cost of any candidate evaluated
   for it. An assertion in ``gve_dec`` compares the winner with every cost returned for the node.
 
-Tests on rate-estimator state also peek at the context banks through a bind. At every CTU start the CTU bank
-of ``gve_rate`` must equal the coder's contexts at the start of the same CTU and the reference model's
-contexts.
+Tests on rate-estimator state also peek at the context banks by hierarchical reference. At every CTU start
+the CTU bank of ``gve_rate`` must equal the coder's contexts at the start of the same CTU and the reference
+model's contexts.
+
+Internal events
+---------------
+
+A few tests observe handshakes between units of instance 0 through hierarchical references into
+``gve_top``. They read only nets of the top level and the two context arrays below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Nets
+   * - Start of decision of a CTU
+     - ``ctu_valid`` and ``ctu_ready`` (``u_fetch`` to ``u_dec``), with ``ctu.first`` and ``ctu.job``
+   * - Commit of a CTU
+     - ``commit_valid`` and ``commit_ready`` (``u_dec`` to ``u_nbr``) with ``commit.kind`` equal to
+       ``COMMIT_CTU_FINAL``, and ``commit.ctu.last`` for a slice's last CTU
+   * - Replay of a CU record
+     - ``replay_valid`` and ``replay_ready`` (``u_dec`` to ``u_rate``), the CTU of the last header beat
+   * - First bin of a CTU
+     - ``bin_valid`` and ``bin_ready`` (``u_bin`` to ``u_cabac``), with ``bin.ctu`` and ``bin.ctx_reset``
+   * - Rate estimator CTU bank
+     - ``u_rate.u_banks.ctu_r``, logged per half (contexts 0 to 57 and 58 to 92) whenever it changes
+   * - Coder contexts
+     - ``u_cabac.u_ctx.store_r``, sampled at the first bin of every CTU
+
+A job's tag is read from ``job_table`` at the queue index that the event carries. You can run the
+full-decision tests with ``+full_tests_model=restricted`` to check these monitors against the restricted
+RTL, in which case the model runs its restricted decision.
+
+Rate-distortion check
+---------------------
+
+``make rd-check`` encodes every clip of the set (``testsrc2``, ``gradient``, ``noise`` and ``scroll``) at
+256x144, three intra frames, at QP 22, 27, 32 and 37, once with the full decision and once with the
+exhaustive search. For each clip and QP it sums over the slices
+
+``J = SSD(recon, source) * 2^13 + Lambda[QP] * 32 * 8 * L``
+
+where ``L`` is the slice length in bytes as written (header and payload, without padding). This is the
+scale of the format specification's section Cost, with distortion shifted by 13 and the rate in 1/32 bit.
+It prints the ratio of the full decision's J to the exhaustive search's J per clip and QP, and their mean,
+and fails when the mean exceeds 1.04. The check runs the reference model only. The block's J equals the
+model's full-decision J only where the block is bit-exact with the model, which ``top_full_decision``
+checks. It takes about four minutes of processor time, so it runs outside ``make test``.
 
 Unit testbenches
 ----------------
@@ -215,6 +264,12 @@ whether a test has landed.
    * - ``top_intra_full``
      - Intra frames of every clip at QP 22, 27, 32 and 37 with the full decision.
      - planned
+   * - ``top_full_decision``
+     - Intra frames of every clip at 8x8, 32x64, 64x96, 72x40, 200x120 and 256x144 with the full decision,
+       cut into slices that start in the middle of a CTU row, as a queue of jobs with changing QP. The bytes
+       equal the model's full decision, and the C decoder rebuilds the recon in memory from the block's
+       bytes.
+     - landed, fails until the full decision is in the RTL
    * - ``top_inter_basic``
      - An intra frame followed by inter frames, two candidates per CU, back-to-back stream.
      - planned
@@ -312,37 +367,42 @@ whether a test has landed.
      - As ``top_inter_stream_timing`` on content where 16x16 wins after a chain of 8x8 decisions.
      - planned
    * - ``top_bank_snapshot_check``
-     - At every CTU start, the CTU bank equals the coder's contexts and the model's, on inter content with
-       16x16 and 32x32 regenerations.
-     - planned
+     - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
+       model exports through DPI. It runs intra slices of three clips, some starting mid-row. Inter content
+       with 16x16 and 32x32 regenerations waits for inter in the RTL.
+     - landed for intra frames, fails until the full decision is in the RTL
    * - ``top_slow_fetch_preselect``
-     - The noise clip as an intra frame at QP 22 with slow reads, so that decision of CTU n ends before CTU
-       n+1 is fetched. The bytes equal the model's.
-     - planned
+     - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
+       ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
+       never seen.
+     - landed, fails until the full decision is in the RTL
    * - ``top_queued_packet_held``
      - An intra job runs while an inter job is queued, and the stream offers the inter job's first packet
        early. The stream is held at that beat, no packet is lost, and the inter job matches the model.
      - planned
    * - ``top_slice_start_reset``
-     - A slice whose last CU has a long chroma replay, followed at once by a new slice. The new slice's
-       banks start from the initial contexts.
-     - planned
+     - Back-to-back slices of one to four CTUs on noise at QP 22, so that a slice's first CTU starts
+       decision while replays of the previous slice still run. The bytes equal the model's, and the test
+       fails if no replay is seen after the next slice's start.
+     - landed, fails until the full decision is in the RTL
    * - ``top_early_stop_cancel``
      - Early stop enabled on inter content with early wins of the unsplit node. No hang, no leaked candidate
        block, and the same bytes as with early stop off. It can run only once early stop is built.
      - planned
    * - ``top_cycles_qp_sweep``
-     - Mean cycles per CTU at QP 22, 27, 32 and 37 with a zero-stall memory, with replay and chain stall
-       counters. The limit is 5,200.
-     - planned
+     - Cycles per CTU of every clip at 256x144, at QP 22, 27, 32 and 37 separately, with AXI ready in every
+       cycle, reads at the memory model's minimum latency and a ring that never fills. The figure is the
+       span from the start of decision of a slice's first CTU to the commit of its last, over the CTU
+       count, printed beside the whole slice from push to record. The limit is 5,200 for each clip and QP.
+       Replay and chain stall counters are not built.
+     - landed, fails until the full decision is in the RTL
    * - ``top_cycles_inter``
      - Cycles per CTU on inter content with two candidates on every CU, with the pre-selection counter and
        a stall counter for each buffer port.
      - planned
-   * - ``top_rd_exhaustive``
-     - Mean cost J of the block's decisions against the model's exhaustive search on the same clips. The
-       limit is 4 % above the exhaustive mean.
-     - planned
+   * - ``make rd-check``
+     - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04.
+     - landed, fails: the full decision of the format specification is above the limit on the model
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
      - landed, passes
