@@ -193,7 +193,8 @@ scale of the format specification's section Cost, with distortion shifted by 13 
 It prints the ratio of the full decision's J to the exhaustive search's J per clip and QP, and their mean,
 and fails when the mean exceeds 1.04. The check runs the reference model only. The block's J equals the
 model's full-decision J only where the block is bit-exact with the model, which ``top_full_decision``
-checks. It takes about four minutes of processor time, so it runs outside ``make test``.
+checks. Its encodes take more than two minutes in all, about half a minute on four cores, so it runs
+outside ``make test``.
 
 Unit testbenches
 ----------------

@@ -103,7 +103,7 @@ def main():
     mean = sum(ratios) / len(ratios)
     seconds = sum(r["full_seconds"] + r["exhaustive_seconds"] for r in results.values())
     print(f"rd-check: mean ratio {mean:.4f} over {len(ratios)} clip and QP pairs at {args.size}, limit {LIMIT}")
-    print(f"rd-check: {seconds:.1f} s of model time")
+    print(f"rd-check: {seconds:.1f} s of encoder run time summed over the encodes")
     if mean > LIMIT:
         print(f"FAIL rd-check: mean ratio {mean:.4f} above {LIMIT}")
         return 1
