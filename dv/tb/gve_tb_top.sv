@@ -787,6 +787,7 @@ module gve_tb_top;
   endtask
 
   `include "gve_tb_tests_periph.svh"
+  `include "gve_tb_tests_full.svh"
 
   initial begin
     int unsigned idle_limit;
@@ -844,6 +845,11 @@ module gve_tb_top;
       "top_carry_chain": test_carry_chain();
       "top_reset_mid_read": test_reset_mid_read();
       "top_reset_mid_write": test_reset_mid_write();
+      "top_full_decision": test_full_decision();
+      "top_cycles_qp_sweep": test_cycles_qp_sweep();
+      "top_slow_fetch_preselect": test_slow_fetch_preselect();
+      "top_slice_start_reset": test_slice_start_reset();
+      "top_bank_snapshot_check": test_bank_snapshot_check();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 
