@@ -21,10 +21,12 @@ module gve_dec_cost
     output logic         [COST_W-1:0] o_cost,
     output tag_t                      o_cost_tag,
     output logic                      o_cbf,
-    output logic                      o_cbf_cr
+    output logic                      o_cbf_cr,
+    output logic         [COST_W-1:0] o_split_cost
 );
 
   localparam int unsigned PRODUCT_W = LAMBDA_W + RATE_W;
+  localparam int unsigned FLAG_PRODUCT_W = LAMBDA_W + FLAG_RATE_W;
 
   // Join rate and distortion
   logic dist_valid;
@@ -74,11 +76,13 @@ module gve_dec_cost
   tag_t product_tag_r;
   logic product_cbf_r;
   logic product_cbf_cr_r;
+  logic [FLAG_PRODUCT_W-1:0] product_split_r;
   logic cost_valid_r;
   logic [COST_W-1:0] cost_r;
   tag_t cost_tag_r;
   logic cost_cbf_r;
   logic cost_cbf_cr_r;
+  logic [COST_W-1:0] split_cost_r;
   logic product_move;
   logic cost_take;
 
@@ -105,12 +109,14 @@ module gve_dec_cost
       product_tag_r <= rate_head.tag;
       product_cbf_r <= rate_head.cbf;
       product_cbf_cr_r <= rate_head.cbf_cr;
+      product_split_r <= FLAG_PRODUCT_W'(LAMBDA_TAB[i_qp]) * FLAG_PRODUCT_W'(rate_head.split_rate);
     end
     if (product_move) begin
       cost_r <= (COST_W'(product_dist_r) << COST_FRAC) + COST_W'(product_r);
       cost_tag_r <= product_tag_r;
       cost_cbf_r <= product_cbf_r;
       cost_cbf_cr_r <= product_cbf_cr_r;
+      split_cost_r <= COST_W'(product_split_r);
     end
   end
 
@@ -119,6 +125,7 @@ module gve_dec_cost
   assign o_cost_tag = cost_tag_r;
   assign o_cbf = cost_cbf_r;
   assign o_cbf_cr = cost_cbf_cr_r;
+  assign o_split_cost = split_cost_r;
 
   logic unused_counts;
   assign unused_counts = ^{dist_count, rate_count};

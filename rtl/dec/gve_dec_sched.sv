@@ -347,7 +347,9 @@ module gve_dec_sched
             kind: BANK_GATE,
             luma: !job_nxt.chroma,
             chroma: job_nxt.chroma,
-            seq: record_seq_r
+            seq: record_seq_r,
+            split_coded: 1'b0,
+            split_inc: 2'd0
         };
       end else if (send_op) begin
         bank_op_r.luma <= 1'b1;
@@ -379,6 +381,7 @@ module gve_dec_sched
   tag_t cost_tag;
   logic cost_cbf;
   logic cost_cbf_cr;
+  logic [COST_W-1:0] split_cost;
 
   assign cost_take = cost_valid && (state_r == ST_LUMA_WAIT || state_r == ST_CHROMA_WAIT);
 
@@ -398,7 +401,8 @@ module gve_dec_sched
       .o_cost      (cost),
       .o_cost_tag  (cost_tag),
       .o_cbf       (cost_cbf),
-      .o_cbf_cr    (cost_cbf_cr)
+      .o_cbf_cr    (cost_cbf_cr),
+      .o_split_cost(split_cost)
   );
 
   // Decision of the CU
@@ -618,7 +622,7 @@ module gve_dec_sched
 
   // Chroma cost joins the split-path sum in the full decision
   logic unused_state;
-  assign unused_state = ^{job, left.mv, above.mv, chroma_cost_r, nbr_count};
+  assign unused_state = ^{job, left.mv, above.mv, chroma_cost_r, nbr_count, split_cost};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -278,11 +278,16 @@ package gve_pkg;
     logic [DIST_W-1:0] distortion;
   } dist_result_t;
 
+  // A 16x16 or 32x32 luma job with split_coded set also counts split_cu_flag = 0
+  // in rate and returns the rate of split_cu_flag = 1 in split_rate
+  localparam int unsigned FLAG_RATE_W = 9;
+
   typedef struct packed {
-    tag_t              tag;
-    logic [RATE_W-1:0] rate;
-    logic              cbf;
-    logic              cbf_cr;
+    tag_t                   tag;
+    logic [RATE_W-1:0]      rate;
+    logic                   cbf;
+    logic                   cbf_cr;
+    logic [FLAG_RATE_W-1:0] split_rate;
   } rate_result_t;
 
   // Levels of one 4x4 group in coding order. The first beat of a block carries

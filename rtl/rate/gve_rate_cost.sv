@@ -58,6 +58,8 @@ module gve_rate_cost
     logic         mpm_flag;
     logic [1:0]   mpm_idx;
     mvd_t         mvd;
+    logic         split_coded;
+    logic [1:0]   split_inc;
     level_group_t group;
   } item_t;
 
@@ -134,6 +136,8 @@ module gve_rate_cost
     item_in.mpm_flag = i_job.mpm_flag;
     item_in.mpm_idx = i_job.mpm_idx;
     item_in.mvd = i_job.mvd;
+    item_in.split_coded = i_gate.split_coded && !i_job.chroma;
+    item_in.split_inc = i_gate.split_inc;
     item_in.group = i_level;
   end
 
@@ -234,7 +238,12 @@ module gve_rate_cost
     sig_start = group0.first ? last_pos0 : 4'd15;
 
     if (item0_r.header) begin
-      // Prediction syntax of a luma candidate
+      // Unsplit flag of a 16x16 or 32x32 node, then the prediction syntax
+      bins1_nxt[BIN_HEAD+5] = '{
+          valid: item0_r.split_coded,
+          ctx: CTX_SPLIT + ctx_idx_t'(item0_r.split_inc),
+          value: 1'b0
+      };
       if (!chroma0) begin
         bins1_nxt[BIN_HEAD] = '{
             valid: item0_r.inter_slice,
@@ -495,6 +504,15 @@ module gve_rate_cost
   logic [RATE_W-1:0] rate_r;
   logic cbf_r;
   logic cbf_cr_r;
+  logic [FLAG_RATE_W-1:0] split_rate_r;
+
+  // Rate of split_cu_flag = 1, read once the bank is frozen
+  // Only the probability bits that address the table are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PROB_W-1:0] split_prob;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign split_prob = i_frozen[CTX_SPLIT[5:0]+6'(i_gate.split_inc)];
 
   // Control state
   always_ff @(posedge i_clk) begin
@@ -513,6 +531,7 @@ module gve_rate_cost
       rate_r <= '0;
       cbf_r <= 1'b0;
       cbf_cr_r <= 1'b0;
+      split_rate_r <= '0;
     end else begin
       state_r <= state_nxt;
 
@@ -545,6 +564,10 @@ module gve_rate_cost
         rate_r <= '0;
         cbf_r <= 1'b0;
         cbf_cr_r <= 1'b0;
+        split_rate_r <= '0;
+      end
+      if (state_r == ST_HEADER && i_gate.split_coded && !i_job.chroma) begin
+        split_rate_r <= COST_TAB[split_prob[PROB_W-1:8]];
       end
       if (item_is_group && i_level.last) second_block_r <= 1'b1;
       if (item_is_group && i_level.first) begin
@@ -556,7 +579,13 @@ module gve_rate_cost
   end
 
   assign o_rate_valid = (state_r == ST_RESULT);
-  assign o_rate = '{tag: i_job.tag, rate: rate_r, cbf: cbf_r, cbf_cr: cbf_cr_r};
+  assign o_rate = '{
+          tag: i_job.tag,
+          rate: rate_r,
+          cbf: cbf_r,
+          cbf_cr: cbf_cr_r,
+          split_rate: split_rate_r
+      };
 
   // Fields that other units use
   logic unused_fields;
@@ -578,6 +607,13 @@ module gve_rate_cost
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_freeze |-> i_gate.kind == BANK_GATE && i_gate.chroma == i_job.chroma)
   else $error("gate does not match its job");
+
+  // The working bank must hold exactly the records before the job's CU
+  a_work_bank_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_freeze && i_job.bank == BANK_WORK |->
+      (i_job.chroma ? i_chroma_count : i_luma_count) == i_gate.seq)
+  else $error("working bank frozen past the job's CU");
 
   a_result_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -205,7 +205,7 @@ module gve_rate_lane
 
   // Other header fields and bin fields are not replayed
   logic unused_fields;
-  assign unused_fields = ^{i_op.luma, i_op.chroma, header_r, resid_bin};
+  assign unused_fields = ^{i_op.luma, i_op.chroma, i_op.split_coded, i_op.split_inc, header_r, resid_bin};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -25,11 +25,15 @@ package gve_rate_pkg;
     BANK_RESET        = 3'd5
   } bank_kind_e;
 
+  // A gate of a 16x16 or 32x32 luma job also names the context of the node's
+  // split_cu_flag, which the job is costed with
   typedef struct packed {
     bank_kind_e kind;
     logic       luma;
     logic       chroma;
     seq_t       seq;
+    logic       split_coded;
+    logic [1:0] split_inc;
   } bank_op_t;
 
   // One context bin applied by a replay lane
