@@ -173,6 +173,23 @@ waits. If you change the scheduler, keep both.
   CTU n has its 32x32 decision and regeneration. Only cost-only 16x16 and 32x32 jobs of the current quadrant
   and CTU can be issued while such a boundary is pending.
 
+Cost-only jobs fill the gaps of the split path one at a time. After a 16x16 or 32x32 candidate has been
+issued, the next one waits until a split-path job (an 8x8 candidate, a chroma job or a regeneration) has
+gone in, unless the split path is waiting for the cost-only jobs at the end of its quadrant or CTU. A 32x32
+job holds the pipe far longer than an 8x8 candidate, so two of them back to back would delay the chroma job
+behind them.
+
+The commit of an 8x8 winner to the neighbor store goes out once the CU's chroma cost has come back, and the
+first candidate of the next 8x8 CU waits for that commit. The neighbor store holds every reference fetch while
+a commit is queued, and a commit waits for the recon of its CU's chroma job, which fetches references of its
+own. A commit sent when the chroma job is issued would therefore stop the job it waits for. A regenerated
+winner is committed in the same way, after its chroma result.
+
+``gve_dec`` keeps the pre-selected modes of a CTU on the pre-selection port (``i_presel``) for the whole
+decision of the CTU, and takes them when it releases the CTU's source slot. Most probable modes and split
+flag context increments come from the decided CUs of the CTU, which ``gve_dec`` keeps per 8x8 block, and from
+one neighbor query for each 8x8 block along the CTU's top row and left column, made when the CTU starts.
+
 Some cost fields depend on neighbors that are known only once the previous CU is decided (the motion vector
 predictor and the context increments of the split flag). ``gve_dec`` hands those fields for the following
 CU to ``gve_rate`` at each CU decision, and ``gve_rate`` applies them to that CU's candidates, which are held
@@ -247,6 +264,11 @@ against the bank whose contents match what the coder will hold if the candidate 
 No probability changes while a candidate is being costed. The cost engine takes two cycles per 4x4
 coefficient group, and gets fractional bit costs from a constant table addressed by probability.
 
+A 16x16 or 32x32 luma candidate is costed with ``split_cu_flag = 0`` of its node in its rate, from the same
+bank, and its result also carries the rate of ``split_cu_flag = 1``. The job's gate names the flag's context
+increment. ``gve_dec`` thus sets the split alternative (the four CU costs plus lambda times that rate) against
+the candidate's cost and its chroma cost without reading a bank itself.
+
 The luma and the chroma syntax of a CU use disjoint halves of the context set (format specification, section
 Contexts), so each bank is split into a luma half and a chroma half. Writing a CU record to the syntax FIFO
 starts two replays: the luma lane applies the record's luma syntax to the luma half of the working bank, and
@@ -263,6 +285,8 @@ The banks follow these rules:
   quadrant into that half is done. The CTU bank is refreshed in the same way, half by half, when a CTU
   starts.
 * A job that costs against a snapshot is held until the half it reads has been copied.
+* A job that costs against the working bank finds exactly the records before its CU replayed into it,
+  because ``gve_dec`` writes a CU's record only after the CU's chroma cost has come back.
 * When a slice starts, a half of the banks returns to the initial contexts only after the previous slice's
   last replay into that half has finished or has been cancelled. Jobs of the new slice that read that half
   are held until it has been reset.
@@ -274,7 +298,10 @@ Syntax FIFO and coding back end
 The syntax FIFO sits in ``gve_dec``. It stores CU records, whose 12-bit levels are grouped by coefficient
 group. While a CTU is in decision its records are tentative. ``gve_dec`` marks the FIFO position at the
 start of the CTU and of each quadrant, and a regeneration rewinds the write side to the mark of its node. A
-final 32x32 decision commits the CTU, and only committed records are visible to ``gve_bin``. The FIFO is
+final 32x32 decision commits the CTU, and only committed records are visible to ``gve_bin``. A quadrant is
+marked only after the last record of the quadrant before it has been written, so a rewind never reaches into
+it. The record of a regenerated winner is written header first, with the coded block flags of its cost-only
+run, and its level groups then pass from the level broadcast straight into the FIFO. The FIFO is
 large enough for the largest possible CTU, so decision can complete a CTU even when the coder has stopped.
 
 Per cycle, ``gve_bin`` emits either one context-coded bin or as many as four bypass bins, each with its

@@ -56,6 +56,11 @@ rtl/dec/gve_dec_slots.sv
 rtl/dec/gve_dec_record.sv
 rtl/dec/gve_dec_sfifo.sv
 rtl/dec/gve_dec_sched.sv
+rtl/dec/gve_dec_mpm.sv
+rtl/dec/gve_dec_issue.sv
+rtl/dec/gve_dec_choice.sv
+rtl/dec/gve_dec_commit.sv
+rtl/dec/gve_dec_tree.sv
 rtl/dec/gve_dec.sv
 rtl/regs/gve_regs_pkg.sv
 rtl/regs/gve_regs_queue.sv

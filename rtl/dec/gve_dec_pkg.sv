@@ -42,10 +42,12 @@ package gve_dec_pkg;
     REGION_COMMIT        = 3'd5
   } region_op_e;
 
-  // Record handed to the record writer
+  // Record handed to the record writer; a regenerated CU takes its levels from
+  // the level stream instead of a slot
   typedef struct packed {
     cu_record_t        header;
     logic [SLOT_W-1:0] slot;
+    logic              regen;
   } record_cmd_t;
 
   // Per-job bookkeeping, indexed by tag
@@ -62,6 +64,69 @@ package gve_dec_pkg;
     intra_mode_t mode;
     mv_t         mv;
   } block_state_t;
+
+  // Intra mode syntax of a candidate
+  typedef struct packed {
+    logic       flag;
+    logic [1:0] index;
+    logic [4:0] remainder;
+  } mpm_code_t;
+
+  // Decided CU of the full decision, per 8x8 block
+  typedef struct packed {
+    logic [1:0]  depth;
+    logic        intra;
+    intra_mode_t mode;
+  } cu_state_t;
+
+  // Neighbouring CU as the decision sees it
+  typedef struct packed {
+    logic        available;
+    logic        intra;
+    logic [1:0]  depth;
+    intra_mode_t mode;
+  } nbr_side_t;
+
+  // Motion vectors of neighbours are not used by intra candidates
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic nbr_side_t side_of(input nbr_cu_t cu);
+    return '{available: cu.available, intra: cu.intra, depth: cu.depth, mode: cu.mode};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Result kinds of issued jobs, in issue order
+  typedef enum logic [2:0] {
+    RESULT_LUMA_8    = 3'd0,
+    RESULT_CHROMA_8  = 3'd1,
+    RESULT_LUMA_16   = 3'd2,
+    RESULT_CHROMA_16 = 3'd3,
+    RESULT_LUMA_32   = 3'd4,
+    RESULT_CHROMA_32 = 3'd5,
+    RESULT_REGEN     = 3'd6
+  } result_kind_e;
+
+  typedef struct packed {
+    result_kind_e kind;
+    logic [1:0]   index;
+  } result_tag_t;
+
+  // Job request from the decision sequencer; the issue stage adds the tag,
+  // the CTU, the slice fields and the slot of an 8x8 luma candidate
+  typedef struct packed {
+    result_kind_e       kind;
+    logic [1:0]         index;
+    cu_size_e           size;
+    logic [ZIDX_W-1:0]  zidx;
+    logic               chroma;
+    intra_mode_t        mode;
+    mpm_code_t          mpm;
+    run_mode_e          run;
+    logic [SLOT_W-1:0]  slot;
+    bank_e              bank;
+    gve_rate_pkg::seq_t seq;
+    logic               split_coded;
+    logic [1:0]         split_inc;
+  } job_request_t;
 
   // Z-order index to block coordinates inside the CTU
   // Each coordinate reads only its own bits of the index.
@@ -106,12 +171,6 @@ package gve_dec_pkg;
     end
     return list;
   endfunction
-
-  typedef struct packed {
-    logic       flag;
-    logic [1:0] index;
-    logic [4:0] remainder;
-  } mpm_code_t;
 
   function automatic mpm_code_t mpm_code(input logic [2:0][MODE_W-1:0] list,
                                          input intra_mode_t mode);

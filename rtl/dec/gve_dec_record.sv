@@ -18,6 +18,10 @@ module gve_dec_record
     output logic         [SLOT_W-1:0]                  o_read_slot,
     output logic         [       2:0]                  o_read_entry,
     input  level_group_t                               i_read_group,
+    // Level stream of a regenerated CU
+    input  logic                                       i_regen_valid,
+    output logic                                       o_regen_ready,
+    input  level_group_t                               i_regen_group,
     // Syntax FIFO writes
     output logic                                       o_write_valid,
     input  logic                                       i_write_ready,
@@ -34,6 +38,7 @@ module gve_dec_record
     ST_LUMA,
     ST_CB,
     ST_CR,
+    ST_STREAM,
     ST_DONE
   } state_e;
 
@@ -41,6 +46,8 @@ module gve_dec_record
   state_e state_nxt;
   logic [1:0] entry_r;
   logic [1:0] entry_nxt;
+  logic [1:0] blocks_r;
+  logic [1:0] blocks_nxt;
 
   logic cmd_valid;
   logic cmd_pop;
@@ -67,21 +74,33 @@ module gve_dec_record
   logic levels_ready;
   logic write_fire;
 
-  assign levels_ready = i_luma_done[cmd.slot] && i_chroma_done[cmd.slot];
+  assign levels_ready = cmd.regen || (i_luma_done[cmd.slot] && i_chroma_done[cmd.slot]);
   assign write_fire   = o_write_valid && i_write_ready;
+
+  // A regenerated CU sends its luma, Cb and Cr blocks in turn, and only the
+  // groups of coded blocks are written
+  logic stream_take;
+  logic stream_end;
+
+  assign o_regen_ready = (state_r == ST_STREAM) && (i_regen_group.empty || i_write_ready);
+  assign stream_take = i_regen_valid && o_regen_ready;
+  assign stream_end = stream_take && i_regen_group.last && (blocks_r == 2'd2);
 
   // Sequencer
   always_comb begin
-    state_nxt = state_r;
-    entry_nxt = entry_r;
+    state_nxt  = state_r;
+    entry_nxt  = entry_r;
+    blocks_nxt = blocks_r;
     case (state_r)
       ST_IDLE: begin
         if (cmd_valid && levels_ready) state_nxt = ST_HEADER;
       end
       ST_HEADER: begin
         if (write_fire) begin
-          entry_nxt = i_luma_top[cmd.slot][1:0];
-          if (cmd.header.cbf_luma) state_nxt = ST_LUMA;
+          entry_nxt  = i_luma_top[cmd.slot][1:0];
+          blocks_nxt = 2'd0;
+          if (cmd.regen) state_nxt = ST_STREAM;
+          else if (cmd.header.cbf_luma) state_nxt = ST_LUMA;
           else if (cmd.header.cbf_cb) state_nxt = ST_CB;
           else if (cmd.header.cbf_cr) state_nxt = ST_CR;
           else state_nxt = ST_DONE;
@@ -101,17 +120,23 @@ module gve_dec_record
       ST_CR: begin
         if (write_fire) state_nxt = ST_DONE;
       end
+      ST_STREAM: begin
+        if (stream_take && i_regen_group.last) blocks_nxt = blocks_r + 2'd1;
+        if (stream_end) state_nxt = ST_DONE;
+      end
       default: state_nxt = ST_IDLE;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r <= ST_IDLE;
-      entry_r <= '0;
+      state_r  <= ST_IDLE;
+      entry_r  <= '0;
+      blocks_r <= '0;
     end else begin
-      state_r <= state_nxt;
-      entry_r <= entry_nxt;
+      state_r  <= state_nxt;
+      entry_r  <= entry_nxt;
+      blocks_r <= blocks_nxt;
     end
   end
 
@@ -129,13 +154,14 @@ module gve_dec_record
     o_write = '0;
     o_write.is_group = (state_r != ST_HEADER);
     o_write.header = cmd.header;
-    o_write.group = i_read_group;
+    o_write.group = (state_r == ST_STREAM) ? i_regen_group : i_read_group;
   end
 
   assign o_write_valid = (state_r == ST_HEADER) || (state_r == ST_LUMA) ||
-      (state_r == ST_CB) || (state_r == ST_CR);
+      (state_r == ST_CB) || (state_r == ST_CR) ||
+      ((state_r == ST_STREAM) && i_regen_valid && !i_regen_group.empty);
   assign cmd_pop = (state_r == ST_DONE);
-  assign o_done_valid = (state_r == ST_DONE);
+  assign o_done_valid = (state_r == ST_DONE) && !cmd.regen;
   assign o_done_slot = cmd.slot;
   assign o_idle = (state_r == ST_IDLE) && (cmd_count == '0);
 
@@ -153,6 +179,18 @@ module gve_dec_record
       write_fire && state_r == ST_LUMA |-> i_read_group.comp == COMP_Y &&
       i_read_group.group == GROUP_IDX_W'(entry_r) && !i_read_group.empty)
   else $error("luma group written out of coding order");
+
+  a_stream_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      stream_take |-> i_regen_group.comp == ((blocks_r == 2'd0) ? COMP_Y :
+      (blocks_r == 2'd1) ? COMP_CB : COMP_CR))
+  else $error("regenerated block out of coding order");
+
+  a_stream_coded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      stream_take && i_regen_group.first |-> i_regen_group.empty == !((blocks_r == 2'd0) ?
+      cmd.header.cbf_luma : (blocks_r == 2'd1) ? cmd.header.cbf_cb : cmd.header.cbf_cr))
+  else $error("regenerated block differs from its costed flags");
 
   a_chroma_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

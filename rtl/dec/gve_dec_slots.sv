@@ -26,7 +26,11 @@ module gve_dec_slots
     // Record writer read port
     input  logic         [SLOT_W-1:0]                  i_read_slot,
     input  logic         [       2:0]                  i_read_entry,
-    output level_group_t                               o_read_group
+    output level_group_t                               o_read_group,
+    // Levels of regeneration jobs, passed on in order
+    output logic                                       o_regen_valid,
+    input  logic                                       i_regen_ready,
+    output level_group_t                               o_regen_group
 );
 
   localparam int unsigned INFO_DEPTH = 16;
@@ -90,7 +94,12 @@ module gve_dec_slots
   logic job_end;
   logic [2:0] entry;
 
-  assign group_ready = group_valid && pending_valid;
+  logic regen;
+
+  assign regen = pending.info.run == RUN_REGEN;
+  assign group_ready = group_valid && pending_valid && (!regen || i_regen_ready);
+  assign o_regen_valid = group_valid && pending_valid && regen;
+  assign o_regen_group = group;
   assign store = group_ready && (pending.info.run == RUN_STORE);
   assign job_end = group_ready && group.last && (!pending.info.chroma || group.comp == COMP_CR);
   assign pending_ready = job_end;

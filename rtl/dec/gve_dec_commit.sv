@@ -1,0 +1,266 @@
+// CU records and commits
+
+module gve_dec_commit
+  import gve_pkg::*;
+  import gve_dec_pkg::*;
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_flush,
+    // CTU and position in the tree
+    input  ctu_tag_t                             i_ctu,
+    input  logic                                 i_inter_slice,
+    input  logic        [ZIDX_W-1:0]             i_zidx,
+    input  logic        [       1:0]             i_quad,
+    input  logic                                 i_coded32,
+    input  logic                                 i_quad_coded,
+    input  logic        [ZIDX_W-1:0]             i_last_zidx,
+    input  logic        [       1:0]             i_ctu_split_inc,
+    input  logic        [       1:0]             i_quad_split_inc,
+    // 8x8 decision and its chroma cost
+    input  logic                                 i_decide8,
+    input  logic        [SLOT_W-1:0]             i_winner_slot,
+    input  logic                                 i_winner_cbf,
+    input  intra_mode_t                          i_mode8,
+    input  logic        [       2:0][MODE_W-1:0] i_cu_mpm,
+    input  logic                                 i_chroma8_issue,
+    input  tag_t                                 i_issue_tag,
+    input  logic                                 i_chroma8,
+    input  logic                                 i_cbf,
+    input  logic                                 i_cbf_cr,
+    // Regeneration of the quadrant (i_regen_quad) or CTU winner
+    input  logic                                 i_regen_start,
+    input  logic                                 i_regen_quad,
+    input  intra_mode_t                          i_mode16,
+    input  intra_mode_t                          i_mode32,
+    input  logic        [       2:0][MODE_W-1:0] i_quad_mpm,
+    input  logic        [       2:0][MODE_W-1:0] i_ctu_mpm,
+    input  logic                                 i_best16_cbf,
+    input  logic        [       1:0]             i_chroma16_cbf,
+    input  logic                                 i_best32_cbf,
+    input  logic        [       1:0]             i_chroma32_cbf,
+    input  logic                                 i_regen_chroma_issue,
+    input  logic                                 i_regen_chroma,
+    // CTU end
+    input  logic                                 i_final,
+    // Records to the record writer
+    output logic                                 o_record_valid,
+    output record_cmd_t                          o_record,
+    input  logic                                 i_record_done,
+    input  logic        [SLOT_W-1:0]             i_record_done_slot,
+    // Neighbour store
+    output logic                                 o_commit_valid,
+    input  logic                                 i_commit_ready,
+    output commit_t                              o_commit,
+    output logic                                 o_commit_due,
+    // Winner slots that are committed and written
+    output logic        [ SLOTS-1:0]             o_slot_release
+);
+
+  // Decided 8x8 CU until its chroma is costed
+  record_cmd_t pend_record_r;
+  intra_mode_t pend_mode_r;
+  tag_t chroma_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_decide8) begin
+      pend_record_r <= '0;
+      pend_record_r.slot <= i_winner_slot;
+      pend_record_r.header.ctu <= i_ctu;
+      pend_record_r.header.size <= CU_8;
+      pend_record_r.header.zidx <= i_zidx;
+      pend_record_r.header.split0_coded <= (i_zidx == '0) && i_coded32;
+      pend_record_r.header.split0 <= 1'b1;
+      pend_record_r.header.split0_inc <= i_ctu_split_inc;
+      pend_record_r.header.split1_coded <= (i_zidx[1:0] == 2'd0) && i_quad_coded;
+      pend_record_r.header.split1 <= 1'b1;
+      pend_record_r.header.split1_inc <= i_quad_split_inc;
+      pend_record_r.header.inter_slice <= i_inter_slice;
+      pend_record_r.header.intra <= 1'b1;
+      {pend_record_r.header.mpm_flag, pend_record_r.header.mpm_idx,
+       pend_record_r.header.rem_mode} <= mpm_code(
+          i_cu_mpm, i_mode8
+      );
+      pend_record_r.header.cbf_luma <= i_winner_cbf;
+      pend_record_r.header.ctu_end <= (i_zidx == i_last_zidx);
+      pend_mode_r <= i_mode8;
+    end
+    if (i_chroma8_issue) chroma_tag_r <= i_issue_tag;
+  end
+
+  // Record of a regenerated winner
+  record_cmd_t regen_cmd;
+  record_cmd_t regen_record_r;
+  tag_t regen_tag_r;
+
+  always_comb begin
+    regen_cmd = '0;
+    regen_cmd.regen = 1'b1;
+    regen_cmd.header.ctu = i_ctu;
+    regen_cmd.header.inter_slice = i_inter_slice;
+    regen_cmd.header.intra = 1'b1;
+    regen_cmd.header.split0_inc = i_ctu_split_inc;
+    if (i_regen_quad) begin
+      regen_cmd.header.size = CU_16;
+      regen_cmd.header.zidx = {i_quad, 2'b00};
+      regen_cmd.header.split0_coded = (i_quad == 2'd0) && i_coded32;
+      regen_cmd.header.split0 = 1'b1;
+      regen_cmd.header.split1_coded = 1'b1;
+      regen_cmd.header.split1 = 1'b0;
+      regen_cmd.header.split1_inc = i_quad_split_inc;
+      {regen_cmd.header.mpm_flag, regen_cmd.header.mpm_idx, regen_cmd.header.rem_mode} =
+          mpm_code(i_quad_mpm, i_mode16);
+      regen_cmd.header.cbf_luma = i_best16_cbf;
+      {regen_cmd.header.cbf_cb, regen_cmd.header.cbf_cr} = i_chroma16_cbf;
+      regen_cmd.header.ctu_end = (i_quad == i_last_zidx[3:2]);
+    end else begin
+      regen_cmd.header.size = CU_32;
+      regen_cmd.header.split0_coded = 1'b1;
+      regen_cmd.header.split0 = 1'b0;
+      {regen_cmd.header.mpm_flag, regen_cmd.header.mpm_idx, regen_cmd.header.rem_mode} =
+          mpm_code(i_ctu_mpm, i_mode32);
+      regen_cmd.header.cbf_luma = i_best32_cbf;
+      {regen_cmd.header.cbf_cb, regen_cmd.header.cbf_cr} = i_chroma32_cbf;
+      regen_cmd.header.ctu_end = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_regen_start) regen_record_r <= regen_cmd;
+    if (i_regen_chroma_issue) regen_tag_r <= i_issue_tag;
+  end
+
+  // Records: 8x8 CUs once their chroma is costed, regenerated CUs at once
+  assign o_record_valid = i_chroma8 || i_regen_start;
+
+  always_comb begin
+    o_record = regen_cmd;
+    if (!i_regen_start) begin
+      o_record = pend_record_r;
+      o_record.header.cbf_cb = i_cbf;
+      o_record.header.cbf_cr = i_cbf_cr;
+    end
+  end
+
+  // Commits once the chroma of the CU is costed
+  logic commit_valid_r;
+  commit_t commit_r;
+  logic commit_due_r;
+  logic commit_take;
+
+  assign commit_take = commit_valid_r && i_commit_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      commit_valid_r <= 1'b0;
+      commit_due_r   <= 1'b0;
+    end else begin
+      if (i_decide8 || i_regen_start) commit_due_r <= 1'b1;
+      if (commit_take) begin
+        commit_valid_r <= 1'b0;
+        if (commit_r.kind == COMMIT_CU) commit_due_r <= 1'b0;
+      end else if (i_chroma8 || i_regen_chroma || i_final) begin
+        commit_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!commit_take) begin
+      if (i_chroma8) begin
+        commit_r <= '{
+            kind: COMMIT_CU,
+            ctu: i_ctu,
+            tag: chroma_tag_r,
+            size: CU_8,
+            zidx: pend_record_r.header.zidx,
+            from_slot: 1'b1,
+            slot: pend_record_r.slot,
+            intra: 1'b1,
+            mode: pend_mode_r,
+            mv: '0
+        };
+      end else if (i_regen_chroma) begin
+        commit_r <= '{
+            kind: COMMIT_CU,
+            ctu: i_ctu,
+            tag: regen_tag_r,
+            size: regen_record_r.header.size,
+            zidx: regen_record_r.header.zidx,
+            from_slot: 1'b0,
+            slot: '0,
+            intra: 1'b1,
+            mode: regen_record_r.header.size == CU_16 ? i_mode16 : i_mode32,
+            mv: '0
+        };
+      end else if (i_final) begin
+        commit_r <= '{
+            kind: COMMIT_CTU_FINAL,
+            ctu: i_ctu,
+            tag: '0,
+            size: CU_32,
+            zidx: '0,
+            from_slot: 1'b0,
+            slot: '0,
+            intra: 1'b0,
+            mode: '0,
+            mv: '0
+        };
+      end
+    end
+  end
+
+  assign o_commit_valid = commit_valid_r;
+  assign o_commit = commit_r;
+  assign o_commit_due = commit_due_r;
+
+  // Winner slots: committed and written
+  logic [SLOTS-1:0] committed_r;
+  logic [SLOTS-1:0] written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      committed_r <= '0;
+      written_r   <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (o_slot_release[s]) begin
+          committed_r[s] <= 1'b0;
+          written_r[s]   <= 1'b0;
+        end else begin
+          if (commit_take && commit_r.kind == COMMIT_CU && commit_r.from_slot &&
+              commit_r.slot == SLOT_W'(s)) begin
+            committed_r[s] <= 1'b1;
+          end
+          if (i_record_done && i_record_done_slot == SLOT_W'(s)) written_r[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_slot_release = committed_r & written_r;
+
+  // Only the size and position of a regenerated record are read back
+  logic unused_regen;
+  assign unused_regen = ^regen_record_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_commit_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_commit_valid && !i_commit_ready |=> o_commit_valid && $stable(
+      o_commit
+  ))
+  else $error("commit changed while stalled");
+
+  a_commit_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (i_chroma8 || i_regen_chroma || i_final) |-> !commit_valid_r)
+  else $error("commit issued while another is waiting");
+
+  a_record_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(i_chroma8 && i_regen_start))
+  else $error("two records in one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,717 @@
+// Split-tree decision sequencer
+
+module gve_dec_tree
+  import gve_pkg::*;
+  import gve_job_pkg::job_desc_t;
+  import gve_job_pkg::FRAME_P;
+  import gve_rate_pkg::*;
+  import gve_dec_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_flush,
+    input  job_desc_t                 i_job_table       [8],
+    // CTUs with their source in a slot, and their pre-selected modes
+    input  logic                      i_ctu_valid,
+    output logic                      o_ctu_ready,
+    input  ctu_tag_t                  i_ctu,
+    output logic                      o_src_release,
+    input  logic                      i_presel_valid,
+    output logic                      o_presel_ready,
+    input  presel_t                   i_presel,
+    // RDO job broadcast and its gate
+    output logic                      o_job_push,
+    output rdo_job_t                  o_job,
+    input  logic                      i_job_ready,
+    output logic                      o_bank_valid,
+    output bank_op_t                  o_bank_op,
+    input  logic                      i_bank_ready,
+    // Issued jobs to the level slots
+    output logic                      o_info_valid,
+    input  logic                      i_info_ready,
+    output job_info_t                 o_info,
+    output tag_t                      o_info_tag,
+    output logic                      o_clear_valid,
+    output logic         [SLOT_W-1:0] o_clear_slot,
+    // Results in issue order
+    input  logic                      i_dist_valid,
+    output logic                      o_dist_ready,
+    input  dist_result_t              i_dist,
+    input  logic                      i_rate_valid,
+    output logic                      o_rate_ready,
+    input  rate_result_t              i_rate,
+    // Neighbour store
+    output logic                      o_query_valid,
+    input  logic                      i_query_ready,
+    output nbr_query_t                o_query,
+    input  logic                      i_info_nbr_valid,
+    output logic                      o_info_nbr_ready,
+    input  nbr_info_t                 i_info_nbr,
+    output logic                      o_commit_valid,
+    input  logic                      i_commit_ready,
+    output commit_t                   o_commit,
+    // Record writer and syntax FIFO
+    output logic                      o_record_valid,
+    input  logic                      i_record_ready,
+    output record_cmd_t               o_record,
+    input  logic                      i_record_done,
+    input  logic         [SLOT_W-1:0] i_record_done_slot,
+    input  logic                      i_record_idle,
+    output logic                      o_region_valid,
+    output region_op_e                o_region_op
+);
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_START,
+    ST_RESET,
+    ST_SNAP_CTU,
+    ST_MARK_CTU,
+    ST_QUAD_START,
+    ST_SNAP_QUAD,
+    ST_MARK_QUAD,
+    ST_CU_START,
+    ST_CU_ISSUE,
+    ST_CU_WAIT,
+    ST_QUAD_WAIT,
+    ST_QUAD_DRAIN,
+    ST_QUAD_REGEN,
+    ST_QUAD_REGEN_WAIT,
+    ST_QUAD_NEXT,
+    ST_CTU_WAIT,
+    ST_CTU_DRAIN,
+    ST_CTU_REGEN,
+    ST_CTU_REGEN_WAIT,
+    ST_DRAIN,
+    ST_COMMIT_REGION,
+    ST_COMMIT_CTU
+  } state_e;
+
+  localparam int unsigned BLOCKS = 16;
+  localparam int unsigned REQUESTS = 5;
+  localparam int unsigned REQ_CHROMA = 0;
+  localparam int unsigned REQ_REGEN = 1;
+  localparam int unsigned REQ_CAND_8 = 2;
+  localparam int unsigned REQ_CAND_16 = 3;
+  localparam int unsigned REQ_CAND_32 = 4;
+
+  state_e state_r;
+  state_e state_nxt;
+
+  // CTU geometry
+  ctu_tag_t ctu_r;
+  job_desc_t job;
+  logic [BLOCKS-1:0] in_picture;
+  logic [BLOCKS-1:0] in_picture_r;
+  logic [3:0] coded16_r;
+  logic coded32_r;
+  logic [ZIDX_W-1:0] last_z_r;
+
+  assign job = i_job_table[ctu_r.job];
+
+  always_comb begin
+    logic [PIC_DIM_W:0] block_x;
+    logic [PIC_DIM_W:0] block_y;
+    for (int z = 0; z < BLOCKS; z++) begin
+      block_x = (PIC_DIM_W + 1)'({ctu_r.x, 5'd0}) + (PIC_DIM_W + 1)'({zorder_x(ZIDX_W'(z)), 3'd0});
+      block_y = (PIC_DIM_W + 1)'({ctu_r.y, 5'd0}) + (PIC_DIM_W + 1)'({zorder_y(ZIDX_W'(z)), 3'd0});
+      in_picture[z] = (block_x < (PIC_DIM_W + 1)'(job.width)) &&
+          (block_y < (PIC_DIM_W + 1)'(job.height));
+    end
+  end
+
+  // Position inside the tree
+  logic [1:0] quad_r;
+  logic [ZIDX_W-1:0] zidx_r;
+  logic [1:0] cand_r;
+  logic [ZIDX_W-1:0] next_zidx;
+  logic more_in_quad;
+  logic [2:0] quad_cus;
+
+  always_comb begin
+    next_zidx = zidx_r;
+    more_in_quad = 1'b0;
+    for (int i = 3; i >= 1; i--) begin
+      if (ZIDX_W'(i) > {2'b00, zidx_r[1:0]} && in_picture_r[{quad_r, 2'(i)}]) begin
+        next_zidx = {quad_r, 2'(i)};
+        more_in_quad = 1'b1;
+      end
+    end
+    quad_cus = 3'($countones(in_picture_r[{quad_r, 2'b00}+:4]));
+  end
+
+  // Record counts that gate the rate estimator
+  seq_t alloc_seq_r;
+  seq_t ctu_seq_r;
+  seq_t quad_seq_r;
+  seq_t cu_seq_r;
+
+  // Neighbours and most probable modes
+  logic mpm_start;
+  logic mpm_ready;
+  logic set_valid;
+  cu_size_e set_size;
+  logic [ZIDX_W-1:0] set_zidx;
+  intra_mode_t set_mode;
+  logic [2:0][MODE_W-1:0] cu_mpm;
+  logic [2:0][MODE_W-1:0] quad_mpm;
+  logic [2:0][MODE_W-1:0] ctu_mpm;
+  logic [1:0] quad_split_inc;
+  logic [1:0] ctu_split_inc;
+
+  assign mpm_start = (state_r == ST_START);
+
+  gve_dec_mpm u_mpm (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_start         (mpm_start),
+      .i_ctu           (ctu_r),
+      .o_ready         (mpm_ready),
+      .o_query_valid   (o_query_valid),
+      .i_query_ready   (i_query_ready),
+      .o_query         (o_query),
+      .i_info_valid    (i_info_nbr_valid),
+      .o_info_ready    (o_info_nbr_ready),
+      .i_info          (i_info_nbr),
+      .i_set_valid     (set_valid),
+      .i_set_size      (set_size),
+      .i_set_zidx      (set_zidx),
+      .i_set_mode      (set_mode),
+      .i_cu_zidx       (zidx_r),
+      .i_quad          (quad_r),
+      .o_cu_mpm        (cu_mpm),
+      .o_quad_mpm      (quad_mpm),
+      .o_ctu_mpm       (ctu_mpm),
+      .o_quad_split_inc(quad_split_inc),
+      .o_ctu_split_inc (ctu_split_inc)
+  );
+
+  // Winners and the split comparison
+  logic decide8;
+  logic take_chroma8;
+  logic take_regen_chroma;
+  logic [1:0] winner_index;
+  logic winner_cbf;
+  logic cost_cbf;
+  logic cost_cbf_cr;
+  logic pend_valid;
+  logic best16_index;
+  logic best16_cbf;
+  logic [1:0] chroma16_cbf;
+  logic best32_index;
+  logic best32_cbf;
+  logic [1:0] chroma32_cbf;
+  logic quad_ready;
+  logic quad_regen;
+  logic ctu_ready;
+  logic ctu_regen;
+  logic result_valid;
+  logic result_pop;
+  result_tag_t result;
+  logic [2:0][SLOT_W-1:0] cand_slot_r;
+  logic [1:0] issued16_r;
+  logic [1:0] issued32_r;
+  logic active16_r;
+  logic active32_r;
+
+  // Commits to the neighbour store
+  logic commit_valid;
+  logic commit_due;
+  logic [SLOTS-1:0] winner_release;
+
+  // Result events
+  logic regen_record;
+  intra_mode_t mode8;
+  intra_mode_t mode16;
+  intra_mode_t mode32;
+
+  assign mode8  = i_presel.modes_8[zidx_r][winner_index];
+  assign mode16 = i_presel.modes_16[quad_r][best16_index];
+  assign mode32 = i_presel.modes_32[best32_index];
+
+  // Chroma of decided CUs, in the order of their decisions
+  logic chroma_valid;
+  logic chroma_pop;
+  job_request_t chroma_head;
+
+  // Regeneration of a 16x16 or 32x32 winner, luma then chroma
+  logic regen_valid_r;
+  job_request_t regen_r;
+  logic regen_start;
+
+
+  // Job requests
+  logic op_valid;
+  bank_op_t op;
+  logic op_take;
+  logic [REQUESTS-1:0] req_valid;
+  job_request_t req[REQUESTS];
+  logic [REQUESTS-1:0] req_take;
+  tag_t take_tag;
+  logic [SLOT_W-1:0] take_slot;
+  logic [SLOTS-1:0] slot_release;
+  logic [SLOTS-1:0] slot_busy;
+
+  always_comb begin
+    op_valid = 1'b0;
+    op = '{
+        kind: BANK_GATE,
+        luma: 1'b1,
+        chroma: 1'b1,
+        seq: alloc_seq_r,
+        split_coded: 1'b0,
+        split_inc: 2'd0
+    };
+    case (state_r)
+      ST_RESET: begin
+        op_valid = 1'b1;
+        op.kind  = BANK_RESET;
+      end
+      ST_SNAP_CTU: begin
+        op_valid = 1'b1;
+        op.kind  = BANK_SNAP_CTU;
+      end
+      ST_SNAP_QUAD: begin
+        op_valid = 1'b1;
+        op.kind  = BANK_SNAP_QUAD;
+      end
+      ST_QUAD_REGEN: begin
+        op_valid = 1'b1;
+        op.kind  = BANK_RESTORE_QUAD;
+      end
+      ST_CTU_REGEN: begin
+        op_valid = 1'b1;
+        op.kind  = BANK_RESTORE_CTU;
+      end
+      default: ;
+    endcase
+  end
+
+  // Spread cost-only jobs over the gaps of the split path: one goes in after
+  // each split-path job, and any number once the split path of the quadrant
+  // or CTU is waiting for them.
+  logic filler_r;
+  logic filler_room;
+
+  assign filler_room = !filler_r || state_r == ST_QUAD_WAIT || state_r == ST_CTU_WAIT;
+
+  always_comb begin
+    for (int r = 0; r < REQUESTS; r++) req[r] = '0;
+
+    req_valid[REQ_CHROMA] = chroma_valid;
+    req[REQ_CHROMA] = chroma_head;
+
+    req_valid[REQ_REGEN] = regen_valid_r;
+    req[REQ_REGEN] = regen_r;
+
+    req_valid[REQ_CAND_8] = (state_r == ST_CU_ISSUE);
+    req[REQ_CAND_8].kind = RESULT_LUMA_8;
+    req[REQ_CAND_8].index = cand_r;
+    req[REQ_CAND_8].size = CU_8;
+    req[REQ_CAND_8].zidx = zidx_r;
+    req[REQ_CAND_8].mode = i_presel.modes_8[zidx_r][cand_r];
+    req[REQ_CAND_8].mpm = mpm_code(cu_mpm, i_presel.modes_8[zidx_r][cand_r]);
+    req[REQ_CAND_8].run = RUN_STORE;
+    req[REQ_CAND_8].bank = BANK_WORK;
+    req[REQ_CAND_8].seq = cu_seq_r;
+
+    req_valid[REQ_CAND_16] = active16_r && (issued16_r != 2'd2) && mpm_ready && filler_room;
+    req[REQ_CAND_16].kind = RESULT_LUMA_16;
+    req[REQ_CAND_16].index = issued16_r;
+    req[REQ_CAND_16].size = CU_16;
+    req[REQ_CAND_16].zidx = {quad_r, 2'b00};
+    req[REQ_CAND_16].mode = i_presel.modes_16[quad_r][issued16_r[0]];
+    req[REQ_CAND_16].mpm = mpm_code(quad_mpm, i_presel.modes_16[quad_r][issued16_r[0]]);
+    req[REQ_CAND_16].run = RUN_COST;
+    req[REQ_CAND_16].bank = BANK_QUAD;
+    req[REQ_CAND_16].seq = quad_seq_r;
+    req[REQ_CAND_16].split_coded = 1'b1;
+    req[REQ_CAND_16].split_inc = quad_split_inc;
+
+    req_valid[REQ_CAND_32] = active32_r && (issued32_r != 2'd2) && mpm_ready && filler_room;
+    req[REQ_CAND_32].kind = RESULT_LUMA_32;
+    req[REQ_CAND_32].index = issued32_r;
+    req[REQ_CAND_32].size = CU_32;
+    req[REQ_CAND_32].mode = i_presel.modes_32[issued32_r[0]];
+    req[REQ_CAND_32].mpm = mpm_code(ctu_mpm, i_presel.modes_32[issued32_r[0]]);
+    req[REQ_CAND_32].run = RUN_COST;
+    req[REQ_CAND_32].bank = BANK_CTU;
+    req[REQ_CAND_32].seq = ctu_seq_r;
+    req[REQ_CAND_32].split_coded = 1'b1;
+    req[REQ_CAND_32].split_inc = ctu_split_inc;
+  end
+
+  assign chroma_pop = req_take[REQ_CHROMA];
+
+  gve_dec_issue #(
+      .REQUESTS(REQUESTS)
+  ) u_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_ctu         (ctu_r),
+      .i_qp          (job.qp),
+      .i_inter_slice (job.frame_type == FRAME_P),
+      .i_op_valid    (op_valid),
+      .i_op          (op),
+      .o_op_take     (op_take),
+      .i_req_valid   (req_valid),
+      .i_req         (req),
+      .o_req_take    (req_take),
+      .o_take_tag    (take_tag),
+      .o_take_slot   (take_slot),
+      .i_slot_release(slot_release),
+      .o_slot_busy   (slot_busy),
+      .o_job_push    (o_job_push),
+      .o_job         (o_job),
+      .i_job_ready   (i_job_ready),
+      .o_bank_valid  (o_bank_valid),
+      .o_bank_op     (o_bank_op),
+      .i_bank_ready  (i_bank_ready),
+      .o_info_valid  (o_info_valid),
+      .i_info_ready  (i_info_ready),
+      .o_info        (o_info),
+      .o_info_tag    (o_info_tag),
+      .o_clear_valid (o_clear_valid),
+      .o_clear_slot  (o_clear_slot),
+      .o_result_valid(result_valid),
+      .i_result_pop  (result_pop),
+      .o_result      (result)
+  );
+
+  // Winners and totals
+  logic drained;
+
+  // A commit waits for the chroma cost of its CU, because the neighbour store
+  // holds every reference fetch while a commit is queued, and the chroma job
+  // fetches references of its own.
+  gve_dec_choice u_choice (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_qp          (job.qp),
+      .i_dist_valid  (i_dist_valid),
+      .o_dist_ready  (o_dist_ready),
+      .i_dist        (i_dist),
+      .i_rate_valid  (i_rate_valid),
+      .o_rate_ready  (o_rate_ready),
+      .i_rate        (i_rate),
+      .i_result_valid(result_valid),
+      .i_result      (result),
+      .o_result_pop  (result_pop),
+      .i_chroma8_room(i_record_ready && !regen_record && !commit_valid),
+      .i_regen_room  (!commit_valid),
+      .i_quad_start  (state_r == ST_MARK_QUAD && i_record_idle),
+      .i_ctu_start   (state_r == ST_MARK_CTU),
+      .i_quad_coded  (coded16_r[quad_r]),
+      .i_quad_cus    (quad_cus),
+      .i_quad_close  (state_r == ST_QUAD_WAIT && quad_ready),
+      .o_decide8     (decide8),
+      .o_chroma8     (take_chroma8),
+      .o_regen_chroma(take_regen_chroma),
+      .o_winner_index(winner_index),
+      .o_winner_cbf  (winner_cbf),
+      .o_cbf         (cost_cbf),
+      .o_cbf_cr      (cost_cbf_cr),
+      .o_pend_valid  (pend_valid),
+      .o_best16_index(best16_index),
+      .o_best16_cbf  (best16_cbf),
+      .o_chroma16_cbf(chroma16_cbf),
+      .o_best32_index(best32_index),
+      .o_best32_cbf  (best32_cbf),
+      .o_chroma32_cbf(chroma32_cbf),
+      .i_zidx        (zidx_r),
+      .i_quad        (quad_r),
+      .i_modes8      (i_presel.modes_8[zidx_r]),
+      .i_modes16     (i_presel.modes_16[quad_r]),
+      .i_modes32     (i_presel.modes_32),
+      .i_cand_slot   (cand_slot_r),
+      .i_cu_seq      (cu_seq_r),
+      .i_quad_seq    (quad_seq_r),
+      .i_ctu_seq     (ctu_seq_r),
+      .o_chroma_valid(chroma_valid),
+      .i_chroma_pop  (chroma_pop),
+      .o_chroma      (chroma_head),
+      .o_quad_ready  (quad_ready),
+      .o_quad_regen  (quad_regen),
+      .o_ctu_ready   (ctu_ready),
+      .o_ctu_regen   (ctu_regen)
+  );
+
+  assign drained = i_record_idle && !commit_due && !commit_valid && !chroma_valid &&
+      !pend_valid && !regen_valid_r;
+
+  // Sequencer
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: if (i_ctu_valid && i_presel_valid) state_nxt = ST_START;
+      ST_START: state_nxt = ctu_r.first ? ST_RESET : ST_SNAP_CTU;
+      ST_RESET: if (op_take) state_nxt = ST_SNAP_CTU;
+      ST_SNAP_CTU: if (op_take) state_nxt = ST_MARK_CTU;
+      ST_MARK_CTU: state_nxt = ST_QUAD_START;
+      ST_QUAD_START: state_nxt = in_picture_r[{quad_r, 2'b00}] ? ST_SNAP_QUAD : ST_QUAD_NEXT;
+      ST_SNAP_QUAD: if (op_take) state_nxt = ST_MARK_QUAD;
+      ST_MARK_QUAD: if (i_record_idle) state_nxt = ST_CU_START;
+      ST_CU_START: if (mpm_ready && !commit_due) state_nxt = ST_CU_ISSUE;
+      ST_CU_ISSUE: if (req_take[REQ_CAND_8] && cand_r == 2'd2) state_nxt = ST_CU_WAIT;
+      ST_CU_WAIT: if (decide8) state_nxt = more_in_quad ? ST_CU_START : ST_QUAD_WAIT;
+      ST_QUAD_WAIT: begin
+        if (quad_ready) state_nxt = quad_regen ? ST_QUAD_DRAIN : ST_QUAD_NEXT;
+      end
+      ST_QUAD_DRAIN: if (drained) state_nxt = ST_QUAD_REGEN;
+      ST_QUAD_REGEN: if (op_take) state_nxt = ST_QUAD_REGEN_WAIT;
+      ST_QUAD_REGEN_WAIT: if (!regen_valid_r && !commit_due) state_nxt = ST_QUAD_NEXT;
+      ST_QUAD_NEXT: state_nxt = (quad_r == 2'd3) ? ST_CTU_WAIT : ST_QUAD_START;
+      ST_CTU_WAIT: begin
+        if (!coded32_r) state_nxt = ST_DRAIN;
+        else if (ctu_ready) state_nxt = ctu_regen ? ST_CTU_DRAIN : ST_DRAIN;
+      end
+      ST_CTU_DRAIN: if (drained) state_nxt = ST_CTU_REGEN;
+      ST_CTU_REGEN: if (op_take) state_nxt = ST_CTU_REGEN_WAIT;
+      ST_CTU_REGEN_WAIT: if (!regen_valid_r && !commit_due) state_nxt = ST_DRAIN;
+      ST_DRAIN: if (drained && slot_busy == '0) state_nxt = ST_COMMIT_REGION;
+      ST_COMMIT_REGION: state_nxt = ST_COMMIT_CTU;
+      ST_COMMIT_CTU: if (commit_valid && i_commit_ready) state_nxt = ST_IDLE;
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  assign o_ctu_ready = (state_r == ST_IDLE) && i_presel_valid;
+  assign regen_start = op_take && (state_r == ST_QUAD_REGEN || state_r == ST_CTU_REGEN);
+
+  // Syntax FIFO marks, rollback and commit
+  always_comb begin
+    o_region_valid = 1'b1;
+    case (state_r)
+      ST_MARK_CTU: o_region_op = REGION_MARK_CTU;
+      ST_MARK_QUAD: o_region_op = REGION_MARK_QUAD;
+      ST_QUAD_REGEN: o_region_op = REGION_ROLLBACK_QUAD;
+      ST_CTU_REGEN: o_region_op = REGION_ROLLBACK_CTU;
+      ST_COMMIT_REGION: o_region_op = REGION_COMMIT;
+      default: begin
+        o_region_valid = 1'b0;
+        o_region_op = REGION_NONE;
+      end
+    endcase
+    if (state_r == ST_QUAD_REGEN || state_r == ST_CTU_REGEN) o_region_valid = regen_start;
+    if (state_r == ST_MARK_QUAD) o_region_valid = i_record_idle;
+  end
+
+  // Records and commits
+  assign regen_record = regen_start;
+
+  gve_dec_commit u_commit (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_flush             (i_flush),
+      .i_ctu               (ctu_r),
+      .i_inter_slice       (job.frame_type == FRAME_P),
+      .i_zidx              (zidx_r),
+      .i_quad              (quad_r),
+      .i_coded32           (coded32_r),
+      .i_quad_coded        (coded16_r[quad_r]),
+      .i_last_zidx         (last_z_r),
+      .i_ctu_split_inc     (ctu_split_inc),
+      .i_quad_split_inc    (quad_split_inc),
+      .i_decide8           (decide8),
+      .i_winner_slot       (cand_slot_r[winner_index]),
+      .i_winner_cbf        (winner_cbf),
+      .i_mode8             (mode8),
+      .i_cu_mpm            (cu_mpm),
+      .i_chroma8_issue     (req_take[REQ_CHROMA] && chroma_head.kind == RESULT_CHROMA_8),
+      .i_issue_tag         (take_tag),
+      .i_chroma8           (take_chroma8),
+      .i_cbf               (cost_cbf),
+      .i_cbf_cr            (cost_cbf_cr),
+      .i_regen_start       (regen_start),
+      .i_regen_quad        (state_r == ST_QUAD_REGEN),
+      .i_mode16            (mode16),
+      .i_mode32            (mode32),
+      .i_quad_mpm          (quad_mpm),
+      .i_ctu_mpm           (ctu_mpm),
+      .i_best16_cbf        (best16_cbf),
+      .i_chroma16_cbf      (chroma16_cbf),
+      .i_best32_cbf        (best32_cbf),
+      .i_chroma32_cbf      (chroma32_cbf),
+      .i_regen_chroma_issue(req_take[REQ_REGEN] && regen_r.chroma),
+      .i_regen_chroma      (take_regen_chroma),
+      .i_final             (state_r == ST_COMMIT_REGION),
+      .o_record_valid      (o_record_valid),
+      .o_record            (o_record),
+      .i_record_done       (i_record_done),
+      .i_record_done_slot  (i_record_done_slot),
+      .o_commit_valid      (commit_valid),
+      .i_commit_ready      (i_commit_ready),
+      .o_commit            (o_commit),
+      .o_commit_due        (commit_due),
+      .o_slot_release      (winner_release)
+  );
+
+  // Neighbour state of decided CUs
+  always_comb begin
+    set_valid = decide8;
+    set_size  = CU_8;
+    set_zidx  = zidx_r;
+    set_mode  = mode8;
+    if (regen_start) begin
+      set_valid = 1'b1;
+      set_size  = (state_r == ST_QUAD_REGEN) ? CU_16 : CU_32;
+      set_zidx  = {quad_r, 2'b00};
+      set_mode  = (state_r == ST_QUAD_REGEN) ? mode16 : mode32;
+    end
+  end
+
+  // Slots: losers at the decision, a winner once committed and written
+  logic [SLOTS-1:0] losers;
+
+  always_comb begin
+    losers = '0;
+    if (decide8) begin
+      for (int c = 0; c < 3; c++) begin
+        if (2'(c) != winner_index) losers[cand_slot_r[c]] = 1'b1;
+      end
+    end
+    slot_release = losers | winner_release;
+  end
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r <= ST_IDLE;
+      ctu_r <= '0;
+      in_picture_r <= '0;
+      coded16_r <= '0;
+      coded32_r <= 1'b0;
+      last_z_r <= '0;
+      quad_r <= '0;
+      zidx_r <= '0;
+      cand_r <= '0;
+      alloc_seq_r <= '0;
+      ctu_seq_r <= '0;
+      quad_seq_r <= '0;
+      cu_seq_r <= '0;
+      issued16_r <= '0;
+      issued32_r <= '0;
+      active16_r <= 1'b0;
+      active32_r <= 1'b0;
+      filler_r <= 1'b0;
+      regen_valid_r <= 1'b0;
+      o_src_release <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      o_src_release <= 1'b0;
+
+      if (state_r == ST_IDLE && i_ctu_valid && i_presel_valid) ctu_r <= i_ctu;
+      if (state_r == ST_START) begin
+        in_picture_r <= in_picture;
+        for (int q = 0; q < 4; q++) coded16_r[q] <= &in_picture[q*4+:4];
+        coded32_r <= &in_picture;
+        for (int z = 0; z < BLOCKS; z++) begin
+          if (in_picture[z]) last_z_r <= ZIDX_W'(z);
+        end
+      end
+
+      // Tree position
+      if (state_r == ST_MARK_CTU) begin
+        ctu_seq_r <= alloc_seq_r;
+        quad_r <= '0;
+        active32_r <= coded32_r;
+        issued32_r <= '0;
+      end
+      if (state_r == ST_MARK_QUAD && i_record_idle) begin
+        quad_seq_r <= alloc_seq_r;
+        zidx_r <= {quad_r, 2'b00};
+        active16_r <= coded16_r[quad_r];
+        issued16_r <= '0;
+      end
+      if (state_r == ST_CU_START && state_nxt == ST_CU_ISSUE) begin
+        cu_seq_r <= alloc_seq_r;
+        cand_r   <= '0;
+      end
+      if (req_take[REQ_CAND_8]) cand_r <= cand_r + 2'd1;
+      if (state_r == ST_CU_WAIT && decide8 && more_in_quad) zidx_r <= next_zidx;
+      if (state_r == ST_QUAD_NEXT) begin
+        active16_r <= 1'b0;
+        quad_r <= quad_r + 2'd1;
+      end
+      if (state_r == ST_CTU_WAIT) active32_r <= 1'b0;
+      if (req_take[REQ_CAND_16]) issued16_r <= issued16_r + 2'd1;
+      if (req_take[REQ_CAND_16] || req_take[REQ_CAND_32]) filler_r <= 1'b1;
+      else if (req_take[REQ_CAND_8] || req_take[REQ_CHROMA] || req_take[REQ_REGEN])
+        filler_r <= 1'b0;
+      if (req_take[REQ_CAND_32]) issued32_r <= issued32_r + 2'd1;
+
+      // Records in coding order
+      if (decide8 || regen_start) alloc_seq_r <= alloc_seq_r + 1'b1;
+
+      // Regeneration jobs
+      if (regen_start) regen_valid_r <= 1'b1;
+      else if (req_take[REQ_REGEN] && regen_r.chroma) regen_valid_r <= 1'b0;
+
+      if (state_r == ST_COMMIT_CTU && commit_valid && i_commit_ready) o_src_release <= 1'b1;
+
+    end
+  end
+
+  // Costs, winners and the descriptors they feed
+  always_ff @(posedge i_clk) begin
+    if (req_take[REQ_CAND_8]) cand_slot_r[cand_r] <= take_slot;
+    // Regeneration descriptor
+    if (regen_start) begin
+      regen_r <= '0;
+      regen_r.kind <= RESULT_REGEN;
+      regen_r.run <= RUN_REGEN;
+      regen_r.split_coded <= 1'b1;
+      if (state_r == ST_QUAD_REGEN) begin
+        regen_r.size <= CU_16;
+        regen_r.zidx <= {quad_r, 2'b00};
+        regen_r.mode <= mode16;
+        regen_r.mpm <= mpm_code(quad_mpm, mode16);
+        regen_r.bank <= BANK_QUAD;
+        regen_r.seq <= quad_seq_r;
+        regen_r.split_inc <= quad_split_inc;
+      end else begin
+        regen_r.size <= CU_32;
+        regen_r.mode <= mode32;
+        regen_r.mpm <= mpm_code(ctu_mpm, mode32);
+        regen_r.bank <= BANK_CTU;
+        regen_r.seq <= ctu_seq_r;
+        regen_r.split_inc <= ctu_split_inc;
+      end
+    end
+    if (req_take[REQ_REGEN]) begin
+      regen_r.chroma <= 1'b1;
+      regen_r.index <= 2'd1;
+      regen_r.split_coded <= 1'b0;
+    end
+
+  end
+
+  assign o_commit_valid = commit_valid;
+  assign o_presel_ready = o_src_release;
+
+  logic unused_state;
+  assign unused_state = ^{job, i_presel.ctu};
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_presel_ctu :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r == ST_START |-> i_presel.ctu.addr == ctu_r.addr && i_presel.ctu.job == ctu_r.job)
+  else $error("pre-selection of another CTU");
+
+  a_regen_record_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      regen_record |-> i_record_ready)
+  else $error("regenerated record pushed into a full queue");
+
+  a_decide_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      decide8 |-> state_r == ST_CU_WAIT)
+  else $error("8x8 decision outside its wait");
+
+`endif
+
+endmodule

@@ -50,7 +50,7 @@ memory. The bitstream format is the project's own and is given in the format spe
 - Abort and AXI error handling: one completion record per pushed job, with the failing job's status,
   `ABORTED` for the other jobs in flight and `DISCARDED` for queued jobs, and the failing burst's address
   in `ERR_ADDR`.
-- Intra prediction cores for all 35 modes and every block size. The full decision does not use them yet.
+- Intra prediction cores for all 35 modes and every block size. The restricted decision uses only DC at 8x8.
 
 ## Running the checks
 
@@ -99,8 +99,11 @@ for `gve_top`.
 
 ## Known issues
 
-- The full decision is not built: pre-selection, 16x16 and 32x32 candidates, inter candidates, the split
-  comparison and regeneration. The block runs the restricted decision, and `VERSION` 1.0 says so.
+- The full intra decision of `gve_dec` (three 8x8 and two 16x16 and 32x32 intra candidates per CU, the split
+  comparison, regeneration and the bank rules) is built, but `gve_top` instantiates it only with the
+  parameter `FULL_DECISION` set, which is 0 by default. It needs the pre-selected modes, and the
+  pre-selection core is not built, so the block runs the restricted decision, and `VERSION` 1.0 says so. No
+  test of `make test` runs the full decision. Inter candidates are not built.
 - The pre-selection core of `gve_intra` is not built and its ports are held idle. Its source request names
   only a CTU, which is not enough to fetch the source it needs.
 - Inter is not reachable: `gve_dec` has no port for a CU's candidate count and motion vectors from
