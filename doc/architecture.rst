@@ -173,12 +173,6 @@ waits. If you change the scheduler, keep both.
   CTU n has its 32x32 decision and regeneration. Only cost-only 16x16 and 32x32 jobs of the current quadrant
   and CTU can be issued while such a boundary is pending.
 
-Cost-only jobs fill the gaps of the split path one at a time. After a 16x16 or 32x32 candidate has been
-issued, the next one waits until a split-path job (an 8x8 candidate, a chroma job or a regeneration) has
-gone in, unless the split path is waiting for the cost-only jobs at the end of its quadrant or CTU. A 32x32
-job holds the pipe far longer than an 8x8 candidate, so two of them back to back would delay the chroma job
-behind them.
-
 The commit of an 8x8 winner to the neighbor store goes out once the CU's chroma cost has come back, and the
 first candidate of the next 8x8 CU waits for that commit. The neighbor store holds every reference fetch while
 a commit is queued, and a commit waits for the recon of its CU's chroma job, which fetches references of its

@@ -288,14 +288,6 @@ module gve_dec_tree
     endcase
   end
 
-  // Spread cost-only jobs over the gaps of the split path: one goes in after
-  // each split-path job, and any number once the split path of the quadrant
-  // or CTU is waiting for them.
-  logic filler_r;
-  logic filler_room;
-
-  assign filler_room = !filler_r || state_r == ST_QUAD_WAIT || state_r == ST_CTU_WAIT;
-
   always_comb begin
     for (int r = 0; r < REQUESTS; r++) req[r] = '0;
 
@@ -316,7 +308,7 @@ module gve_dec_tree
     req[REQ_CAND_8].bank = BANK_WORK;
     req[REQ_CAND_8].seq = cu_seq_r;
 
-    req_valid[REQ_CAND_16] = active16_r && (issued16_r != 2'd2) && mpm_ready && filler_room;
+    req_valid[REQ_CAND_16] = active16_r && (issued16_r != 2'd2) && mpm_ready;
     req[REQ_CAND_16].kind = RESULT_LUMA_16;
     req[REQ_CAND_16].index = issued16_r;
     req[REQ_CAND_16].size = CU_16;
@@ -329,7 +321,7 @@ module gve_dec_tree
     req[REQ_CAND_16].split_coded = 1'b1;
     req[REQ_CAND_16].split_inc = quad_split_inc;
 
-    req_valid[REQ_CAND_32] = active32_r && (issued32_r != 2'd2) && mpm_ready && filler_room;
+    req_valid[REQ_CAND_32] = active32_r && (issued32_r != 2'd2) && mpm_ready;
     req[REQ_CAND_32].kind = RESULT_LUMA_32;
     req[REQ_CAND_32].index = issued32_r;
     req[REQ_CAND_32].size = CU_32;
@@ -596,7 +588,6 @@ module gve_dec_tree
       issued32_r <= '0;
       active16_r <= 1'b0;
       active32_r <= 1'b0;
-      filler_r <= 1'b0;
       regen_valid_r <= 1'b0;
       o_src_release <= 1'b0;
     end else begin
@@ -638,9 +629,6 @@ module gve_dec_tree
       end
       if (state_r == ST_CTU_WAIT) active32_r <= 1'b0;
       if (req_take[REQ_CAND_16]) issued16_r <= issued16_r + 2'd1;
-      if (req_take[REQ_CAND_16] || req_take[REQ_CAND_32]) filler_r <= 1'b1;
-      else if (req_take[REQ_CAND_8] || req_take[REQ_CHROMA] || req_take[REQ_REGEN])
-        filler_r <= 1'b0;
       if (req_take[REQ_CAND_32]) issued32_r <= issued32_r + 2'd1;
 
       // Records in coding order

@@ -80,7 +80,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU, full decision, QP 22 to 37, no memory stalls | at most 5,200 | not measured, the full decision is not built | none yet |
+| Cycles per CTU, full decision, QP 22 to 37, no memory stalls | at most 5,200 | not measured, no test runs the full decision before the pre-selection core exists | none yet |
 | Cycles per CTU, restricted decision, QP 22 to 37, 908 CTUs of 64x64 to 200x120 clips | none | 3,013 | `make test-top_intra_dc8` |
 | Sustained coder rate | 1 context bin per cycle | 1.000 | `make test-unit_cabac` |
 | Back-to-back 8x8 forward transforms | 16 cycles each | 15.83 cycles | `make test-unit_xfm` |
@@ -104,6 +104,10 @@ for `gve_top`.
   parameter `FULL_DECISION` set, which is 0 by default. It needs the pre-selected modes, and the
   pre-selection core is not built, so the block runs the restricted decision, and `VERSION` 1.0 says so. No
   test of `make test` runs the full decision. Inter candidates are not built.
+- With the full decision, the commit of each 8x8 CU waits for the CU's chroma cost, because `gve_nbr` holds
+  every reference fetch while a commit is queued, including the fetches of the chroma job that the commit
+  waits for. This puts the chroma job's whole pipe latency on the chain of every 8x8 CU. If a queued commit
+  did not hold the fetches of the job it names, the commit could go out with the chroma job.
 - The pre-selection core of `gve_intra` is not built and its ports are held idle. Its source request names
   only a CTU, which is not enough to fetch the source it needs.
 - Inter is not reachable: `gve_dec` has no port for a CU's candidate count and motion vectors from
