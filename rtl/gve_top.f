@@ -78,5 +78,9 @@ rtl/nbr/gve_nbr.sv
 rtl/intra/gve_intra_line.sv
 rtl/intra/gve_intra_pred.sv
 rtl/intra/gve_intra_core.sv
+rtl/intra/gve_intra_presel_line.sv
+rtl/intra/gve_intra_presel_pred.sv
+rtl/intra/gve_intra_presel_satd.sv
+rtl/intra/gve_intra_presel.sv
 rtl/intra/gve_intra.sv
 rtl/gve_top.sv

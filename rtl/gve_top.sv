@@ -69,143 +69,147 @@ module gve_top
 );
 
   // Jobs, abort and errors
-  job_desc_t                        job_table         [QUEUE_DEPTH];
-  logic           [QUEUE_DEPTH-1:0] job_valid;
-  logic                             start_valid;
-  job_idx_t                         start_job;
-  logic                             start_ready;
-  logic                             done_valid;
-  job_idx_t                         done_job;
-  job_status_e                      done_status;
-  logic           [           31:0] done_length;
-  logic           [           31:0] done_offset;
-  logic           [           31:0] ring_base;
-  logic           [           31:0] ring_size;
-  logic           [           31:0] ring_rdptr;
-  logic           [           31:0] ring_wrptr;
-  logic                             err_read_valid;
-  job_idx_t                         err_read_job;
-  logic           [            1:0] err_read_resp;
-  logic           [           31:0] err_read_addr;
-  logic                             err_write_valid;
-  job_idx_t                         err_write_job;
-  logic           [            1:0] err_write_resp;
-  logic           [           31:0] err_write_addr;
-  logic                             err_stream_valid;
-  job_idx_t                         err_stream_job;
-  cand_cause_e                      err_stream_cause;
-  logic                             stop;
-  logic                             fetch_idle;
-  logic                             pack_idle;
-  logic                             flush;
+  job_desc_t                                     job_table         [QUEUE_DEPTH];
+  logic                        [QUEUE_DEPTH-1:0] job_valid;
+  logic                                          start_valid;
+  job_idx_t                                      start_job;
+  logic                                          start_ready;
+  logic                                          done_valid;
+  job_idx_t                                      done_job;
+  job_status_e                                   done_status;
+  logic                        [           31:0] done_length;
+  logic                        [           31:0] done_offset;
+  logic                        [           31:0] ring_base;
+  logic                        [           31:0] ring_size;
+  logic                        [           31:0] ring_rdptr;
+  logic                        [           31:0] ring_wrptr;
+  logic                                          err_read_valid;
+  job_idx_t                                      err_read_job;
+  logic                        [            1:0] err_read_resp;
+  logic                        [           31:0] err_read_addr;
+  logic                                          err_write_valid;
+  job_idx_t                                      err_write_job;
+  logic                        [            1:0] err_write_resp;
+  logic                        [           31:0] err_write_addr;
+  logic                                          err_stream_valid;
+  job_idx_t                                      err_stream_job;
+  cand_cause_e                                   err_stream_cause;
+  logic                                          stop;
+  logic                                          fetch_idle;
+  logic                                          pack_idle;
+  logic                                          flush;
 
   // CTUs and the RDO job broadcast
-  logic                             ctu_valid;
-  ctu_tag_t                         ctu;
-  logic                             ctu_ready;
-  logic                             src_release;
-  logic                             rdo_push;
-  rdo_job_t                         rdo_job;
-  logic                             rdo_ready_fetch;
-  logic                             rdo_ready_intra;
-  logic                             rdo_ready_xfm;
-  logic                             rdo_ready_inv;
-  logic                             rdo_ready_rate;
-  logic                             rdo_ready_nbr;
+  logic                                          ctu_valid;
+  ctu_tag_t                                      ctu;
+  logic                                          ctu_ready;
+  logic                                          src_release;
+  logic                                          rdo_push;
+  rdo_job_t                                      rdo_job;
+  logic                                          rdo_ready_fetch;
+  logic                                          rdo_ready_intra;
+  logic                                          rdo_ready_xfm;
+  logic                                          rdo_ready_inv;
+  logic                                          rdo_ready_rate;
+  logic                                          rdo_ready_nbr;
 
   // Source, prediction and reconstruction rows
-  logic                             src_xfm_valid;
-  row_beat_t                        src_xfm;
-  logic                             src_xfm_ready;
-  logic                             src_inv_valid;
-  row_beat_t                        src_inv;
-  logic                             src_inv_ready;
-  logic                             cand_xfm_valid;
-  row_beat_t                        cand_xfm;
-  logic                             cand_xfm_ready;
-  logic                             cand_inv_valid;
-  row_beat_t                        cand_inv;
-  logic                             cand_inv_ready;
-  logic                             src_pre_valid;
-  row_beat_t                        src_pre;
-  logic                             src_pre_ready;
-  logic                             src_pre_req_valid;
-  ctu_tag_t                         src_pre_req;
-  logic                             src_pre_req_ready;
-  logic                             pred_xfm_valid;
-  row_beat_t                        pred_xfm;
-  logic                             pred_xfm_ready;
-  logic                             pred_inv_valid;
-  row_beat_t                        pred_inv;
-  logic                             pred_inv_ready;
-  logic                             recon_valid;
-  row_beat_t                        recon;
-  logic                             recon_ready;
+  logic                                          src_xfm_valid;
+  row_beat_t                                     src_xfm;
+  logic                                          src_xfm_ready;
+  logic                                          src_inv_valid;
+  row_beat_t                                     src_inv;
+  logic                                          src_inv_ready;
+  logic                                          cand_xfm_valid;
+  row_beat_t                                     cand_xfm;
+  logic                                          cand_xfm_ready;
+  logic                                          cand_inv_valid;
+  row_beat_t                                     cand_inv;
+  logic                                          cand_inv_ready;
+  logic                                          src_pre_valid;
+  row_beat_t                                     src_pre;
+  logic                                          src_pre_ready;
+  logic                                          src_pre_req_valid;
+  gve_fetch_pkg::src_pre_req_t                   src_pre_req;
+  logic                                          pre_ctu_valid;
+  ctu_tag_t                                      pre_ctu;
+  logic                                          pre_ctu_ready;
+  logic                                          pre_done;
+  logic                                          src_pre_req_ready;
+  logic                                          pred_xfm_valid;
+  row_beat_t                                     pred_xfm;
+  logic                                          pred_xfm_ready;
+  logic                                          pred_inv_valid;
+  row_beat_t                                     pred_inv;
+  logic                                          pred_inv_ready;
+  logic                                          recon_valid;
+  row_beat_t                                     recon;
+  logic                                          recon_ready;
 
   // Reference samples
-  logic                             ref_fwd_req_valid;
-  ref_req_t                         ref_fwd_req;
-  logic                             ref_fwd_req_ready;
-  logic                             ref_fwd_valid;
-  ref_beat_t                        ref_fwd;
-  logic                             ref_fwd_ready;
-  logic                             ref_rec_req_valid;
-  ref_req_t                         ref_rec_req;
-  logic                             ref_rec_req_ready;
-  logic                             ref_rec_valid;
-  ref_beat_t                        ref_rec;
-  logic                             ref_rec_ready;
-  logic                             ref_pre_req_valid;
-  ref_req_t                         ref_pre_req;
-  logic                             ref_pre_req_ready;
-  logic                             ref_pre_valid;
-  ref_beat_t                        ref_pre;
-  logic                             ref_pre_ready;
+  logic                                          ref_fwd_req_valid;
+  ref_req_t                                      ref_fwd_req;
+  logic                                          ref_fwd_req_ready;
+  logic                                          ref_fwd_valid;
+  ref_beat_t                                     ref_fwd;
+  logic                                          ref_fwd_ready;
+  logic                                          ref_rec_req_valid;
+  ref_req_t                                      ref_rec_req;
+  logic                                          ref_rec_req_ready;
+  logic                                          ref_rec_valid;
+  ref_beat_t                                     ref_rec;
+  logic                                          ref_rec_ready;
+  logic                                          ref_pre_req_valid;
+  ref_req_t                                      ref_pre_req;
+  logic                                          ref_pre_req_ready;
+  logic                                          ref_pre_valid;
+  ref_beat_t                                     ref_pre;
+  logic                                          ref_pre_ready;
 
   // Levels, results and decisions
-  logic                             level_push;
-  level_group_t                     level;
-  logic                             level_ready_rate;
-  logic                             level_ready_inv;
-  logic                             level_ready_dec;
-  logic                             dist_valid;
-  dist_result_t                     distortion;
-  logic                             dist_ready;
-  logic                             rate_valid;
-  rate_result_t                     rate;
-  logic                             rate_ready;
-  logic                             presel_valid;
-  presel_t                          presel;
-  logic                             presel_ready;
-  logic                             commit_valid;
-  commit_t                          commit;
-  logic                             commit_ready;
-  logic                             query_valid;
-  nbr_query_t                       query;
-  logic                             query_ready;
-  logic                             info_valid;
-  nbr_info_t                        info;
-  logic                             info_ready;
-  logic                             replay_valid;
-  syntax_beat_t                     replay;
-  logic                             replay_ready;
-  logic                             bank_valid;
-  bank_op_t                         bank_op;
-  logic                             bank_ready;
+  logic                                          level_push;
+  level_group_t                                  level;
+  logic                                          level_ready_rate;
+  logic                                          level_ready_inv;
+  logic                                          level_ready_dec;
+  logic                                          dist_valid;
+  dist_result_t                                  distortion;
+  logic                                          dist_ready;
+  logic                                          rate_valid;
+  rate_result_t                                  rate;
+  logic                                          rate_ready;
+  logic                                          presel_valid;
+  presel_t                                       presel;
+  logic                                          presel_ready;
+  logic                                          commit_valid;
+  commit_t                                       commit;
+  logic                                          commit_ready;
+  logic                                          query_valid;
+  nbr_query_t                                    query;
+  logic                                          query_ready;
+  logic                                          info_valid;
+  nbr_info_t                                     info;
+  logic                                          info_ready;
+  logic                                          replay_valid;
+  syntax_beat_t                                  replay;
+  logic                                          replay_ready;
+  logic                                          bank_valid;
+  bank_op_t                                      bank_op;
+  logic                                          bank_ready;
 
   // Coding back end
-  logic                             syntax_valid;
-  syntax_beat_t                     syntax;
-  logic                             syntax_ready;
-  logic                             bin_valid;
-  bin_t                             bin;
-  logic                             bin_ready;
-  logic                             run_valid;
-  byte_run_t                        run;
-  logic                             run_ready;
-  logic                             wout_valid;
-  writeout_beat_t                   wout;
-  logic                             wout_ready;
+  logic                                          syntax_valid;
+  syntax_beat_t                                  syntax;
+  logic                                          syntax_ready;
+  logic                                          bin_valid;
+  bin_t                                          bin;
+  logic                                          bin_ready;
+  logic                                          run_valid;
+  byte_run_t                                     run;
+  logic                                          run_ready;
+  logic                                          wout_valid;
+  writeout_beat_t                                wout;
+  logic                                          wout_ready;
 
   // Job and register unit
   gve_regs u_regs (
@@ -288,6 +292,10 @@ module gve_top
       .o_ctu              (ctu),
       .i_ctu_ready        (ctu_ready),
       .i_src_release      (src_release),
+      .o_pre_ctu_valid    (pre_ctu_valid),
+      .o_pre_ctu          (pre_ctu),
+      .i_pre_ctu_ready    (pre_ctu_ready),
+      .i_pre_done         (pre_done),
       .i_job_push         (rdo_push),
       .i_job              (rdo_job),
       .o_job_ready        (rdo_ready_fetch),
@@ -399,6 +407,10 @@ module gve_top
       .o_pred_inv_valid   (pred_inv_valid),
       .o_pred_inv         (pred_inv),
       .i_pred_inv_ready   (pred_inv_ready),
+      .i_pre_ctu_valid    (pre_ctu_valid),
+      .i_pre_ctu          (pre_ctu),
+      .o_pre_ctu_ready    (pre_ctu_ready),
+      .o_pre_done         (pre_done),
       .i_src_pre_valid    (src_pre_valid),
       .i_src_pre          (src_pre),
       .o_src_pre_ready    (src_pre_ready),

@@ -6,77 +6,82 @@ module gve_fetch
   import gve_job_pkg::cand_cause_e;
   import gve_fetch_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_flush,
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_flush,
     // AXI read
-    output logic        [ 1:0] o_axi_arid,
-    output logic        [31:0] o_axi_araddr,
-    output logic        [ 7:0] o_axi_arlen,
-    output logic        [ 2:0] o_axi_arsize,
-    output logic        [ 1:0] o_axi_arburst,
-    output logic        [ 3:0] o_axi_arcache,
-    output logic        [ 2:0] o_axi_arprot,
-    output logic               o_axi_arvalid,
-    input  logic               i_axi_arready,
-    input  logic        [ 1:0] i_axi_rid,
-    input  logic        [63:0] i_axi_rdata,
-    input  logic        [ 1:0] i_axi_rresp,
-    input  logic               i_axi_rlast,
-    input  logic               i_axi_rvalid,
-    output logic               o_axi_rready,
+    output logic         [ 1:0] o_axi_arid,
+    output logic         [31:0] o_axi_araddr,
+    output logic         [ 7:0] o_axi_arlen,
+    output logic         [ 2:0] o_axi_arsize,
+    output logic         [ 1:0] o_axi_arburst,
+    output logic         [ 3:0] o_axi_arcache,
+    output logic         [ 2:0] o_axi_arprot,
+    output logic                o_axi_arvalid,
+    input  logic                i_axi_arready,
+    input  logic         [ 1:0] i_axi_rid,
+    input  logic         [63:0] i_axi_rdata,
+    input  logic         [ 1:0] i_axi_rresp,
+    input  logic                i_axi_rlast,
+    input  logic                i_axi_rvalid,
+    output logic                o_axi_rready,
     // Candidate stream
-    input  logic               i_cand_tvalid,
-    output logic               o_cand_tready,
-    input  logic        [63:0] i_cand_tdata,
-    input  logic               i_cand_tuser,
-    input  logic               i_cand_tlast,
+    input  logic                i_cand_tvalid,
+    output logic                o_cand_tready,
+    input  logic         [63:0] i_cand_tdata,
+    input  logic                i_cand_tuser,
+    input  logic                i_cand_tlast,
     // Jobs
-    input  job_desc_t          i_job_table        [8],
-    input  logic        [ 7:0] i_job_valid,
-    input  logic               i_start_valid,
-    input  job_idx_t           i_start_job,
-    output logic               o_start_ready,
+    input  job_desc_t           i_job_table        [8],
+    input  logic         [ 7:0] i_job_valid,
+    input  logic                i_start_valid,
+    input  job_idx_t            i_start_job,
+    output logic                o_start_ready,
     // CTUs to decision
-    output logic               o_ctu_valid,
-    output ctu_tag_t           o_ctu,
-    input  logic               i_ctu_ready,
-    input  logic               i_src_release,
+    output logic                o_ctu_valid,
+    output ctu_tag_t            o_ctu,
+    input  logic                i_ctu_ready,
+    input  logic                i_src_release,
+    // CTUs to pre-selection
+    output logic                o_pre_ctu_valid,
+    output ctu_tag_t            o_pre_ctu,
+    input  logic                i_pre_ctu_ready,
+    input  logic                i_pre_done,
     // RDO job broadcast
-    input  logic               i_job_push,
-    input  rdo_job_t           i_job,
-    output logic               o_job_ready,
+    input  logic                i_job_push,
+    input  rdo_job_t            i_job,
+    output logic                o_job_ready,
     // Source read ports
-    output logic               o_src_xfm_valid,
-    output row_beat_t          o_src_xfm,
-    input  logic               i_src_xfm_ready,
-    output logic               o_src_inv_valid,
-    output row_beat_t          o_src_inv,
-    input  logic               i_src_inv_ready,
+    output logic                o_src_xfm_valid,
+    output row_beat_t           o_src_xfm,
+    input  logic                i_src_xfm_ready,
+    output logic                o_src_inv_valid,
+    output row_beat_t           o_src_inv,
+    input  logic                i_src_inv_ready,
     // Candidate read ports
-    output logic               o_cand_xfm_valid,
-    output row_beat_t          o_cand_xfm,
-    input  logic               i_cand_xfm_ready,
-    output logic               o_cand_inv_valid,
-    output row_beat_t          o_cand_inv,
-    input  logic               i_cand_inv_ready,
+    output logic                o_cand_xfm_valid,
+    output row_beat_t           o_cand_xfm,
+    input  logic                i_cand_xfm_ready,
+    output logic                o_cand_inv_valid,
+    output row_beat_t           o_cand_inv,
+    input  logic                i_cand_inv_ready,
     // Pre-selection source port
-    output logic               o_src_pre_valid,
-    output row_beat_t          o_src_pre,
-    input  logic               i_src_pre_ready,
-    input  logic               i_src_pre_req_valid,
-    input  ctu_tag_t           i_src_pre_req,
-    output logic               o_src_pre_req_ready,
+    output logic                o_src_pre_valid,
+    output row_beat_t           o_src_pre,
+    input  logic                i_src_pre_ready,
+    input  logic                i_src_pre_req_valid,
+    input  src_pre_req_t        i_src_pre_req,
+    output logic                o_src_pre_req_ready,
     // Abort and errors
-    input  logic               i_stop,
-    output logic               o_idle,
-    output logic               o_err_read_valid,
-    output job_idx_t           o_err_read_job,
-    output logic        [ 1:0] o_err_read_resp,
-    output logic        [31:0] o_err_read_addr,
-    output logic               o_err_stream_valid,
-    output job_idx_t           o_err_stream_job,
-    output cand_cause_e        o_err_stream_cause
+    input  logic                i_stop,
+    output logic                o_idle,
+    output logic                o_err_read_valid,
+    output job_idx_t            o_err_read_job,
+    output logic         [ 1:0] o_err_read_resp,
+    output logic         [31:0] o_err_read_addr,
+    output logic                o_err_stream_valid,
+    output job_idx_t            o_err_stream_job,
+    output cand_cause_e         o_err_stream_cause
 );
 
   // Walker to AXI
@@ -88,6 +93,9 @@ module gve_fetch
   logic fill_slot;
   logic [SLOTS-1:0] slot_valid;
   ctu_key_t slot_key[SLOTS];
+  ctu_tag_t slot_tag[SLOTS];
+  logic walk_ctu_valid;
+  logic walk_ctu_ready;
   ctu_key_t release_key;
   logic start_fire;
 
@@ -106,12 +114,19 @@ module gve_fetch
   logic [READERS-1:0] cmd_valid;
   block_cmd_t cmd[READERS];
   logic [READERS-1:0] cmd_ready;
+  block_form_e [READERS-1:0] cmd_form;
   logic [1:0] src_job_ready;
   logic cand_job_ready;
-  logic active_r;
   logic pre_valid_r;
-  ctu_key_t pre_key_r;
-  logic unused_pre;
+  src_pre_req_t pre_req_r;
+
+  // Pre-selection slot tracking
+  logic pre_take_ptr_r;
+  logic pre_done_ptr_r;
+  logic show_ptr_r;
+  logic release_ptr_r;
+  logic [SLOTS-1:0] pre_taken_r;
+  logic [SLOTS-1:0] pre_done_r;
 
   assign start_fire = i_start_valid && o_start_ready;
 
@@ -130,12 +145,13 @@ module gve_fetch
       .i_burst_ready(burst_ready),
       .i_fill_done  (fill_done),
       .i_fill_slot  (fill_slot),
-      .o_ctu_valid  (o_ctu_valid),
+      .o_ctu_valid  (walk_ctu_valid),
       .o_ctu        (o_ctu),
-      .i_ctu_ready  (i_ctu_ready),
+      .i_ctu_ready  (walk_ctu_ready),
       .i_src_release(i_src_release),
       .o_slot_valid (slot_valid),
       .o_slot_key   (slot_key),
+      .o_slot_tag   (slot_tag),
       .o_release_key(release_key)
   );
 
@@ -218,16 +234,45 @@ module gve_fetch
 
   assign o_job_ready = src_job_ready[0] && src_job_ready[1] && cand_job_ready;
 
-  // Serve each pre-selection request with the whole CTU luma in raster order
-  assign o_src_pre_req_ready = active_r && !pre_valid_r;
+  // Offer each filled slot to pre-selection in fetch order
+  // A CTU goes to decision only after its pre-selection is done, so decision
+  // never makes a CTU final while pre-selection still reads its source slot
+  // or the top-line samples above it.
+  assign o_pre_ctu_valid = slot_valid[pre_take_ptr_r] && !pre_taken_r[pre_take_ptr_r];
+  assign o_pre_ctu = slot_tag[pre_take_ptr_r];
+  assign o_ctu_valid = walk_ctu_valid && pre_done_r[show_ptr_r];
+  assign walk_ctu_ready = i_ctu_ready && pre_done_r[show_ptr_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r <= 1'b0;
+    if (!i_rst_n || i_flush) begin
+      pre_take_ptr_r <= 1'b0;
+      pre_done_ptr_r <= 1'b0;
+      show_ptr_r <= 1'b0;
+      release_ptr_r <= 1'b0;
+      pre_taken_r <= '0;
+      pre_done_r <= '0;
     end else begin
-      active_r <= 1'b1;
+      if (o_pre_ctu_valid && i_pre_ctu_ready) begin
+        pre_taken_r[pre_take_ptr_r] <= 1'b1;
+        pre_take_ptr_r <= !pre_take_ptr_r;
+      end
+      if (i_pre_done) begin
+        pre_done_r[pre_done_ptr_r] <= 1'b1;
+        pre_done_ptr_r <= !pre_done_ptr_r;
+      end
+      if (o_ctu_valid && i_ctu_ready) begin
+        show_ptr_r <= !show_ptr_r;
+      end
+      if (i_src_release) begin
+        pre_taken_r[release_ptr_r] <= 1'b0;
+        pre_done_r[release_ptr_r] <= 1'b0;
+        release_ptr_r <= !release_ptr_r;
+      end
     end
   end
+
+  // Turn each pre-selection request into a block command
+  assign o_src_pre_req_ready = !pre_valid_r || cmd_ready[READER_PRE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,21 +288,32 @@ module gve_fetch
 
   always_ff @(posedge i_clk) begin
     if (i_src_pre_req_valid && o_src_pre_req_ready) begin
-      pre_key_r.job  <= i_src_pre_req.job;
-      pre_key_r.addr <= i_src_pre_req.addr;
+      pre_req_r <= i_src_pre_req;
     end
   end
 
-  assign unused_pre = ^{i_src_pre_req.x, i_src_pre_req.y, i_src_pre_req.first, i_src_pre_req.last};
+  always_comb begin
+    cmd[READER_PRE] = '0;
+    cmd[READER_PRE].key = pre_req_r.key;
+    cmd[READER_PRE].base = LUMA_BASE + word_addr_t'({pre_req_r.strip, pre_req_r.column});
+    case (pre_req_r.form)
+      FORM_SUB: begin
+        cmd[READER_PRE].width_log2 = 2'd1;
+        cmd[READER_PRE].strips_minus1 = 3'd3;
+      end
+      FORM_ROW: begin
+        cmd[READER_PRE].strips_minus1 = 3'd0;
+      end
+      default: begin
+        cmd[READER_PRE].strips_minus1 = 3'd1;
+      end
+    endcase
+  end
+
   assign cmd_valid[READER_PRE] = pre_valid_r;
-  assign cmd[READER_PRE].key = pre_key_r;
-  assign cmd[READER_PRE].tag = '0;
-  assign cmd[READER_PRE].base = LUMA_BASE;
-  assign cmd[READER_PRE].chroma_pitch = 1'b0;
-  assign cmd[READER_PRE].width_log2 = 2'd2;
-  assign cmd[READER_PRE].strips_minus1 = 3'd7;
-  assign cmd[READER_PRE].quarter = 1'b0;
-  assign cmd[READER_PRE].half = 1'b0;
+  assign cmd_form[READER_PRE]  = pre_req_r.form;
+  assign cmd_form[READER_XFM]  = FORM_RASTER;
+  assign cmd_form[READER_INV]  = FORM_RASTER;
 
   // Source read ports
   gve_fetch_src_port u_xfm_port (
@@ -266,6 +322,7 @@ module gve_fetch
       .i_flush     (i_flush),
       .i_cmd_valid (cmd_valid[READER_XFM]),
       .i_cmd       (cmd[READER_XFM]),
+      .i_cmd_form  (cmd_form[READER_XFM]),
       .o_cmd_ready (cmd_ready[READER_XFM]),
       .i_slot_valid(slot_valid),
       .i_slot_key  (slot_key),
@@ -285,6 +342,7 @@ module gve_fetch
       .i_flush     (i_flush),
       .i_cmd_valid (cmd_valid[READER_INV]),
       .i_cmd       (cmd[READER_INV]),
+      .i_cmd_form  (cmd_form[READER_INV]),
       .o_cmd_ready (cmd_ready[READER_INV]),
       .i_slot_valid(slot_valid),
       .i_slot_key  (slot_key),
@@ -304,6 +362,7 @@ module gve_fetch
       .i_flush     (i_flush),
       .i_cmd_valid (cmd_valid[READER_PRE]),
       .i_cmd       (cmd[READER_PRE]),
+      .i_cmd_form  (cmd_form[READER_PRE]),
       .o_cmd_ready (cmd_ready[READER_PRE]),
       .i_slot_valid(slot_valid),
       .i_slot_key  (slot_key),
@@ -393,8 +452,18 @@ module gve_fetch
   else $error("gve_fetch: job pushed while a descriptor queue is full");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_src_pre_req_ready && i_src_pre_req_valid |-> !pre_valid_r)
-  else $error("gve_fetch: second pre-selection request taken");
+      i_pre_done |-> pre_taken_r[pre_done_ptr_r] && !pre_done_r[pre_done_ptr_r])
+  else $error("gve_fetch: pre-selection done without a CTU taken");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_src_release |-> pre_done_r[release_ptr_r])
+  else $error("gve_fetch: slot released before its pre-selection is done");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pre_ctu_valid && !i_pre_ctu_ready && !i_flush |=> o_pre_ctu_valid && $stable(
+      o_pre_ctu
+  ))
+  else $error("gve_fetch: pre-selection CTU withdrawn");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_src_pre_req_valid && !o_src_pre_req_ready && !i_flush |=> i_src_pre_req_valid

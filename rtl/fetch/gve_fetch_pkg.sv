@@ -59,6 +59,27 @@ package gve_fetch_pkg;
     logic       half;
   } block_cmd_t;
 
+  // Word layouts a read port can emit. Raster sends each row of the block,
+  // sub sends the even rows and columns of a 16x16 area as an 8x8 block,
+  // column sends lane 7 of eight rows (two strips) and row sends row 3 of one
+  // word.
+  typedef enum logic [1:0] {
+    FORM_RASTER = 2'd0,
+    FORM_SUB    = 2'd1,
+    FORM_COLUMN = 2'd2,
+    FORM_ROW    = 2'd3
+  } block_form_e;
+
+  // Pre-selection source request: one 8x8 raster block (two strips), one
+  // subsampled 8x8 block (four strips, two words wide), one column beat or
+  // one row beat, placed by its first strip and word column in the CTU luma
+  typedef struct packed {
+    ctu_key_t    key;
+    block_form_e form;
+    logic [2:0]  strip;
+    logic [1:0]  column;
+  } src_pre_req_t;
+
   // Job fields that the source read ports use
   typedef struct packed {
     tag_t              tag;

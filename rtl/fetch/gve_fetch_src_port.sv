@@ -4,22 +4,23 @@ module gve_fetch_src_port
   import gve_pkg::*;
   import gve_fetch_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_flush,
-    input  logic                   i_cmd_valid,
-    input  block_cmd_t             i_cmd,
-    output logic                   o_cmd_ready,
-    input  logic       [SLOTS-1:0] i_slot_valid,
-    input  ctu_key_t               i_slot_key  [SLOTS],
-    output logic                   o_read_valid,
-    output logic                   o_read_slot,
-    output word_addr_t             o_read_addr,
-    input  logic                   i_read_grant,
-    input  src_word_t              i_read_data [SLOTS],
-    output logic                   o_beat_valid,
-    output row_beat_t              o_beat,
-    input  logic                   i_beat_ready
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_flush,
+    input  logic                    i_cmd_valid,
+    input  block_cmd_t              i_cmd,
+    input  block_form_e             i_cmd_form,
+    output logic                    o_cmd_ready,
+    input  logic        [SLOTS-1:0] i_slot_valid,
+    input  ctu_key_t                i_slot_key  [SLOTS],
+    output logic                    o_read_valid,
+    output logic                    o_read_slot,
+    output word_addr_t              o_read_addr,
+    input  logic                    i_read_grant,
+    input  src_word_t               i_read_data [SLOTS],
+    output logic                    o_beat_valid,
+    output row_beat_t               o_beat,
+    input  logic                    i_beat_ready
 );
 
   localparam logic [RING_COUNT_W-1:0] RING_LIMIT = RING_COUNT_W'(RING_WORDS);
@@ -56,6 +57,12 @@ module gve_fetch_src_port
   // Emitter
   logic desc_valid;
   block_cmd_t desc;
+  block_form_e desc_form;
+  logic [1:0] free_count;
+  logic two_words;
+  src_word_t word_next;
+  pix_row_t row_column;
+  pix_row_t row_sub;
   logic desc_pop;
   logic [2:0] emit_strip_r;
   logic [1:0] emit_row_r;
@@ -125,6 +132,7 @@ module gve_fetch_src_port
   assign read_fire = read_valid_r && i_read_grant;
   assign issue_step = cmd_valid_r && (!read_valid_r || read_fire)
       && ((owned_r < RING_LIMIT) || word_free);
+  assign word_free = (free_count != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,7 +177,7 @@ module gve_fetch_src_port
 
   // Hand the block to the emitter as it is taken
   gve_fifo #(
-      .WIDTH($bits(block_cmd_t)),
+      .WIDTH($bits(block_form_e) + $bits(block_cmd_t)),
       .DEPTH(RING_WORDS)
   ) u_desc (
       .i_clk       (i_clk),
@@ -177,10 +185,10 @@ module gve_fetch_src_port
       .i_flush     (i_flush),
       .i_push_valid(cmd_take),
       .o_push_ready(desc_push_ready),
-      .i_push_data (i_cmd),
+      .i_push_data ({i_cmd_form, i_cmd}),
       .o_pop_valid (desc_valid),
       .i_pop_ready (desc_pop),
-      .o_pop_data  (desc),
+      .o_pop_data  ({desc_form, desc}),
       .o_count     (desc_count)
   );
 
@@ -216,10 +224,8 @@ module gve_fetch_src_port
     if (granted_r) begin
       filled_nxt = filled_nxt + 1'b1;
     end
-    if (word_free) begin
-      owned_nxt  = owned_nxt - 1'b1;
-      filled_nxt = filled_nxt - 1'b1;
-    end
+    owned_nxt  = owned_nxt - RING_COUNT_W'(free_count);
+    filled_nxt = filled_nxt - RING_COUNT_W'(free_count);
   end
 
   always_ff @(posedge i_clk) begin
@@ -240,38 +246,82 @@ module gve_fetch_src_port
         ring_write_r <= ring_next(ring_write_r, 2'd1);
       end
       if (word_free) begin
-        ring_read_r <= ring_next(ring_read_r, 2'd1);
+        ring_read_r <= ring_next(ring_read_r, free_count);
       end
     end
   end
 
   // Emit the strip in raster order
   // A 4x4 block sends rows 0 and 1, then rows 2 and 3, from one half of its
-  // word.
-  assign word_offset = (emit_row_r == 2'd3) ? 2'd0 : emit_column_r;
-  assign strip_ready = desc_valid && (filled_r > RING_COUNT_W'(word_offset));
+  // word. The column, row and sub forms read the first one or two words of
+  // the ring and send a single beat per word pair or word.
+  assign two_words = (desc_form == FORM_SUB) || (desc_form == FORM_COLUMN);
+  assign word_offset = (emit_row_r == 2'd3 || desc_form != FORM_RASTER) ? 2'd0 : emit_column_r;
+  assign strip_ready = desc_valid
+      && (filled_r > RING_COUNT_W'(word_offset) + RING_COUNT_W'(two_words));
   assign emit = strip_ready && (!beat_valid_r || i_beat_ready);
-  assign word_free = emit && (desc.quarter ? (emit_row_r == 2'd1) : (emit_row_r == 2'd3));
-  assign strip_done = desc.quarter ? (emit_row_r == 2'd1) :
-      (emit_row_r == 2'd3) && (emit_column_r == desc_width_m1);
-  assign block_done = strip_done && (emit_strip_r == desc.strips_minus1);
+
+  always_comb begin
+    free_count = '0;
+    strip_done = 1'b0;
+    case (desc_form)
+      FORM_ROW: begin
+        free_count = 2'(emit);
+        strip_done = 1'b1;
+      end
+      FORM_COLUMN: begin
+        free_count = emit ? 2'd2 : 2'd0;
+        strip_done = 1'b1;
+      end
+      FORM_SUB: begin
+        free_count = (emit && emit_row_r[0]) ? 2'd2 : 2'd0;
+        strip_done = emit_row_r[0];
+      end
+      default: begin
+        free_count = 2'(emit && (desc.quarter ? (emit_row_r == 2'd1) : (emit_row_r == 2'd3)));
+        strip_done = desc.quarter ? (emit_row_r == 2'd1) :
+            (emit_row_r == 2'd3) && (emit_column_r == desc_width_m1);
+      end
+    endcase
+  end
+
+  assign block_done = strip_done && (desc_form == FORM_ROW || desc_form == FORM_COLUMN
+      || emit_strip_r == desc.strips_minus1);
   assign desc_pop = emit && block_done;
 
   assign word_index = ring_next(ring_read_r, word_offset);
   assign word = ring_r[word_index];
+  assign word_next = ring_r[ring_next(ring_read_r, 2'd1)];
   assign word_row = desc.quarter ? {emit_row_r[0], 1'b0} : emit_row_r;
   assign row_lower = word[word_row*LANES*PIX_W+:LANES*PIX_W];
   assign row_upper = word[(32'(word_row)+1)*LANES*PIX_W+:LANES*PIX_W];
 
+  // Gather the column and subsampled beats
+  always_comb begin
+    for (int lane = 0; lane < LANES / 2; lane++) begin
+      row_column[lane] = word[(lane*LANES+LANES-1)*PIX_W+:PIX_W];
+      row_column[LANES/2+lane] = word_next[(lane*LANES+LANES-1)*PIX_W+:PIX_W];
+      row_sub[lane] = word[(32'(emit_row_r[0])*2*LANES+2*lane)*PIX_W+:PIX_W];
+      row_sub[LANES/2+lane] = word_next[(32'(emit_row_r[0])*2*LANES+2*lane)*PIX_W+:PIX_W];
+    end
+  end
+
   always_comb begin
     samples = row_lower;
-    if (desc.quarter) begin
-      if (desc.half) begin
-        samples = {row_upper[7:4], row_lower[7:4]};
-      end else begin
-        samples = {row_upper[3:0], row_lower[3:0]};
+    case (desc_form)
+      FORM_ROW: samples = word[3*LANES*PIX_W+:LANES*PIX_W];
+      FORM_COLUMN: samples = row_column;
+      FORM_SUB: samples = row_sub;
+      default: begin
+        if (desc.quarter) begin
+          if (desc.half) begin
+            samples = {row_upper[7:4], row_lower[7:4]};
+          end else begin
+            samples = {row_upper[3:0], row_lower[3:0]};
+          end
+        end
       end
-    end
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -292,6 +342,8 @@ module gve_fetch_src_port
         emit_strip_r  <= emit_strip_r + 1'b1;
         emit_row_r    <= '0;
         emit_column_r <= '0;
+      end else if (desc_form == FORM_SUB) begin
+        emit_row_r <= 2'd1;
       end else if (!desc.quarter && emit_column_r != desc_width_m1) begin
         emit_column_r <= emit_column_r + 1'b1;
       end else begin

@@ -24,6 +24,7 @@ module gve_fetch_walk
     input  logic             i_src_release,
     output logic      [ 1:0] o_slot_valid,
     output ctu_key_t         o_slot_key   [2],
+    output ctu_tag_t         o_slot_tag   [2],
     output ctu_key_t         o_release_key
 );
 
@@ -423,8 +424,9 @@ module gve_fetch_walk
   assign o_release_key.addr = slot_tag_r[release_ptr_r].addr;
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot_key
-    assign o_slot_key[slot].job  = slot_tag_r[slot].job;
+    assign o_slot_key[slot].job = slot_tag_r[slot].job;
     assign o_slot_key[slot].addr = slot_tag_r[slot].addr;
+    assign o_slot_tag[slot] = slot_tag_r[slot];
   end
 
   // Assertions

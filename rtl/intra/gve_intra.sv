@@ -7,10 +7,7 @@ module gve_intra
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
-    // Only the pre-selection core would read the job table
-    /* verilator lint_off UNUSEDSIGNAL */
     input gve_job_pkg::job_desc_t i_job_table[gve_job_pkg::QUEUE_DEPTH],
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [gve_job_pkg::QUEUE_DEPTH-1:0] i_job_valid,
     input logic i_job_push,
     input rdo_job_t i_job,
@@ -39,11 +36,15 @@ module gve_intra
     output logic o_pred_inv_valid,
     output row_beat_t o_pred_inv,
     input logic i_pred_inv_ready,
+    input logic i_pre_ctu_valid,
+    input ctu_tag_t i_pre_ctu,
+    output logic o_pre_ctu_ready,
+    output logic o_pre_done,
     input logic i_src_pre_valid,
     input row_beat_t i_src_pre,
     output logic o_src_pre_ready,
     output logic o_src_pre_req_valid,
-    output ctu_tag_t o_src_pre_req,
+    output gve_fetch_pkg::src_pre_req_t o_src_pre_req,
     input logic i_src_pre_req_ready,
     output logic o_presel_valid,
     output presel_t o_presel,
@@ -73,6 +74,8 @@ module gve_intra
   ref_beat_t [CORES-1:0] ref_in;
   logic [CORES-1:0] ref_in_ready;
   logic unused_inputs;
+  logic presel_result_valid;
+  gve_intra_pkg::presel_result_t presel_result;
 
   // Every job goes to both cores so that each keeps the pipe order
   assign o_job_ready = &fifo_ready;
@@ -143,18 +146,36 @@ module gve_intra
     );
   end
 
-  // Pre-selection core not present: its ports are held idle
-  assign o_ref_pre_req_valid = 1'b0;
-  assign o_ref_pre_req = '0;
-  assign o_ref_pre_ready = 1'b0;
-  assign o_src_pre_ready = 1'b0;
-  assign o_src_pre_req_valid = 1'b0;
-  assign o_src_pre_req = '0;
-  assign o_presel_valid = 1'b0;
-  assign o_presel = '0;
-  assign unused_inputs = ^{i_job_valid, i_ref_pre_req_ready, i_ref_pre_valid,
-                           i_ref_pre, i_src_pre_valid, i_src_pre, i_src_pre_req_ready,
-                           i_presel_ready, fifo_count};
+  // Pre-selection core
+  gve_intra_presel u_presel (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_job_table    (i_job_table),
+      .i_ctu_valid    (i_pre_ctu_valid),
+      .i_ctu          (i_pre_ctu),
+      .o_ctu_ready    (o_pre_ctu_ready),
+      .o_ctu_done     (o_pre_done),
+      .o_src_req_valid(o_src_pre_req_valid),
+      .o_src_req      (o_src_pre_req),
+      .i_src_req_ready(i_src_pre_req_ready),
+      .i_src_valid    (i_src_pre_valid),
+      .i_src          (i_src_pre),
+      .o_src_ready    (o_src_pre_ready),
+      .o_ref_req_valid(o_ref_pre_req_valid),
+      .o_ref_req      (o_ref_pre_req),
+      .i_ref_req_ready(i_ref_pre_req_ready),
+      .i_ref_valid    (i_ref_pre_valid),
+      .i_ref          (i_ref_pre),
+      .o_ref_ready    (o_ref_pre_ready),
+      .o_presel_valid (o_presel_valid),
+      .o_presel       (o_presel),
+      .i_presel_ready (i_presel_ready),
+      .o_result_valid (presel_result_valid),
+      .o_result       (presel_result)
+  );
+
+  assign unused_inputs = ^{i_job_valid, fifo_count, presel_result_valid, presel_result};
 
   // Assertions
 `ifndef SYNTHESIS

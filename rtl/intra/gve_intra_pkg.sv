@@ -92,6 +92,101 @@ package gve_intra_pkg;
     endcase
   endfunction
 
+  // Pre-selection
+  localparam int unsigned PRESEL_COST_W = 24;
+  localparam int unsigned PRESEL_CU_W = 5;
+  localparam int unsigned PRESEL_CU_16 = 16;
+  localparam int unsigned PRESEL_CU_32 = 20;
+  localparam int unsigned PRESEL_CU_COPY = 21;
+  localparam int unsigned PRESEL_KEEP = 3;
+  localparam int unsigned PRESEL_LIST = 6;
+  localparam int unsigned PRESEL_ROUND1 = 11;
+  localparam int unsigned LAMBDA_S_W = 11;
+
+  typedef logic [PRESEL_COST_W-1:0] presel_cost_t;
+  typedef logic [PRESEL_CU_W-1:0] presel_cu_t;
+
+  // Beat issued into the pre-selection prediction pipe. A 16x16 mode and a
+  // subsampled 32x32 mode are sent as four 8x8 blocks in raster order.
+  typedef struct packed {
+    logic        slot;
+    intra_mode_t mode;
+    cu_size_e    size;
+    logic [1:0]  block;
+    logic [2:0]  row;
+    logic        mode_last;
+    logic        cu_last;
+    presel_cu_t  cu;
+  } presel_beat_t;
+
+  typedef struct packed {
+    logic         slot;
+    intra_mode_t  mode;
+    presel_cu_t   cu;
+    logic         cu_last;
+    presel_cost_t cost;
+  } presel_result_t;
+
+  // SATD lambda per QP, round(16 * sqrt(0.57 * 2^((QP - 12) / 3)))
+  function automatic logic [LAMBDA_S_W-1:0] lambda_s(input qp_t qp);
+    case (qp)
+      6'd0, 6'd1: return 11'd3;
+      6'd2, 6'd3: return 11'd4;
+      6'd4, 6'd5: return 11'd5;
+      6'd6: return 11'd6;
+      6'd7: return 11'd7;
+      6'd8: return 11'd8;
+      6'd9: return 11'd9;
+      6'd10: return 11'd10;
+      6'd11: return 11'd11;
+      6'd12: return 11'd12;
+      6'd13: return 11'd14;
+      6'd14: return 11'd15;
+      6'd15: return 11'd17;
+      6'd16: return 11'd19;
+      6'd17: return 11'd22;
+      6'd18: return 11'd24;
+      6'd19: return 11'd27;
+      6'd20: return 11'd30;
+      6'd21: return 11'd34;
+      6'd22: return 11'd38;
+      6'd23: return 11'd43;
+      6'd24: return 11'd48;
+      6'd25: return 11'd54;
+      6'd26: return 11'd61;
+      6'd27: return 11'd68;
+      6'd28: return 11'd77;
+      6'd29: return 11'd86;
+      6'd30: return 11'd97;
+      6'd31: return 11'd108;
+      6'd32: return 11'd122;
+      6'd33: return 11'd137;
+      6'd34: return 11'd153;
+      6'd35: return 11'd172;
+      6'd36: return 11'd193;
+      6'd37: return 11'd217;
+      6'd38: return 11'd244;
+      6'd39: return 11'd273;
+      6'd40: return 11'd307;
+      6'd41: return 11'd344;
+      6'd42: return 11'd387;
+      6'd43: return 11'd434;
+      6'd44: return 11'd487;
+      6'd45: return 11'd547;
+      6'd46: return 11'd614;
+      6'd47: return 11'd689;
+      6'd48: return 11'd773;
+      6'd49: return 11'd868;
+      6'd50: return 11'd974;
+      default: return 11'd1093;
+    endcase
+  endfunction
+
+  // Z-order index of the 8x8 block at (bx, by) in a CTU
+  function automatic logic [ZIDX_W-1:0] zorder(input logic [1:0] bx, input logic [1:0] by);
+    return {by[1], bx[1], by[0], bx[0]};
+  endfunction
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

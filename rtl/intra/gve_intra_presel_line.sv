@@ -1,0 +1,229 @@
+// Pre-selection reference line
+
+module gve_intra_presel_line
+  import gve_pkg::*;
+  import gve_intra_pkg::*;
+#(
+    parameter int unsigned SIDE = 64
+) (
+    input  logic                     i_clk,
+    input  logic                     i_start,
+    input  logic      [         2:0] i_log2_size,
+    input  logic      [  SIDE/8-1:0] i_left_avail,
+    input  logic      [  SIDE/8-1:0] i_top_avail,
+    input  logic                     i_corner_avail,
+    input  logic                     i_left_saved,
+    input  pix_t      [CTU_SIZE-1:0] i_saved_column,
+    input  logic      [         1:0] i_saved_block,
+    input  logic                     i_corner_set,
+    input  pix_t                     i_corner_value,
+    input  logic                     i_write_valid,
+    input  ref_side_e                i_write_side,
+    input  logic      [         2:0] i_write_chunk,
+    input  pix_row_t                 i_write_samples,
+    input  logic                     i_write_avail_valid,
+    input  logic                     i_write_avail,
+    input  logic                     i_substitute,
+    input  logic                     i_filter,
+    output pix_t      [    SIDE-1:0] o_left,
+    output pix_t      [    SIDE-1:0] o_top,
+    output pix_t                     o_corner,
+    output pix_t      [    SIDE-1:0] o_filt_left,
+    output pix_t      [    SIDE-1:0] o_filt_top,
+    output pix_t                     o_filt_corner,
+    output pix_t                     o_dc
+);
+
+  localparam int unsigned CHUNKS = SIDE / 8;
+  localparam int unsigned CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam int unsigned MISSING_FILL = 128;
+  localparam int unsigned SUM_W = 15;
+
+  pix_t [SIDE-1:0] left_r;
+  pix_t [SIDE-1:0] top_r;
+  pix_t corner_r;
+  pix_t [SIDE-1:0] filt_left_r;
+  pix_t [SIDE-1:0] filt_top_r;
+  pix_t filt_corner_r;
+  pix_t dc_r;
+  logic [CHUNKS-1:0] left_avail_r;
+  logic [CHUNKS-1:0] top_avail_r;
+  logic corner_avail_r;
+  logic [2:0] log2_size_r;
+  logic [CHUNK_IDX_W-1:0] write_chunk;
+
+  assign write_chunk = i_write_chunk[CHUNK_IDX_W-1:0];
+
+  pix_t [SIDE-1:0] subst_left;
+  pix_t [SIDE-1:0] subst_top;
+  pix_t subst_corner;
+  pix_t [SIDE-1:0] filt_left;
+  pix_t [SIDE-1:0] filt_top;
+  pix_t filt_corner;
+  pix_t dc;
+
+  // Substitute whole chunks in visiting order
+  always_comb begin
+    int unsigned chunks;
+    logic found;
+    pix_t running;
+
+    chunks = 1 << (log2_size_r - 3'd2);
+    subst_left = left_r;
+    subst_top = top_r;
+    subst_corner = corner_r;
+    found = 1'b0;
+    running = pix_t'(MISSING_FILL);
+
+    for (int chunk = CHUNKS - 1; chunk >= 0; chunk--) begin
+      if (chunk < chunks && left_avail_r[chunk] && !found) begin
+        found   = 1'b1;
+        running = left_r[chunk*8+7];
+      end
+    end
+    if (corner_avail_r && !found) begin
+      found   = 1'b1;
+      running = corner_r;
+    end
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      if (chunk < chunks && top_avail_r[chunk] && !found) begin
+        found   = 1'b1;
+        running = top_r[chunk*8];
+      end
+    end
+
+    for (int chunk = CHUNKS - 1; chunk >= 0; chunk--) begin
+      if (chunk < chunks) begin
+        if (left_avail_r[chunk]) begin
+          running = left_r[chunk*8];
+        end else begin
+          for (int lane = 0; lane < 8; lane++) begin
+            subst_left[chunk*8+lane] = running;
+          end
+        end
+      end
+    end
+    if (corner_avail_r) begin
+      running = corner_r;
+    end else begin
+      subst_corner = running;
+    end
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      if (chunk < chunks) begin
+        if (top_avail_r[chunk]) begin
+          running = top_r[chunk*8+7];
+        end else begin
+          for (int lane = 0; lane < 8; lane++) begin
+            subst_top[chunk*8+lane] = running;
+          end
+        end
+      end
+    end
+  end
+
+  // Smooth with [1 2 1], keeping the two end samples
+  always_comb begin
+    int unsigned last;
+    logic [PIX_W+1:0] sum;
+    logic [SUM_W-1:0] dc_sum;
+
+    last = (1 << (log2_size_r + 3'd1)) - 1;
+    for (int index = 0; index < SIDE; index++) begin
+      if (index + 1 < SIDE && index < last) begin
+        sum = (PIX_W + 2)'(index == 0 ? corner_r : left_r[index-1]) + {1'b0, left_r[index], 1'b0}
+            + (PIX_W + 2)'(left_r[index+1]) + (PIX_W + 2)'(2);
+        filt_left[index] = PIX_W'(sum >> 2);
+        sum = (PIX_W + 2)'(index == 0 ? corner_r : top_r[index-1]) + {1'b0, top_r[index], 1'b0}
+            + (PIX_W + 2)'(top_r[index+1]) + (PIX_W + 2)'(2);
+        filt_top[index] = PIX_W'(sum >> 2);
+      end else begin
+        filt_left[index] = left_r[index];
+        filt_top[index]  = top_r[index];
+      end
+    end
+    sum = (PIX_W + 2)'(left_r[0]) + {1'b0, corner_r, 1'b0} + (PIX_W + 2)'(top_r[0])
+        + (PIX_W + 2)'(2);
+    filt_corner = PIX_W'(sum >> 2);
+
+    dc_sum = SUM_W'(1 << log2_size_r);
+    for (int index = 0; index < SIDE / 2; index++) begin
+      if (index < (1 << log2_size_r)) begin
+        dc_sum = dc_sum + SUM_W'(left_r[index]) + SUM_W'(top_r[index]);
+      end
+    end
+    dc = PIX_W'(dc_sum >> (log2_size_r + 3'd1));
+  end
+
+  // Load, substitute and smooth
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      log2_size_r <= i_log2_size;
+      left_avail_r <= i_left_avail;
+      top_avail_r <= i_top_avail;
+      corner_avail_r <= i_corner_avail;
+      if (i_left_saved) begin
+        for (int index = 0; index < SIDE; index++) begin
+          if (32'(i_saved_block) * 8 + index < CTU_SIZE) begin
+            left_r[index] <= i_saved_column[32'(i_saved_block)*8+index];
+          end
+        end
+      end
+      if (i_corner_set) begin
+        corner_r <= i_corner_value;
+      end
+    end else if (i_write_valid) begin
+      case (i_write_side)
+        SEL_LEFT: begin
+          for (int lane = 0; lane < 8; lane++) begin
+            left_r[{write_chunk, 3'(lane)}] <= i_write_samples[lane];
+          end
+          if (i_write_avail_valid) begin
+            left_avail_r[write_chunk] <= i_write_avail;
+          end
+        end
+        SEL_TOP: begin
+          for (int lane = 0; lane < 8; lane++) begin
+            top_r[{write_chunk, 3'(lane)}] <= i_write_samples[lane];
+          end
+          if (i_write_avail_valid) begin
+            top_avail_r[write_chunk] <= i_write_avail;
+          end
+        end
+        default: begin
+          corner_r <= i_write_samples[0];
+          if (i_write_avail_valid) begin
+            corner_avail_r <= i_write_avail;
+          end
+        end
+      endcase
+    end else if (i_substitute) begin
+      left_r   <= subst_left;
+      top_r    <= subst_top;
+      corner_r <= subst_corner;
+    end else if (i_filter) begin
+      filt_left_r <= filt_left;
+      filt_top_r <= filt_top;
+      filt_corner_r <= filt_corner;
+      dc_r <= dc;
+    end
+  end
+
+  assign o_left = left_r;
+  assign o_top = top_r;
+  assign o_corner = corner_r;
+  assign o_filt_left = filt_left_r;
+  assign o_filt_top = filt_top_r;
+  assign o_filt_corner = filt_corner_r;
+  assign o_dc = dc_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) i_start |-> i_log2_size >= 3'd3
+      && (1 << (i_log2_size - 3'd2)) <= CHUNKS)
+  else $error("gve_intra_presel_line: block too large for this line");
+
+  assert property (@(posedge i_clk) i_write_valid |-> (32'(i_write_chunk) < CHUNKS))
+  else $error("gve_intra_presel_line: chunk outside the line");
+`endif
+
+endmodule
