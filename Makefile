@@ -41,7 +41,7 @@ common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
 MODEL_TESTS := model xfm_scipy_check
-HARD_UNIT_TESTS := unit_xfm unit_inv unit_cabac unit_cabac_ff_carry
+HARD_UNIT_TESTS := unit_xfm unit_inv unit_cabac unit_cabac_ff_carry unit_presel
 TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write
 TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)
@@ -106,12 +106,14 @@ $(addprefix test-,$(TOP_TESTS)): test-%:
 include dv/unit/xfm/xfm.mk
 include dv/unit/inv/inv.mk
 include dv/unit/cabac/cabac.mk
+include dv/unit/presel/presel.mk
 
-.PHONY: test-unit_xfm test-unit_inv test-unit_cabac test-unit_cabac_ff_carry
+.PHONY: test-unit_xfm test-unit_inv test-unit_cabac test-unit_cabac_ff_carry test-unit_presel
 test-unit_xfm: unit-xfm
 test-unit_inv: unit-inv
 test-unit_cabac: unit-cabac
 test-unit_cabac_ff_carry: unit-cabac-ff-carry
+test-unit_presel: unit-presel
 
 # Check the Verible formatting without changing files
 format-check:

@@ -1,0 +1,657 @@
+// Pre-selection core testbench
+
+module tb_gve_intra_presel;
+  import gve_pkg::*;
+  import gve_nbr_pkg::*;
+  import gve_intra_pkg::*;
+  import gve_fetch_pkg::*;
+
+  import "DPI-C" function void tb_presel_picture(
+    input int w,
+    input int h,
+    input int first_ctu
+  );
+  import "DPI-C" function void tb_presel_set(
+    input int plane,
+    input int x,
+    input int y,
+    input int value
+  );
+  import "DPI-C" function void tb_presel_predict(
+    input  int x0,
+    input  int y0,
+    input  int n,
+    input  int mode,
+    input  int ctu_y,
+    output int pred [1024]
+  );
+  import "DPI-C" function void tb_presel_line(
+    input  int x0,
+    input  int y0,
+    input  int n,
+    input  int ctu_y,
+    output int line [129]
+  );
+  import "DPI-C" function int tb_presel_satd8(input int diff[64]);
+  import "DPI-C" function int tb_presel_lambda_s(input int qp);
+
+  localparam int MAX_W = 128;
+  localparam int MAX_H = 128;
+  localparam int CU_TOTAL = 21;
+  localparam int TIMEOUT = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // Design under test
+  gve_job_pkg::job_desc_t job_table[gve_job_pkg::QUEUE_DEPTH];
+  logic ctu_valid;
+  ctu_tag_t ctu;
+  logic ctu_ready;
+  logic ctu_done;
+  logic src_req_valid;
+  src_pre_req_t src_req;
+  logic src_req_ready;
+  logic src_valid;
+  row_beat_t src;
+  logic src_ready;
+  logic ref_req_valid;
+  ref_req_t ref_req;
+  logic ref_req_ready;
+  logic ref_valid;
+  ref_beat_t ref_beat;
+  logic ref_ready;
+  logic presel_valid;
+  presel_t presel;
+  logic presel_ready;
+  logic result_valid;
+  presel_result_t result;
+
+  gve_intra_presel dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_flush        (1'b0),
+      .i_job_table    (job_table),
+      .i_ctu_valid    (ctu_valid),
+      .i_ctu          (ctu),
+      .o_ctu_ready    (ctu_ready),
+      .o_ctu_done     (ctu_done),
+      .o_src_req_valid(src_req_valid),
+      .o_src_req      (src_req),
+      .i_src_req_ready(src_req_ready),
+      .i_src_valid    (src_valid),
+      .i_src          (src),
+      .o_src_ready    (src_ready),
+      .o_ref_req_valid(ref_req_valid),
+      .o_ref_req      (ref_req),
+      .i_ref_req_ready(ref_req_ready),
+      .i_ref_valid    (ref_valid),
+      .i_ref          (ref_beat),
+      .o_ref_ready    (ref_ready),
+      .o_presel_valid (presel_valid),
+      .o_presel       (presel),
+      .i_presel_ready (presel_ready),
+      .o_result_valid (result_valid),
+      .o_result       (result)
+  );
+
+  // Picture and test state
+  int width;
+  int height;
+  int first_ctu;
+  int qp;
+  int width_ctus;
+  int stall;
+  int source_plane[MAX_H][MAX_W];
+  int recon_plane[MAX_H][MAX_W];
+  int errors = 0;
+  int checked_results = 0;
+  int checked_ctus = 0;
+
+  // Expected costs of every mode of every CU of the CTU under test
+  longint expect_cost[CU_TOTAL][35];
+  bit expect_eval[CU_TOTAL][35];
+  bit present[CU_TOTAL];
+  int seen[CU_TOTAL];
+  int expect_count[CU_TOTAL];
+  int keep_mode[CU_TOTAL][3];
+  int cur_x;
+  int cur_y;
+
+  // Sylvester Hadamard SATD written from the definition
+  function automatic int satd8(input int diff[8][8]);
+    int t[8][8];
+    int sum;
+    sum = 0;
+    for (int i = 0; i < 8; i++) begin
+      for (int j = 0; j < 8; j++) begin
+        t[i][j] = 0;
+        for (int k = 0; k < 8; k++) begin
+          t[i][j] += (($countones(i & k) % 2) != 0 ? -1 : 1) * diff[k][j];
+        end
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      for (int j = 0; j < 8; j++) begin
+        int c;
+        c = 0;
+        for (int k = 0; k < 8; k++) begin
+          c += t[i][k] * (($countones(k & j) % 2) != 0 ? -1 : 1);
+        end
+        sum += (c < 0) ? -c : c;
+      end
+    end
+    return (sum + 2) >> 2;
+  endfunction
+
+  function automatic int lambda_formula(input int q);
+    real scale;
+    scale = 0.57 * $pow(2.0, real'(q - 12) / 3.0);
+    return int'($floor(16.0 * $sqrt(scale) + 0.5));
+  endfunction
+
+  function automatic void cu_place(input int cu, output int x0, output int y0, output int n);
+    if (cu < 16) begin
+      x0 = ((cu & 1) | (((cu >> 2) & 1) << 1)) * 8;
+      y0 = (((cu >> 1) & 1) | (((cu >> 3) & 1) << 1)) * 8;
+      n  = 8;
+    end else if (cu < 20) begin
+      x0 = ((cu - 16) % 2) * 16;
+      y0 = ((cu - 16) / 2) * 16;
+      n  = 16;
+    end else begin
+      x0 = 0;
+      y0 = 0;
+      n  = 32;
+    end
+  endfunction
+
+  // Cost of one mode from the model's prediction and the testbench SATD
+  function automatic longint mode_cost(input int cu, input int mode);
+    int x0;
+    int y0;
+    int n;
+    int step;
+    int pred[1024];
+    int diff[8][8];
+    int flat[64];
+    longint satd;
+    cu_place(cu, x0, y0, n);
+    x0 += cur_x * 32;
+    y0 += cur_y * 32;
+    tb_presel_predict(x0, y0, n, mode, cur_y * 32, pred);
+    step = (n == 32) ? 2 : 1;
+    satd = 0;
+    for (int by = 0; by < n / step; by += 8) begin
+      for (int bx = 0; bx < n / step; bx += 8) begin
+        int block;
+        for (int y = 0; y < 8; y++) begin
+          for (int x = 0; x < 8; x++) begin
+            int sx;
+            int sy;
+            sx = (bx + x) * step;
+            sy = (by + y) * step;
+            diff[y][x] = source_plane[y0+sy][x0+sx] - pred[sy*n+sx];
+            flat[y*8+x] = diff[y][x];
+          end
+        end
+        block = satd8(diff);
+        if (block != tb_presel_satd8(flat)) begin
+          $display("ERROR testbench SATD %0d differs from the model's %0d", block, tb_presel_satd8(
+                   flat));
+          errors++;
+        end
+        satd += longint'(block);
+      end
+    end
+    if (step == 2) satd *= 4;
+    return 16 * satd + longint'(lambda_formula(qp)) * ((mode < 2) ? 2 : 6);
+  endfunction
+
+  function automatic bit better(input longint cost_a, input int mode_a, input longint cost_b,
+                                input int mode_b);
+    return (cost_a < cost_b) || (cost_a == cost_b && mode_a < mode_b);
+  endfunction
+
+  function automatic void add_mode(input int cu, input int mode);
+    if (mode < 0 || mode > 34 || expect_eval[cu][mode]) return;
+    expect_eval[cu][mode] = 1'b1;
+    expect_cost[cu][mode] = mode_cost(cu, mode);
+    expect_count[cu]++;
+  endfunction
+
+  function automatic int best_angular(input int cu);
+    int best;
+    best = -1;
+    for (int mode = 2; mode <= 34; mode++) begin
+      if (expect_eval[cu][mode] && (best < 0 || better(
+              expect_cost[cu][mode], mode, expect_cost[cu][best], best
+          ))) begin
+        best = mode;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic void rank(input int cu);
+    for (int k = 0; k < 3; k++) begin
+      int best;
+      best = -1;
+      for (int mode = 0; mode <= 34; mode++) begin
+        bit taken;
+        taken = 1'b0;
+        for (int j = 0; j < k; j++) taken |= (keep_mode[cu][j] == mode);
+        if (expect_eval[cu][mode] && !taken && (best < 0 || better(
+                expect_cost[cu][mode], mode, expect_cost[cu][best], best
+            ))) begin
+          best = mode;
+        end
+      end
+      keep_mode[cu][k] = best;
+    end
+  endfunction
+
+  // Run the search of the format specification on one CTU
+  function automatic void expect_ctu(input int cx, input int cy);
+    cur_x = cx;
+    cur_y = cy;
+    for (int cu = 0; cu < CU_TOTAL; cu++) begin
+      int x0;
+      int y0;
+      int n;
+      cu_place(cu, x0, y0, n);
+      x0 += cx * 32;
+      y0 += cy * 32;
+      present[cu] = (n == 8) ? (x0 < width && y0 < height) : (x0 + n <= width && y0 + n <= height);
+      expect_count[cu] = 0;
+      seen[cu] = 0;
+      for (int mode = 0; mode < 35; mode++) expect_eval[cu][mode] = 1'b0;
+      for (int k = 0; k < 3; k++) keep_mode[cu][k] = -1;
+    end
+    for (int cu = 0; cu < 16; cu++) begin
+      int a;
+      if (!present[cu]) continue;
+      add_mode(cu, 0);
+      add_mode(cu, 1);
+      for (int mode = 2; mode <= 34; mode += 4) add_mode(cu, mode);
+      a = best_angular(cu);
+      if (a - 2 >= 2) add_mode(cu, a - 2);
+      if (a + 2 <= 34) add_mode(cu, a + 2);
+      a = best_angular(cu);
+      if (a - 1 >= 2) add_mode(cu, a - 1);
+      if (a + 1 <= 34) add_mode(cu, a + 1);
+      rank(cu);
+    end
+    for (int cu = 16; cu < 21; cu++) begin
+      if (!present[cu]) continue;
+      add_mode(cu, 0);
+      add_mode(cu, 1);
+      for (int child = 0; child < 4; child++) begin
+        add_mode(cu, (cu < 20) ? keep_mode[(cu-16)*4+child][0] : keep_mode[16+child][0]);
+      end
+      rank(cu);
+    end
+  endfunction
+
+  // Job table and picture
+  task automatic setup_picture(input int w, input int h, input int first, input int q,
+                               input int content);
+    width = w;
+    height = h;
+    first_ctu = first;
+    qp = q;
+    width_ctus = (w + 31) / 32;
+    for (int entry = 0; entry < gve_job_pkg::QUEUE_DEPTH; entry++) job_table[entry] = '0;
+    job_table[0].width = 11'(w);
+    job_table[0].height = 11'(h);
+    job_table[0].first_ctu = 11'(first);
+    job_table[0].qp = 6'(q);
+    tb_presel_picture(w, h, first);
+    for (int y = 0; y < MAX_H; y++) begin
+      for (int x = 0; x < MAX_W; x++) begin
+        int base;
+        case (content)
+          0: base = $urandom_range(0, 255);
+          1: base = (x * 3 + y * 2 + $urandom_range(0, 6)) % 256;
+          default: base = (((x / 4 + y / 3) % 2) != 0) ? 200 + $urandom_range(0, 20) : 40;
+        endcase
+        source_plane[y][x] = base;
+        recon_plane[y][x]  = (base + $urandom_range(0, 8)) % 256;
+        if (x < w && y < h) begin
+          tb_presel_set(0, x, y, source_plane[y][x]);
+          tb_presel_set(1, x, y, recon_plane[y][x]);
+        end
+      end
+    end
+  endtask
+
+  // Source port model: one request at a time, beats in request order
+  src_pre_req_t src_queue[$];
+  row_beat_t beat_queue[$];
+
+  function automatic int src_sample(input src_pre_req_t req, input int row, input int column);
+    int ctu_x;
+    int ctu_y;
+    ctu_x = int'(req.key.addr) % width_ctus;
+    ctu_y = int'(req.key.addr) / width_ctus;
+    return source_plane[ctu_y*32+row][ctu_x*32+column];
+  endfunction
+
+  task automatic expand(input src_pre_req_t req);
+    row_beat_t beat;
+    int strip;
+    int column;
+    strip  = int'(req.strip) * 4;
+    column = int'(req.column) * 8;
+    beat   = '0;
+    case (req.form)
+      FORM_RASTER: begin
+        for (int row = 0; row < 8; row++) begin
+          for (int lane = 0; lane < 8; lane++) begin
+            beat.samples[lane] = 8'(src_sample(req, strip + row, column + lane));
+          end
+          beat.last = (row == 7);
+          beat_queue.push_back(beat);
+        end
+      end
+      FORM_SUB: begin
+        for (int row = 0; row < 8; row++) begin
+          for (int lane = 0; lane < 8; lane++) begin
+            beat.samples[lane] = 8'(src_sample(req, strip + 2 * row, column + 2 * lane));
+          end
+          beat.last = (row == 7);
+          beat_queue.push_back(beat);
+        end
+      end
+      FORM_COLUMN: begin
+        for (int lane = 0; lane < 8; lane++) begin
+          beat.samples[lane] = 8'(src_sample(req, strip + lane, column + 7));
+        end
+        beat.last = 1'b1;
+        beat_queue.push_back(beat);
+      end
+      default: begin
+        for (int lane = 0; lane < 8; lane++) begin
+          beat.samples[lane] = 8'(src_sample(req, strip + 3, column + lane));
+        end
+        beat.last = 1'b1;
+        beat_queue.push_back(beat);
+      end
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      src_req_ready <= 1'b0;
+      src_valid <= 1'b0;
+      src <= '0;
+    end else begin
+      if (src_req_valid && src_req_ready) begin
+        src_queue.push_back(src_req);
+      end
+      src_req_ready <= (stall == 0) || ($urandom_range(0, 99) < 70);
+      if (src_queue.size() != 0 && beat_queue.size() < 24) begin
+        expand(src_queue.pop_front());
+      end
+      if (!src_valid || src_ready) begin
+        if (beat_queue.size() != 0 && ((stall == 0) || ($urandom_range(0, 99) < 80))) begin
+          src <= beat_queue.pop_front();
+          src_valid <= 1'b1;
+        end else begin
+          src_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Neighbour store model: the corner, then the row above
+  ref_beat_t ref_queue[$];
+
+  function automatic bit above_available(input int x, input int y);
+    int addr;
+    if (x < 0 || y < 0 || x >= width || y >= height) return 1'b0;
+    addr = (y / 32) * width_ctus + x / 32;
+    return addr >= first_ctu;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_req_ready <= 1'b0;
+      ref_valid <= 1'b0;
+      ref_beat <= '0;
+    end else begin
+      if (ref_req_valid && ref_req_ready) begin
+        int x0;
+        int y0;
+        int n;
+        ref_beat_t beat;
+        x0 = int'(ref_req.ctu.x) * 32 + int'(zidx_x(ref_req.zidx)) * 8;
+        y0 = int'(ref_req.ctu.y) * 32;
+        n = 8 << ref_req.size;
+        beat = '0;
+        beat.avail[0] = above_available(x0 - 1, y0 - 1);
+        // The store's corner at the CTU's left edge is another CTU's, which
+        // the core must replace with its saved sample
+        beat.samples[0] = (zidx_x(ref_req.zidx) == '0) ? 8'($urandom_range(0, 255)) :
+            8'(recon_plane[y0-1][x0-1]);
+        ref_queue.push_back(beat);
+        for (int chunk = 0; chunk < 2 * n / 8; chunk++) begin
+          beat = '0;
+          for (int lane = 0; lane < 8; lane++) begin
+            int x;
+            x = x0 + chunk * 8 + lane;
+            beat.avail[lane] = above_available(x, y0 - 1);
+            beat.samples[lane] = beat.avail[lane] ? 8'(recon_plane[y0-1][x]) : 8'hee;
+          end
+          beat.last = (chunk == 2 * n / 8 - 1);
+          ref_queue.push_back(beat);
+        end
+      end
+      ref_req_ready <= (stall == 0) || ($urandom_range(0, 99) < 50);
+      if (!ref_valid || ref_ready) begin
+        if (ref_queue.size() != 0) begin
+          ref_beat  <= ref_queue.pop_front();
+          ref_valid <= 1'b1;
+        end else begin
+          ref_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Check every mode result against its expected cost
+  always @(posedge clk) begin
+    if (rst_n && result_valid) begin
+      int cu;
+      int mode;
+      cu   = int'(result.cu);
+      mode = int'(result.mode);
+      if (cu >= CU_TOTAL || !present[cu] || !expect_eval[cu][mode]) begin
+        $display("ERROR CTU (%0d,%0d) CU %0d: mode %0d evaluated, not in the search", cur_x, cur_y,
+                 cu, mode);
+        errors++;
+      end else begin
+        seen[cu]++;
+        checked_results++;
+        if (longint'(result.cost) != expect_cost[cu][mode]) begin
+          $display("ERROR CTU (%0d,%0d) CU %0d mode %0d: cost %0d, expected %0d", cur_x, cur_y, cu,
+                   mode, result.cost, expect_cost[cu][mode]);
+          errors++;
+        end
+        if (result.cu_last != (seen[cu] == expect_count[cu])) begin
+          $display("ERROR CTU (%0d,%0d) CU %0d: last flag at result %0d of %0d", cur_x, cur_y, cu,
+                   seen[cu], expect_count[cu]);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Compare the kept lists of a finished CTU
+  task automatic check_presel(input int cx, input int cy);
+    for (int cu = 0; cu < CU_TOTAL; cu++) begin
+      int keep;
+      if (!present[cu]) continue;
+      keep = (cu < 16) ? 3 : 2;
+      if (seen[cu] != expect_count[cu]) begin
+        $display("ERROR CTU (%0d,%0d) CU %0d: %0d modes evaluated, expected %0d", cx, cy, cu,
+                 seen[cu], expect_count[cu]);
+        errors++;
+      end
+      for (int k = 0; k < keep; k++) begin
+        int got;
+        if (cu < 16) got = int'(presel.modes_8[cu][k]);
+        else if (cu < 20) got = int'(presel.modes_16[cu-16][k]);
+        else got = int'(presel.modes_32[k]);
+        if (got != keep_mode[cu][k]) begin
+          $display("ERROR CTU (%0d,%0d) CU %0d rank %0d: mode %0d, expected %0d", cx, cy, cu, k,
+                   got, keep_mode[cu][k]);
+          errors++;
+        end
+      end
+    end
+    checked_ctus++;
+  endtask
+
+  // Run the CTUs of one picture and measure the cycles per CTU
+  task automatic run_picture(input int w, input int h, input int first, input int q,
+                             input int content, input int stall_mode, output real mean);
+    longint start;
+    longint total;
+    int count;
+    setup_picture(w, h, first, q, content);
+    stall = stall_mode;
+    total = 0;
+    count = 0;
+    $display("presel: picture %0dx%0d, first CTU %0d, QP %0d, content %0d, stalls %0d", w, h,
+             first, q, content, stall_mode);
+    for (int addr = first; addr < width_ctus * ((h + 31) / 32); addr++) begin
+      int cx;
+      int cy;
+      int wait_cycles;
+      cx = addr % width_ctus;
+      cy = addr / width_ctus;
+      expect_ctu(cx, cy);
+      ctu = '0;
+      ctu.job = '0;
+      ctu.addr = 11'(addr);
+      ctu.x = 6'(cx);
+      ctu.y = 6'(cy);
+      ctu_valid = 1'b1;
+      @(posedge clk iff ctu_ready);
+      start = $time;
+      #0.1 ctu_valid = 1'b0;
+      wait_cycles = 0;
+      while (!(presel_valid && presel_ready)) begin
+        @(posedge clk);
+        wait_cycles++;
+        if (wait_cycles > TIMEOUT) begin
+          $display("FAIL presel: CTU %0d did not finish", addr);
+          $finish;
+        end
+      end
+      total += ($time - start) / 2;
+      count++;
+      check_presel(cx, cy);
+      @(posedge clk);
+    end
+    mean = real'(total) / real'(count);
+    $display("presel: %0d CTUs, %0.1f cycles per CTU from start to result", count, mean);
+  endtask
+
+  // Compare each substituted line with the model's
+  always @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (rst_n && dut.line_filter[slot]) begin
+        int x0;
+        int y0;
+        int n;
+        int line[129];
+        int cu;
+        cu = int'(dut.load_cu_r);
+        cu_place(cu, x0, y0, n);
+        x0 += cur_x * 32;
+        y0 += cur_y * 32;
+        tb_presel_line(x0, y0, n, cur_y * 32, line);
+        begin
+          int sum;
+          int dc;
+          sum = n;
+          for (int i = 0; i < n; i++) sum += line[2*n-1-i] + line[2*n+1+i];
+          sum = sum / (2 * n);
+          dc  = (slot == 1) ? int'(dut.u_line1.dc) : int'(dut.u_line0.dc);
+          if (sum != dc) begin
+            $display("ERROR CTU (%0d,%0d) CU %0d DC: %0d, expected %0d", cur_x, cur_y, cu, dc, sum);
+            errors++;
+          end
+        end
+        for (int i = 0; i <= 4 * n; i++) begin
+          int got;
+          if (slot == 1) begin
+            if (i < 2 * n) got = int'(dut.left1[2*n-1-i]);
+            else if (i == 2 * n) got = int'(dut.corner1);
+            else got = int'(dut.top1[i-2*n-1]);
+          end else begin
+            if (i < 2 * n) got = int'(dut.left0[2*n-1-i]);
+            else if (i == 2 * n) got = int'(dut.corner0);
+            else got = int'(dut.top0[i-2*n-1]);
+          end
+          if (got != line[i]) begin
+            $display("ERROR CTU (%0d,%0d) CU %0d line sample %0d: %0d, expected %0d", cur_x, cur_y,
+                     cu, i, got, line[i]);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    real mean;
+    real fast_mean;
+    int  seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    ctu_valid = 1'b0;
+    ctu = '0;
+    presel_ready = 1'b1;
+    stall = 0;
+    for (int entry = 0; entry < gve_job_pkg::QUEUE_DEPTH; entry++) job_table[entry] = '0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Check the SATD lambda table against the model
+    for (int q = 0; q <= 51; q++) begin
+      if (lambda_formula(
+              q
+          ) != tb_presel_lambda_s(
+              q
+          ) || lambda_s(
+              6'(q)
+          ) != 11'(lambda_formula(
+              q
+          ))) begin
+        $display("ERROR lambda at QP %0d: formula %0d, model %0d, core %0d", q, lambda_formula(q),
+                 tb_presel_lambda_s(q), lambda_s(6'(q)));
+        errors++;
+      end
+    end
+
+    // Random and structured content, partial CTUs, a slice start and stalls
+    run_picture(96, 64, 0, 22, 0, 1, mean);
+    run_picture(72, 40, 0, 32, 1, 1, mean);
+    run_picture(64, 96, 1, 37, 2, 1, mean);
+    run_picture(32, 64, 0, 27, 1, 0, mean);
+    run_picture(128, 64, 3, 30, 2, 1, mean);
+    run_picture(128, 96, 0, 27, 1, 0, fast_mean);
+
+    $display("presel: %0d mode results and %0d CTUs checked, %0d errors", checked_results,
+             checked_ctus, errors);
+    $display("presel: cycles per CTU without stalls %0.1f (budget 2880)", fast_mean);
+    if (errors == 0 && checked_ctus > 0) $display("PASS presel");
+    else $display("FAIL presel");
+    $finish;
+  end
+
+endmodule
