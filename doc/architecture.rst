@@ -222,6 +222,51 @@ If the CTU above or above-right is not final yet, pre-selection of a CTU is held
 two CTUs wide can run into this. MPMs are derived later, during decision, from neighbors that have been
 decided.
 
+``gve_fetch`` offers each filled source slot to pre-selection in fetch order and passes a CTU on to decision
+only once pre-selection has signalled that it is done with it. This is what makes a CTU unable to become
+final before its own pre-selection is over, whatever decision does with the result.
+
+The core (``gve_intra_presel``) works through a CTU in a fixed order: the 8x8 CUs in z-order, the 16x16 CUs
+in quadrant order, the 32x32 CU, and last the copy of the right source column. It has two reference lines.
+Line 0 holds the 129 references of any CU and line 1 those of an 8x8 CU, each with its smoothed copy and DC
+value, so two 8x8 CUs are in flight at a time. A line is loaded as soon as the last beat of its previous CU
+has read it, and the results of that CU may still be on their way. Modes are issued one 8x8 block at a time.
+The core stays on one CU while it has modes to issue in its current round and otherwise turns to the other
+CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order.
+
+Every source read of pre-selection is a request for one of four beat layouts, which the pre-selection read
+port of ``gve_fetch`` serves at one beat per cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Form
+     - Beats
+     - Contents
+   * - raster
+     - 8
+     - an 8x8 block, one row per beat
+   * - sub
+     - 8
+     - the even rows and even columns of a 16x16 area, one row per beat
+   * - column
+     - 1
+     - the last column of an 8-wide word column over 8 rows, top down
+   * - row
+     - 1
+     - the last row of a 4-row strip over 8 columns
+
+Left references inside the CTU are column beats and above references inside the CTU are row beats. The
+above row of a CU on the CTU's top row is requested from ``gve_nbr``, and the core replaces the corner
+sample that the store returns for a CU at the CTU's left edge with its saved corner.
+
+The flip-flop storage of pre-selection is the two reference lines with their smoothed copies (2,592 bits),
+the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
+``presel_t`` (two times 376 bits), and an 8-beat prediction queue.
+
+``make test-unit_presel`` measures the core at 2,830 cycles per CTU with a source port that never stalls.
+
 Rate estimator
 --------------
 
