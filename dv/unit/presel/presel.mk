@@ -3,7 +3,7 @@
 PRESEL_BUILD := $(BUILD)/presel
 PRESEL_SEED ?= 1
 PRESEL_MODEL_DIR := dv/model
-PRESEL_MODEL_C := $(abspath $(filter-out %/gve_cli.c %/gve_dpi.c,$(wildcard $(PRESEL_MODEL_DIR)/*.c)))
+PRESEL_MODEL_C := $(abspath $(filter-out %/gve_cli.c %/gve_dpi.c %/gve_decide.c,$(wildcard $(PRESEL_MODEL_DIR)/*.c)))
 
 PRESEL_RTL := \
 	rtl/pkg/gve_pkg.sv \

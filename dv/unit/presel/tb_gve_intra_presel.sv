@@ -34,6 +34,12 @@ module tb_gve_intra_presel;
   );
   import "DPI-C" function int tb_presel_satd8(input int diff[64]);
   import "DPI-C" function int tb_presel_lambda_s(input int qp);
+  import "DPI-C" function void tb_presel_model(
+    input  int cx,
+    input  int cy,
+    input  int qp,
+    output int modes[63]
+  );
 
   localparam int MAX_W = 128;
   localparam int MAX_H = 128;
@@ -488,11 +494,21 @@ module tb_gve_intra_presel;
     end
   end
 
-  // Compare the kept lists of a finished CTU
+  // Compare the kept lists of a finished CTU with the testbench search and
+  // with the model's own search
   task automatic check_presel(input int cx, input int cy);
+    int model_modes[63];
+    tb_presel_model(cx, cy, qp, model_modes);
     for (int cu = 0; cu < CU_TOTAL; cu++) begin
       int keep;
-      if (!present[cu]) continue;
+      if (!present[cu]) begin
+        if (model_modes[cu*3] != -1) begin
+          $display("ERROR CTU (%0d,%0d) CU %0d: the model pre-selects a CU taken as absent", cx,
+                   cy, cu);
+          errors++;
+        end
+        continue;
+      end
       keep = (cu < 16) ? 3 : 2;
       if (seen[cu] != expect_count[cu]) begin
         $display("ERROR CTU (%0d,%0d) CU %0d: %0d modes evaluated, expected %0d", cx, cy, cu,
@@ -507,6 +523,11 @@ module tb_gve_intra_presel;
         if (got != keep_mode[cu][k]) begin
           $display("ERROR CTU (%0d,%0d) CU %0d rank %0d: mode %0d, expected %0d", cx, cy, cu, k,
                    got, keep_mode[cu][k]);
+          errors++;
+        end
+        if (got != model_modes[cu*3+k]) begin
+          $display("ERROR CTU (%0d,%0d) CU %0d rank %0d: mode %0d, the model keeps %0d", cx, cy,
+                   cu, k, got, model_modes[cu*3+k]);
           errors++;
         end
       end

@@ -5,6 +5,10 @@
 
 #include "gve_model.h"
 
+/* The model keeps its pre-selection search static, so its source is included
+   here to reach it. The build leaves gve_decide.c out of the model files. */
+#include "gve_decide.c"
+
 /* The simulator may compile this file as C++, and the DPI names must keep C
    linkage either way */
 #ifdef __cplusplus
@@ -12,18 +16,26 @@ extern "C" {
 #endif
 
 static gve_geom geom;
+static gve_frame source_frame;
+static gve_frame recon_frame;
 static uint8_t *source;
 static uint8_t *recon;
 static int width;
 static int height;
+static int first;
 
 void tb_presel_picture(int w, int h, int first_ctu) {
-  free(source);
-  free(recon);
+  if (source) {
+    gve_frame_free(&source_frame);
+    gve_frame_free(&recon_frame);
+  }
   width = w;
   height = h;
-  source = (uint8_t *)calloc((size_t)w * (size_t)h, 1);
-  recon = (uint8_t *)calloc((size_t)w * (size_t)h, 1);
+  first = first_ctu;
+  gve_frame_alloc(&source_frame, w, h);
+  gve_frame_alloc(&recon_frame, w, h);
+  source = source_frame.plane[0];
+  recon = recon_frame.plane[0];
   gve_geom_set(&geom, w, h, first_ctu);
 }
 
@@ -64,6 +76,54 @@ void tb_presel_line(int x0, int y0, int n, int ctu_y, int *out) {
 int tb_presel_satd8(const int *diff) { return gve_satd8(diff, 8); }
 
 int tb_presel_lambda_s(int qp) { return gve_lambda_s(qp); }
+
+/* Kept modes of every CU of a CTU from the model's own search, three per CU
+   in the order 8x8 in z-order, 16x16, 32x32, and -1 where a CU has none */
+void tb_presel_model(int cx, int cy, int qp, int *modes) {
+  static gve_encoder encoder;
+  presel_list list8[16];
+  presel_list list16[4];
+  presel_list list32;
+  int best16[4] = {0, 0, 0, 0};
+  int x0 = cx * 32;
+  int y0 = cy * 32;
+
+  memset(&encoder, 0, sizeof(encoder));
+  encoder.job.width = width;
+  encoder.job.height = height;
+  encoder.job.first_ctu = first;
+  encoder.job.qp = qp;
+  encoder.src = &source_frame;
+  encoder.recon = &recon_frame;
+  encoder.state.geom = geom;
+  encoder.ctu_x = x0;
+  encoder.ctu_y = y0;
+  for (int i = 0; i < 21 * 3; i++) modes[i] = -1;
+
+  for (int z = 0; z < 16; z++) {
+    int bx;
+    int by;
+    zorder_position(z, &bx, &by);
+    list8[z].count = 0;
+    if (!inside(&encoder, x0 + bx * 8, y0 + by * 8)) continue;
+    presel_8(&encoder, x0 + bx * 8, y0 + by * 8, &list8[z]);
+    for (int k = 0; k < list8[z].count; k++) modes[z * 3 + k] = list8[z].mode[k];
+  }
+  for (int q = 0; q < 4; q++) {
+    int x1 = x0 + (q & 1) * 16;
+    int y1 = y0 + (q >> 1) * 16;
+    int best[4];
+    if (!(inside(&encoder, x1, y1) && gve_split_coded(&encoder.state, x1, y1, 4))) continue;
+    for (int i = 0; i < 4; i++) best[i] = list8[q * 4 + i].mode[0];
+    presel_large(&encoder, x1, y1, 4, best, &list16[q]);
+    best16[q] = list16[q].mode[0];
+    for (int k = 0; k < list16[q].count; k++) modes[(16 + q) * 3 + k] = list16[q].mode[k];
+  }
+  if (gve_split_coded(&encoder.state, x0, y0, 5)) {
+    presel_large(&encoder, x0, y0, 5, best16, &list32);
+    for (int k = 0; k < list32.count; k++) modes[20 * 3 + k] = list32.mode[k];
+  }
+}
 
 #ifdef __cplusplus
 }
