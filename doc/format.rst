@@ -735,7 +735,6 @@ it.
 Restricted decision
 ~~~~~~~~~~~~~~~~~~~
 
-The first hardware release implements a restricted decision while the full
-algorithm is brought up. Every node is split (coded or implicit), and every
-8x8 CU is intra with mode 1 (DC). This is a valid stream in the format above,
-and the reference encoder produces it when run with its restricted mode.
+The reference encoder also has a restricted mode, in which every node is split
+(coded or implicit) and every 8x8 CU is intra with mode 1 (DC). Its stream is
+valid in the format above. The hardware runs the full decision only.

@@ -269,9 +269,9 @@ effect).
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x0000_0100
-     - Interface version, major 1 (bits 15:8), minor 0 (bits 7:0). Version
-       1.0 runs the restricted decision of the format specification.
+     - 0x0000_0101
+     - Interface version, major 1 (bits 15:8), minor 1 (bits 7:0). Version
+       1.1 runs the full intra decision of the format specification.
    * - 0x008
      - ``CTRL``
      - RW, WO

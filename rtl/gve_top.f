@@ -55,7 +55,6 @@ rtl/dec/gve_dec_cost.sv
 rtl/dec/gve_dec_slots.sv
 rtl/dec/gve_dec_record.sv
 rtl/dec/gve_dec_sfifo.sv
-rtl/dec/gve_dec_sched.sv
 rtl/dec/gve_dec_mpm.sv
 rtl/dec/gve_dec_issue.sv
 rtl/dec/gve_dec_choice.sv

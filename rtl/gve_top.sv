@@ -9,9 +9,7 @@ module gve_top
   import gve_rate_pkg::bank_op_t;
   import gve_nbr_pkg::ref_req_t;
   import gve_nbr_pkg::ref_beat_t;
-#(
-    parameter bit FULL_DECISION = 1'b0
-) (
+(
     input  logic        i_clk,
     input  logic        i_rst_n,
     // APB4
@@ -500,9 +498,7 @@ module gve_top
   );
 
   // Decision controller
-  gve_dec #(
-      .FULL_DECISION(FULL_DECISION)
-  ) u_dec (
+  gve_dec u_dec (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (flush),

@@ -41,7 +41,7 @@ class gve_tb_env;
   int unsigned records_seen;
   int unsigned next_tag;
   int first_push_cycle = -1;
-  int decision = DECISION_RESTRICTED;
+  int decision = DECISION_FULL;
   int inter_candidates = 2;
 
   function new(string name, int index, virtual gve_tb_apb_if apb_vif, virtual gve_tb_axi_if axi_vif,

@@ -141,7 +141,6 @@ module gve_tb_top;
   task automatic test_intra_dc8();
     gve_tb_env env = envs[0];
     string all_clips[$] = {clips, "flat"};
-    env.decision = DECISION_RESTRICTED;
     env.configure();
     foreach (qps[q]) begin
       foreach (widths[s]) begin
@@ -365,7 +364,7 @@ module gve_tb_top;
     gve_tb_env env = envs[0];
     env.configure(32'h1000);
     env.ring_mode = RING_HOLD;
-    env.hold_until = gve_tb_cycle() + 60000;
+    env.hold_until = gve_tb_cycle() + 120000;
     env.ring_mode_after_hold = RING_THROTTLED;
     env.throttle_bytes = 512;
     env.throttle_cycles = 800;

@@ -5,9 +5,7 @@ module gve_dec
   import gve_job_pkg::job_desc_t;
   import gve_rate_pkg::bank_op_t;
   import gve_dec_pkg::*;
-#(
-    parameter bit FULL_DECISION = 1'b0
-) (
+(
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_flush,
@@ -89,108 +87,54 @@ module gve_dec
   logic region_valid;
   region_op_e region_op;
 
-  if (FULL_DECISION) begin : g_full
-    gve_dec_tree u_tree (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_flush           (i_flush),
-        .i_job_table       (i_job_table),
-        .i_ctu_valid       (i_ctu_valid),
-        .o_ctu_ready       (o_ctu_ready),
-        .i_ctu             (i_ctu),
-        .o_src_release     (o_src_release),
-        .i_presel_valid    (i_presel_valid),
-        .o_presel_ready    (o_presel_ready),
-        .i_presel          (i_presel),
-        .o_job_push        (o_job_push),
-        .o_job             (o_job),
-        .i_job_ready       (job_ready),
-        .o_bank_valid      (o_bank_valid),
-        .o_bank_op         (o_bank_op),
-        .i_bank_ready      (i_bank_ready),
-        .o_info_valid      (info_valid),
-        .i_info_ready      (info_ready),
-        .o_info            (info),
-        .o_info_tag        (info_tag),
-        .o_clear_valid     (clear_valid),
-        .o_clear_slot      (clear_slot),
-        .i_dist_valid      (i_dist_valid),
-        .o_dist_ready      (o_dist_ready),
-        .i_dist            (i_dist),
-        .i_rate_valid      (i_rate_valid),
-        .o_rate_ready      (o_rate_ready),
-        .i_rate            (i_rate),
-        .o_query_valid     (o_query_valid),
-        .i_query_ready     (i_query_ready),
-        .o_query           (o_query),
-        .i_info_nbr_valid  (i_info_valid),
-        .o_info_nbr_ready  (o_info_ready),
-        .i_info_nbr        (i_info),
-        .o_commit_valid    (o_commit_valid),
-        .i_commit_ready    (i_commit_ready),
-        .o_commit          (o_commit),
-        .o_record_valid    (record_valid),
-        .i_record_ready    (record_ready),
-        .o_record          (record),
-        .i_record_done     (record_done),
-        .i_record_done_slot(record_done_slot),
-        .i_record_idle     (record_idle),
-        .o_region_valid    (region_valid),
-        .o_region_op       (region_op)
-    );
-  end else begin : g_restricted
-    // The restricted decision takes no pre-selection, so it is drained
-    assign o_presel_ready = 1'b1;
-
-    logic unused_presel;
-    assign unused_presel = ^{i_presel_valid, i_presel};
-
-    gve_dec_sched u_sched (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_flush           (i_flush),
-        .i_job_table       (i_job_table),
-        .i_ctu_valid       (i_ctu_valid),
-        .o_ctu_ready       (o_ctu_ready),
-        .i_ctu             (i_ctu),
-        .o_src_release     (o_src_release),
-        .o_job_push        (o_job_push),
-        .o_job             (o_job),
-        .i_job_ready       (job_ready),
-        .o_bank_valid      (o_bank_valid),
-        .o_bank_op         (o_bank_op),
-        .i_bank_ready      (i_bank_ready),
-        .o_info_valid      (info_valid),
-        .i_info_ready      (info_ready),
-        .o_info            (info),
-        .o_info_tag        (info_tag),
-        .o_clear_valid     (clear_valid),
-        .o_clear_slot      (clear_slot),
-        .i_dist_valid      (i_dist_valid),
-        .o_dist_ready      (o_dist_ready),
-        .i_dist            (i_dist),
-        .i_rate_valid      (i_rate_valid),
-        .o_rate_ready      (o_rate_ready),
-        .i_rate            (i_rate),
-        .o_query_valid     (o_query_valid),
-        .i_query_ready     (i_query_ready),
-        .o_query           (o_query),
-        .i_info_nbr_valid  (i_info_valid),
-        .o_info_nbr_ready  (o_info_ready),
-        .i_info_nbr        (i_info),
-        .o_commit_valid    (o_commit_valid),
-        .i_commit_ready    (i_commit_ready),
-        .o_commit          (o_commit),
-        .o_record_valid    (record_valid),
-        .i_record_ready    (record_ready),
-        .o_record          (record),
-        .i_record_done     (record_done),
-        .i_record_done_slot(record_done_slot),
-        .i_record_idle     (record_idle),
-        .o_region_valid    (region_valid),
-        .o_region_op       (region_op)
-    );
-  end
+  gve_dec_tree u_tree (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_job_table       (i_job_table),
+      .i_ctu_valid       (i_ctu_valid),
+      .o_ctu_ready       (o_ctu_ready),
+      .i_ctu             (i_ctu),
+      .o_src_release     (o_src_release),
+      .i_presel_valid    (i_presel_valid),
+      .o_presel_ready    (o_presel_ready),
+      .i_presel          (i_presel),
+      .o_job_push        (o_job_push),
+      .o_job             (o_job),
+      .i_job_ready       (job_ready),
+      .o_bank_valid      (o_bank_valid),
+      .o_bank_op         (o_bank_op),
+      .i_bank_ready      (i_bank_ready),
+      .o_info_valid      (info_valid),
+      .i_info_ready      (info_ready),
+      .o_info            (info),
+      .o_info_tag        (info_tag),
+      .o_clear_valid     (clear_valid),
+      .o_clear_slot      (clear_slot),
+      .i_dist_valid      (i_dist_valid),
+      .o_dist_ready      (o_dist_ready),
+      .i_dist            (i_dist),
+      .i_rate_valid      (i_rate_valid),
+      .o_rate_ready      (o_rate_ready),
+      .i_rate            (i_rate),
+      .o_query_valid     (o_query_valid),
+      .i_query_ready     (i_query_ready),
+      .o_query           (o_query),
+      .i_info_nbr_valid  (i_info_valid),
+      .o_info_nbr_ready  (o_info_ready),
+      .i_info_nbr        (i_info),
+      .o_commit_valid    (o_commit_valid),
+      .i_commit_ready    (i_commit_ready),
+      .o_commit          (o_commit),
+      .o_record_valid    (record_valid),
+      .i_record_ready    (record_ready),
+      .o_record          (record),
+      .i_record_done     (record_done),
+      .i_record_done_slot(record_done_slot),
+      .i_record_idle     (record_idle),
+      .o_region_valid    (region_valid),
+      .o_region_op       (region_op)
+  );
 
   // Level slots
   logic [SLOTS-1:0] luma_done;

@@ -57,14 +57,6 @@ package gve_dec_pkg;
     logic              chroma;
   } job_info_t;
 
-  // Decided CU state inside the CTU, per 8x8 block
-  typedef struct packed {
-    logic [1:0]  depth;
-    logic        intra;
-    intra_mode_t mode;
-    mv_t         mv;
-  } block_state_t;
-
   // Intra mode syntax of a candidate
   typedef struct packed {
     logic       flag;

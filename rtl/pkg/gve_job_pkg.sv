@@ -47,7 +47,7 @@ package gve_job_pkg;
 
   // Identification values
   localparam logic [REG_WIDTH-1:0] ID_VALUE = 32'h4756_4543;
-  localparam logic [REG_WIDTH-1:0] VERSION_VALUE = 32'h0000_0100;
+  localparam logic [REG_WIDTH-1:0] VERSION_VALUE = 32'h0000_0101;
 
   // Register offsets
   typedef logic [APB_ADDR_WIDTH-1:0] reg_offset_t;

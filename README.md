@@ -37,10 +37,11 @@ memory. The bitstream format is the project's own and is given in the format spe
 - Eight-entry job queue. An entry stays allocated until its job's completion record is written, and every
   CTU carries its job index through the pipeline, so jobs with different parameters follow each other
   without a gap.
-- The restricted decision of the format specification: every CU is 8x8 intra DC, coded through the full
-  residual syntax. The bitstream equals the reference encoder's byte for byte, and the C decoder rebuilds
-  exactly the reconstruction that the block writes to memory, on ffmpeg clips with partial CTUs at the
-  right and bottom edges.
+- The full intra decision of the format specification: three pre-selected intra candidates per 8x8 CU and
+  two per 16x16 and 32x32 CU, the bottom-up split comparison with regeneration of a 16x16 or 32x32 winner,
+  and CTU, quadrant and working context banks. The bitstream equals the reference encoder's byte for byte,
+  and the C decoder rebuilds exactly the reconstruction that the block writes to memory, on ffmpeg clips
+  with partial CTUs at the right and bottom edges.
 - Transform and inverse transform for 4 to 32 points at 8 samples per cycle, with skewed eight-bank
   transposes and flip-flop ping-pong buffers for 8x8 and smaller blocks.
 - Arithmetic coder with one context bin and four bypass bins per cycle, and carry resolution through a
@@ -50,7 +51,7 @@ memory. The bitstream format is the project's own and is given in the format spe
 - Abort and AXI error handling: one completion record per pushed job, with the failing job's status,
   `ABORTED` for the other jobs in flight and `DISCARDED` for queued jobs, and the failing burst's address
   in `ERR_ADDR`.
-- Intra prediction cores for all 35 modes and every block size. The restricted decision uses only DC at 8x8.
+- Intra prediction cores for all 35 modes and every block size, and the pre-selection core.
 
 ## Running the checks
 
@@ -80,8 +81,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU, full decision, QP 22 to 37, no memory stalls | at most 5,200 | not measured, no test runs the full decision before the pre-selection core exists | none yet |
-| Cycles per CTU, restricted decision, QP 22 to 37, 908 CTUs of 64x64 to 200x120 clips | none | 3,013 | `make test-top_intra_dc8` |
+| Cycles per CTU, full decision, QP 22 to 37, 908 CTUs of 64x64 to 200x120 clips | at most 5,200 | 5,657, missed | `make test-top_intra_dc8` |
 | Sustained coder rate | 1 context bin per cycle | 1.000 | `make test-unit_cabac` |
 | Back-to-back 8x8 forward transforms | 16 cycles each | 15.83 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8 inverse transforms | 16 cycles each | 16.00 cycles | `make test-unit_inv` |
@@ -89,28 +89,21 @@ YUV files, so you can reproduce a test result outside the simulator.
 | SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, see below | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 70,211 um2, 488,530 cells, 60,086 flip-flops | `make synth` |
 
-The restricted-decision figure was measured with the testbench's default memory timing. It is not the
-target's figure, which needs the full decision.
-
-The synthesis figures are for the restricted decision. Because `gve_dec` then issues only 8x8 jobs,
+The synthesis figures were taken with the restricted decision of an earlier release. Because `gve_dec` then issues only 8x8 jobs,
 synthesis removes the 16x16 and 32x32 paths of `gve_xfm` and `gve_inv`, including their sixteen 64x20
 transpose macros (20 Kbit). With them the macro total is 154.25 Kbit. No timing or layout result exists
 for `gve_top`.
 
 ## Known issues
 
-- The full intra decision of `gve_dec` (three 8x8 and two 16x16 and 32x32 intra candidates per CU, the split
-  comparison, regeneration and the bank rules) is built, but `gve_top` instantiates it only with the
-  parameter `FULL_DECISION` set, which is 0 by default. It needs the pre-selected modes, and the
-  pre-selection core is not built, so the block runs the restricted decision, and `VERSION` 1.0 says so. No
-  test of `make test` runs the full decision. Inter candidates are not built.
-- With the full decision, the commit of each 8x8 CU waits for the CU's chroma cost, because `gve_nbr` holds
+- The full decision takes 5,657 cycles per CTU in `make test-top_intra_dc8`, above the target of 5,200. The
+  figure was measured with the testbench's default memory timing, so it is not exactly the target's
+  condition of no memory stalls.
+- The commit of each 8x8 CU waits for the CU's chroma cost, because `gve_nbr` holds
   every reference fetch while a commit is queued, including the fetches of the chroma job that the commit
   waits for. This puts the chroma job's whole pipe latency on the chain of every 8x8 CU. If a queued commit
   did not hold the fetches of the job it names, the commit could go out with the chroma job.
-- The pre-selection core of `gve_intra` is not built and its ports are held idle. Its source request names
-  only a CTU, which is not enough to fetch the source it needs.
-- Inter is not reachable: `gve_dec` has no port for a CU's candidate count and motion vectors from
+- Inter candidates are not built, so `gve_dec` costs intra candidates only. Inter is not reachable: `gve_dec` has no port for a CU's candidate count and motion vectors from
   `gve_fetch`. P jobs with candidate packets are not tested and may stall, because `gve_fetch` frees
   candidate blocks by following inter jobs.
 - 16x16 and 32x32 blocks take 71 and 202 cycles in `gve_xfm` and 72 and 200 cycles in `gve_inv`, against
@@ -125,7 +118,7 @@ for `gve_top`.
 - The reference model's exhaustive-search mode is not implemented.
 - The coverage, formal and mutant targets are not built yet.
 - No timing or layout result exists for `gve_top`, and its synthesis figures leave out the logic that the
-  restricted decision does not use.
+  restricted decision of the earlier release did not use. The full decision has not been synthesized.
 
 ## Layout
 
