@@ -173,6 +173,17 @@ waits. If you change the scheduler, keep both.
   CTU n has its 32x32 decision and regeneration. Only cost-only 16x16 and 32x32 jobs of the current quadrant
   and CTU can be issued while such a boundary is pending.
 
+The commit of an 8x8 winner to the neighbor store goes out once the CU's chroma cost has come back, and the
+first candidate of the next 8x8 CU waits for that commit. The neighbor store holds every reference fetch while
+a commit is queued, and a commit waits for the recon of its CU's chroma job, which fetches references of its
+own. A commit sent when the chroma job is issued would therefore stop the job it waits for. A regenerated
+winner is committed in the same way, after its chroma result.
+
+``gve_dec`` keeps the pre-selected modes of a CTU on the pre-selection port (``i_presel``) for the whole
+decision of the CTU, and takes them when it releases the CTU's source slot. Most probable modes and split
+flag context increments come from the decided CUs of the CTU, which ``gve_dec`` keeps per 8x8 block, and from
+one neighbor query for each 8x8 block along the CTU's top row and left column, made when the CTU starts.
+
 Some cost fields depend on neighbors that are known only once the previous CU is decided (the motion vector
 predictor and the context increments of the split flag). ``gve_dec`` hands those fields for the following
 CU to ``gve_rate`` at each CU decision, and ``gve_rate`` applies them to that CU's candidates, which are held
@@ -241,6 +252,51 @@ If the CTU above or above-right is not final yet, pre-selection of a CTU is held
 two CTUs wide can run into this. MPMs are derived later, during decision, from neighbors that have been
 decided.
 
+``gve_fetch`` offers each filled source slot to pre-selection in fetch order and passes a CTU on to decision
+only once pre-selection has signalled that it is done with it. This is what makes a CTU unable to become
+final before its own pre-selection is over, whatever decision does with the result.
+
+The core (``gve_intra_presel``) works through a CTU in a fixed order: the 8x8 CUs in z-order, the 16x16 CUs
+in quadrant order, the 32x32 CU, and last the copy of the right source column. It has two reference lines.
+Line 0 holds the 129 references of any CU and line 1 those of an 8x8 CU, each with its smoothed copy and DC
+value, so two 8x8 CUs are in flight at a time. A line is loaded as soon as the last beat of its previous CU
+has read it, and the results of that CU may still be on their way. Modes are issued one 8x8 block at a time.
+The core stays on one CU while it has modes to issue in its current round and otherwise turns to the other
+CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order.
+
+Every source read of pre-selection is a request for one of four beat layouts, which the pre-selection read
+port of ``gve_fetch`` serves at one beat per cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Form
+     - Beats
+     - Contents
+   * - raster
+     - 8
+     - an 8x8 block, one row per beat
+   * - sub
+     - 8
+     - the even rows and even columns of a 16x16 area, one row per beat
+   * - column
+     - 1
+     - the last column of an 8-wide word column over 8 rows, top down
+   * - row
+     - 1
+     - the last row of a 4-row strip over 8 columns
+
+Left references inside the CTU are column beats and above references inside the CTU are row beats. The
+above row of a CU on the CTU's top row is requested from ``gve_nbr``, and the core replaces the corner
+sample that the store returns for a CU at the CTU's left edge with its saved corner.
+
+The flip-flop storage of pre-selection is the two reference lines with their smoothed copies (2,592 bits),
+the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
+``presel_t`` (two times 376 bits), and an 8-beat prediction queue.
+
+``make test-unit_presel`` measures the core at 2,830 cycles per CTU with a source port that never stalls.
+
 Rate estimator
 --------------
 
@@ -266,6 +322,11 @@ against the bank whose contents match what the coder will hold if the candidate 
 No probability changes while a candidate is being costed. The cost engine takes two cycles per 4x4
 coefficient group, and gets fractional bit costs from a constant table addressed by probability.
 
+A 16x16 or 32x32 luma candidate is costed with ``split_cu_flag = 0`` of its node in its rate, from the same
+bank, and its result also carries the rate of ``split_cu_flag = 1``. The job's gate names the flag's context
+increment. ``gve_dec`` thus sets the split alternative (the four CU costs plus lambda times that rate) against
+the candidate's cost and its chroma cost without reading a bank itself.
+
 The luma and the chroma syntax of a CU use disjoint halves of the context set (format specification, section
 Contexts), so each bank is split into a luma half and a chroma half. Writing a CU record to the syntax FIFO
 starts two replays: the luma lane applies the record's luma syntax to the luma half of the working bank, and
@@ -282,6 +343,8 @@ The banks follow these rules:
   quadrant into that half is done. The CTU bank is refreshed in the same way, half by half, when a CTU
   starts.
 * A job that costs against a snapshot is held until the half it reads has been copied.
+* A job that costs against the working bank finds exactly the records before its CU replayed into it,
+  because ``gve_dec`` writes a CU's record only after the CU's chroma cost has come back.
 * When a slice starts, a half of the banks returns to the initial contexts only after the previous slice's
   last replay into that half has finished or has been cancelled. Jobs of the new slice that read that half
   are held until it has been reset.
@@ -293,7 +356,10 @@ Syntax FIFO and coding back end
 The syntax FIFO sits in ``gve_dec``. It stores CU records, whose 12-bit levels are grouped by coefficient
 group. While a CTU is in decision its records are tentative. ``gve_dec`` marks the FIFO position at the
 start of the CTU and of each quadrant, and a regeneration rewinds the write side to the mark of its node. A
-final 32x32 decision commits the CTU, and only committed records are visible to ``gve_bin``. The FIFO is
+final 32x32 decision commits the CTU, and only committed records are visible to ``gve_bin``. A quadrant is
+marked only after the last record of the quadrant before it has been written, so a rewind never reaches into
+it. The record of a regenerated winner is written header first, with the coded block flags of its cost-only
+run, and its level groups then pass from the level broadcast straight into the FIFO. The FIFO is
 large enough for the largest possible CTU, so decision can complete a CTU even when the coder has stopped.
 
 Per cycle, ``gve_bin`` emits either one context-coded bin or as many as four bypass bins, each with its

@@ -56,7 +56,11 @@ rtl/dec/gve_dec_cost.sv
 rtl/dec/gve_dec_slots.sv
 rtl/dec/gve_dec_record.sv
 rtl/dec/gve_dec_sfifo.sv
-rtl/dec/gve_dec_sched.sv
+rtl/dec/gve_dec_mpm.sv
+rtl/dec/gve_dec_issue.sv
+rtl/dec/gve_dec_choice.sv
+rtl/dec/gve_dec_commit.sv
+rtl/dec/gve_dec_tree.sv
 rtl/dec/gve_dec.sv
 rtl/regs/gve_regs_pkg.sv
 rtl/regs/gve_regs_queue.sv
@@ -79,5 +83,9 @@ rtl/nbr/gve_nbr.sv
 rtl/intra/gve_intra_line.sv
 rtl/intra/gve_intra_pred.sv
 rtl/intra/gve_intra_core.sv
+rtl/intra/gve_intra_presel_line.sv
+rtl/intra/gve_intra_presel_pred.sv
+rtl/intra/gve_intra_presel_satd.sv
+rtl/intra/gve_intra_presel.sv
 rtl/intra/gve_intra.sv
 rtl/gve_top.sv

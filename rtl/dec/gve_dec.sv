@@ -68,11 +68,8 @@ module gve_dec
   assign job_ready = i_job_ready_fetch && i_job_ready_intra && i_job_ready_xfm &&
       i_job_ready_inv && i_job_ready_rate && i_job_ready_nbr;
 
-  // The restricted decision takes no pre-selection, so it is drained
-  assign o_presel_ready = 1'b1;
-
   logic unused_inputs;
-  assign unused_inputs = ^{i_job_valid, i_presel_valid, i_presel};
+  assign unused_inputs = ^i_job_valid;
 
   // Sequencer
   logic info_valid;
@@ -90,7 +87,7 @@ module gve_dec
   logic region_valid;
   region_op_e region_op;
 
-  gve_dec_sched u_sched (
+  gve_dec_tree u_tree (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_flush           (i_flush),
@@ -99,6 +96,9 @@ module gve_dec
       .o_ctu_ready       (o_ctu_ready),
       .i_ctu             (i_ctu),
       .o_src_release     (o_src_release),
+      .i_presel_valid    (i_presel_valid),
+      .o_presel_ready    (o_presel_ready),
+      .i_presel          (i_presel),
       .o_job_push        (o_job_push),
       .o_job             (o_job),
       .i_job_ready       (job_ready),
@@ -143,6 +143,9 @@ module gve_dec
   logic [SLOT_W-1:0] read_slot;
   logic [2:0] read_entry;
   level_group_t read_group;
+  logic regen_valid;
+  logic regen_ready;
+  level_group_t regen_group;
 
   gve_dec_slots u_slots (
       .i_clk        (i_clk),
@@ -162,7 +165,10 @@ module gve_dec
       .o_luma_top   (luma_top),
       .i_read_slot  (read_slot),
       .i_read_entry (read_entry),
-      .o_read_group (read_group)
+      .o_read_group (read_group),
+      .o_regen_valid(regen_valid),
+      .i_regen_ready(regen_ready),
+      .o_regen_group(regen_group)
   );
 
   // Record writer
@@ -183,6 +189,9 @@ module gve_dec
       .o_read_slot  (read_slot),
       .o_read_entry (read_entry),
       .i_read_group (read_group),
+      .i_regen_valid(regen_valid),
+      .o_regen_ready(regen_ready),
+      .i_regen_group(regen_group),
       .o_write_valid(write_valid),
       .i_write_ready(write_ready),
       .o_write      (write_beat),
