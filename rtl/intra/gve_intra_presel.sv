@@ -340,7 +340,7 @@ module gve_intra_presel
     y0 = {ctu_r.y, by, 3'd0};
 
     pick_skip = (cu < presel_cu_t'(PRESEL_CU_COPY)) && !present_r[cu];
-    pick_slot = !(!slot_line_busy_r[0]);
+    pick_slot = slot_line_busy_r[0];
     pick_ok = 1'b0;
     if (cu == presel_cu_t'(PRESEL_CU_COPY)) begin
       pick_ok = 1'b1;
