@@ -107,7 +107,7 @@ module gve_inv_front
   end
 
   always_ff @(posedge i_clk) begin
-    if (op_f2_r.valid && op_f2_r.phase == 2'd0) begin
+    if (op_f2_r.valid && (op_f2_r.phase == 2'd0 || phase_major(op_f2_r.pass, op_f2_r.size))) begin
       vec_r <= vec_nxt;
     end
   end
@@ -119,7 +119,10 @@ module gve_inv_front
   // Assertions
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      op_f2_r.valid && op_f2_r.phase == 2'd0 && op_m_r.valid |-> m_vector_end)
+      op_f2_r.valid && op_f2_r.phase == 2'd0 && op_m_r.valid
+      && !phase_major(
+      op_m_r.pass, op_m_r.size
+  ) |-> m_vector_end)
   else $error("gve_inv_front: operands replaced before the vector finished");
 `endif
 

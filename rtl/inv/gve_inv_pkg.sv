@@ -19,11 +19,13 @@ package gve_inv_pkg;
   localparam int unsigned VEC_IDX_W = 5;
   localparam int unsigned PHASE_W = 2;
 
-  // Transpose slots, four flip-flop halves and the banked RAM
+  // Transpose slots: four flip-flop halves and the banked RAM. The RAM goes by
+  // two names, one for each flip-flop buffer that can hold the block's tail.
   localparam int unsigned SLOT_ID_W = 3;
   localparam int unsigned FF_HALVES = 4;
-  localparam int unsigned SLOTS = FF_HALVES + 1;
+  localparam int unsigned SLOTS = FF_HALVES + 2;
   localparam logic [SLOT_ID_W-1:0] SLOT_RAM = 3'd4;
+  localparam logic [SLOT_ID_W-1:0] SLOT_RAM_ALT = 3'd5;
   localparam int unsigned BANKS = 8;
   localparam int unsigned BANK_DEPTH = 64;
   localparam int unsigned BANK_ADDR_W = 6;
@@ -98,6 +100,28 @@ package gve_inv_pkg;
       TB_16:   return 2'd1;
       default: return 2'd0;
     endcase
+  endfunction
+
+  function automatic logic is_large(tb_size_e size);
+    return (size == TB_16) || (size == TB_32);
+  endfunction
+
+  // A large block's first pass runs phase by phase over all columns, so
+  // every cycle starts a new column vector
+  function automatic logic phase_major(pass_e pass, tb_size_e size);
+    return (pass == PASS_COL) && is_large(size);
+  endfunction
+
+  // The last eight first-pass cycles of a large block (last phase, columns 8
+  // to 15) write a flip-flop tail instead of the banks. They cover rows
+  // 4 * last phase to 4 * last phase + 7.
+  function automatic logic is_tail(pass_e pass, tb_size_e size, logic [PHASE_W-1:0] phase,
+                                   logic upper_columns);
+    return phase_major(pass, size) && (phase == last_phase_of(size)) && upper_columns;
+  endfunction
+
+  function automatic logic [VEC_IDX_W-1:0] tail_row_of(tb_size_e size);
+    return VEC_IDX_W'(4 * int'(last_phase_of(size)));
   endfunction
 
   function automatic logic [BLOCK_BEAT_W-1:0] last_beat_of(tb_size_e size);

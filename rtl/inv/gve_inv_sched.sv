@@ -49,6 +49,8 @@ module gve_inv_sched
   logic                     rob_ok;
   logic                     emit;
   logic                     vec_end;
+  logic                     last_vec;
+  logic                     large_written;
   logic                     last_op;
   logic                     choose;
   logic     [    SLOTS-1:0] release_mask;
@@ -74,7 +76,8 @@ module gve_inv_sched
   )) + 1'b1);
   assign emit = run_r && rob_ok;
   assign vec_end = (phase_r == last_phase_of(size_r));
-  assign last_op = emit && vec_end && (vec_r == last_vec_of(size_r, pass_r));
+  assign last_vec = (vec_r == last_vec_of(size_r, pass_r));
+  assign last_op = emit && vec_end && last_vec;
 
   always_comb begin
     o_op          = '0;
@@ -93,6 +96,7 @@ module gve_inv_sched
   assign o_rob_alloc = emit && (pass_r == PASS_ROW) && (phase_r == '0);
   assign o_rob_alloc_beats = 3'(last_phase_of(size_r)) + 3'd1;
   assign o_store_release = last_op && (pass_r == PASS_COL);
+  assign large_written = last_op && phase_major(pass_r, size_r);
 
   // Slots freed by the last read of a block can be taken in the same cycle,
   // to avoid a bubble between 8x8 blocks
@@ -103,20 +107,37 @@ module gve_inv_sched
       if (size_r == TB_8) begin
         release_mask[slot_r+1'b1] = 1'b1;
       end
+      if (is_large(size_r)) begin
+        release_mask[tail_half_of(slot_r)] = 1'b1;
+        release_mask[tail_half_of(slot_r)+1'b1] = 1'b1;
+      end
     end
   end
 
+  // First half of the tail buffer of a large block
+  function automatic logic [SLOT_ID_W-1:0] tail_half_of(logic [SLOT_ID_W-1:0] slot);
+    return (slot == SLOT_RAM_ALT) ? SLOT_ID_W'(2) : SLOT_ID_W'(0);
+  endfunction
+
   assign busy_after = busy_r & ~release_mask;
 
-  // Slot for the first pass of the stored block
+  // Slot for the first pass of the stored block. A large block also takes
+  // the two halves of the flip-flop buffer that holds its tail.
   always_comb begin
     col_slot_ok = 1'b0;
     col_slot    = '0;
     col_mask    = '0;
     case (i_store_blk.size)
       TB_16, TB_32: begin
-        col_slot_ok = !busy_after[SLOT_RAM];
-        col_slot    = SLOT_RAM;
+        if (!busy_after[SLOT_RAM] && !busy_after[SLOT_RAM_ALT]) begin
+          if (busy_after[1:0] == 2'b00) begin
+            col_slot_ok = 1'b1;
+            col_slot    = SLOT_RAM;
+          end else if (busy_after[3:2] == 2'b00) begin
+            col_slot_ok = 1'b1;
+            col_slot    = SLOT_RAM_ALT;
+          end
+        end
       end
       TB_8: begin
         if (busy_after[1:0] == 2'b00) begin
@@ -140,13 +161,18 @@ module gve_inv_sched
     if (i_store_blk.size == TB_8) begin
       col_mask[col_slot+1'b1] = 1'b1;
     end
+    if (is_large(i_store_blk.size)) begin
+      col_mask[tail_half_of(col_slot)] = 1'b1;
+      col_mask[tail_half_of(col_slot)+1'b1] = 1'b1;
+    end
   end
 
   // Choose the next sequence. First and second passes alternate when both are
   // ready, so back-to-back 8x8 blocks keep the datapath busy.
   assign choose = !run_r || last_op;
   assign can_col = i_store_full && !(run_r && pass_r == PASS_COL) && col_slot_ok && pend_push_ready;
-  assign can_row = pend_valid && written_r[pend_head.slot];
+  assign can_row = pend_valid
+      && (written_r[pend_head.slot] || (large_written && (pend_head.slot == slot_r)));
   assign start_col = choose && can_col && (!can_row || !prefer_row_r);
   assign start_row = choose && can_row && !start_col;
 
@@ -189,7 +215,14 @@ module gve_inv_sched
     end
 
     if (emit) begin
-      if (vec_end) begin
+      if (phase_major(pass_r, size_r)) begin
+        if (last_vec) begin
+          vec_nxt   = '0;
+          phase_nxt = phase_r + 1'b1;
+        end else begin
+          vec_nxt = vec_r + 1'b1;
+        end
+      end else if (vec_end) begin
         phase_nxt = '0;
         vec_nxt   = vec_r + 1'b1;
       end else begin
@@ -223,9 +256,16 @@ module gve_inv_sched
       prefer_row_nxt = 1'b0;
     end
 
-    // First pass written back
-    if (i_done_op.valid && i_done_op.pass == PASS_COL && i_done_op.last) begin
+    // First pass written back. A large block's second pass may start right
+    // after its last first-pass cycle: its first rows were written long before,
+    // and the tail that is still in the pipe is read last.
+    if (i_done_op.valid && i_done_op.pass == PASS_COL && i_done_op.last && !is_large(
+            i_done_op.size
+        )) begin
       written_nxt[i_done_op.slot] = 1'b1;
+    end
+    if (large_written) begin
+      written_nxt[slot_r] = 1'b1;
     end
 
     if (i_flush) begin

@@ -30,10 +30,21 @@ module gve_inv_tbuf
   logic [      BANKS-1:0][       XF_W-1:0]                        bank_wdata;
   logic                                                           rd_en;
   logic [BANK_ADDR_W-1:0]                                         rd_addr;
+  logic                                                           wr_tail;
+  logic                                                           wr_buffer;
+  logic                                                           rd_tail;
+  logic                                                           rd_tail_r;
+  logic [      BANKS-1:0][       XF_W-1:0]                        tail_rdata_r;
+  logic [      BANKS-1:0][       XF_W-1:0]                        bank_rdata;
 
-  assign wr_large = i_wr_op.valid && i_wr_op.pass == PASS_COL &&
-      (i_wr_op.size == TB_16 || i_wr_op.size == TB_32);
-  assign rd_large = i_rd_op.size == TB_16 || i_rd_op.size == TB_32;
+  assign wr_tail = i_wr_op.valid && is_tail(
+      i_wr_op.pass, i_wr_op.size, i_wr_op.phase, i_wr_op.vec[3]
+  );
+  assign wr_large = i_wr_op.valid && i_wr_op.pass == PASS_COL && is_large(i_wr_op.size) && !wr_tail;
+  assign rd_large = is_large(i_rd_op.size);
+
+  // Buffer of an 8x8 block, or tail buffer of a large one
+  assign wr_buffer = is_large(i_wr_op.size) ? (i_wr_op.slot == SLOT_RAM_ALT) : i_wr_op.slot[1];
 
   // Row and column of each first-pass output
   always_comb begin
@@ -58,9 +69,14 @@ module gve_inv_tbuf
     end
   end
 
-  // Flip-flop buffers for 8x8, with a 4x4 block in each half
+  // Flip-flop buffers for 8x8, with a 4x4 block in each half. The tail of a
+  // large block sits at row - first tail row, column - 8.
   always_ff @(posedge i_clk) begin
-    if (i_wr_op.valid && i_wr_op.pass == PASS_COL && !wr_large) begin
+    if (wr_tail) begin
+      for (int j = 0; j < BANKS; j++) begin
+        ff_r[wr_buffer][3'(wr_row[j]-tail_row_of(i_wr_op.size))][wr_col[j][2:0]] <= wr_value[j];
+      end
+    end else if (i_wr_op.valid && i_wr_op.pass == PASS_COL && !is_large(i_wr_op.size)) begin
       for (int j = 0; j < BANKS; j++) begin
         if (i_wr_op.size == TB_4) begin
           ff_r[i_wr_op.slot[1]][{
@@ -103,8 +119,36 @@ module gve_inv_tbuf
     end
   end
 
-  assign rd_en   = i_rd_op.valid && i_rd_op.pass == PASS_ROW && rd_large && i_rd_op.phase < 2'd2;
+  // Second-pass reads. Columns 8 to 15 of the tail rows come from flip-flops.
+  assign rd_tail = i_rd_op.valid && i_rd_op.pass == PASS_ROW && rd_large && i_rd_op.phase == 2'd1
+      && (i_rd_op.vec >= tail_row_of(
+      i_rd_op.size
+  )) && (i_rd_op.vec < tail_row_of(
+      i_rd_op.size
+  ) + VEC_IDX_W'(8));
+  assign rd_en = i_rd_op.valid && i_rd_op.pass == PASS_ROW && rd_large && i_rd_op.phase < 2'd2
+      && !rd_tail;
   assign rd_addr = {i_rd_op.vec, i_rd_op.phase[0]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_tail_r <= 1'b0;
+    end else begin
+      rd_tail_r <= rd_tail;
+    end
+  end
+
+  // Skew the tail row as the banks would return it
+  always_ff @(posedge i_clk) begin
+    if (rd_tail) begin
+      for (int m = 0; m < BANKS; m++) begin
+        tail_rdata_r[3'(int'(i_rd_op.vec[2:0])+m)] <=
+            ff_r[i_rd_op.slot == SLOT_RAM_ALT][3'(i_rd_op.vec-tail_row_of(i_rd_op.size))][m];
+      end
+    end
+  end
+
+  assign o_ram_rdata = rd_tail_r ? tail_rdata_r : bank_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     gve_ram_sp #(
@@ -118,7 +162,7 @@ module gve_inv_tbuf
         .i_we   (bank_we[b]),
         .i_addr (bank_we[b] ? bank_waddr[b] : rd_addr),
         .i_wdata(bank_wdata[b]),
-        .o_rdata(o_ram_rdata[b])
+        .o_rdata(bank_rdata[b])
     );
   end
 
@@ -132,6 +176,10 @@ module gve_inv_tbuf
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_large |-> &bank_we)
   else $error("gve_inv_tbuf: first-pass outputs share a bank");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_tail |-> i_wr_op.slot == SLOT_RAM || i_wr_op.slot == SLOT_RAM_ALT)
+  else $error("gve_inv_tbuf: tail of a block outside the RAM slots");
 `endif
 
 endmodule

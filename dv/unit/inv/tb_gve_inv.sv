@@ -9,6 +9,10 @@ module tb_gve_inv;
   parameter int THROUGHPUT_BLOCKS = 48;
   parameter int WATCHDOG_CYCLES = 20000;
   parameter int TARGET_8X8_CYCLES = 16;
+  parameter int TARGET_16X16_CYCLES = 64;
+  parameter int TARGET_32X32_CYCLES = 192;
+  parameter int LEVEL_STALL_PERCENT = 30;
+  parameter int OUTPUT_STALL_PERCENT = 10;
 
   // Clock and reset
   logic clk;
@@ -564,6 +568,52 @@ module tb_gve_inv;
     return real'(block_end_cycle[count-1] - block_end_cycle[first]) / real'(count - 1 - first);
   endfunction
 
+  // Queue one luma job and draw it again until its block has levels
+  function automatic void make_coded_job(cu_size_e size, int qp, int intra);
+    inv_job j;
+    int beats;
+    beats = (8 << int'(size)) * (8 << int'(size)) / 8;
+    j = make_job(take_tag(), size, 1'b0, qp, intra, 1);
+    while (j.block[0].empty) begin
+      void'(job_queue.pop_back());
+      void'(level_queue.pop_back());
+      void'(pred_queue.pop_back());
+      void'(src_queue.pop_back());
+      void'(dist_expect.pop_back());
+      for (int beat = 0; beat < beats; beat++) void'(recon_expect.pop_back());
+      dist_wanted--;
+      j = make_job(j.desc.tag, size, 1'b0, qp, intra, 1);
+    end
+  endfunction
+
+  // Run back-to-back blocks of one size at the given stall rates and check
+  // the steady-state cycles per block against a nonzero target
+  task automatic measure_large(string name, cu_size_e size, int level_percent, int output_percent,
+                               int target);
+    real cycles;
+    set_stalls(0, level_percent, 0, 0, output_percent, output_percent);
+    block_end_cycle.delete();
+    for (int i = 0; i < THROUGHPUT_BLOCKS / 2; i++) begin
+      make_coded_job(size, rand_range(0, 30), rand_range(0, 1));
+    end
+    run_jobs();
+    cycles = steady_cycles(THROUGHPUT_BLOCKS / 4);
+    if (target > 0) begin
+      $display(
+          "tb_gve_inv: back-to-back %s, %0d%% level and %0d%% output stalls, %0.2f cycles per block (target %0d)",
+          name, level_percent, output_percent, cycles, target);
+    end else begin
+      $display(
+          "tb_gve_inv: back-to-back %s, %0d%% level and %0d%% output stalls, %0.2f cycles per block",
+          name, level_percent, output_percent, cycles);
+    end
+    if (target > 0 && cycles > real'(target)) begin
+      $display("ERROR %s throughput %0.2f cycles per block is above %0d", name, cycles, target);
+      errors++;
+    end
+    checks++;
+  endtask
+
   tag_t next_tag;
 
   function automatic tag_t take_tag();
@@ -679,18 +729,7 @@ module tb_gve_inv;
     set_stalls(0, 0, 0, 0, 0, 0);
     block_end_cycle.delete();
     for (int i = 0; i < THROUGHPUT_BLOCKS; i++) begin
-      inv_job j;
-      j = make_job(take_tag(), CU_8, 1'b0, 4, 1, 1);
-      while (j.block[0].empty) begin
-        void'(job_queue.pop_back());
-        void'(level_queue.pop_back());
-        void'(pred_queue.pop_back());
-        void'(src_queue.pop_back());
-        void'(dist_expect.pop_back());
-        for (int beat = 0; beat < 8; beat++) void'(recon_expect.pop_back());
-        dist_wanted--;
-        j = make_job(j.desc.tag, CU_8, 1'b0, 4, 1, 1);
-      end
+      make_coded_job(CU_8, 4, 1);
     end
     run_jobs();
     cycles_8x8 = steady_cycles(THROUGHPUT_BLOCKS / 2);
@@ -704,24 +743,28 @@ module tb_gve_inv;
     end
     checks++;
 
-    // Other sizes, reported only
-    for (int kind = 0; kind < 4; kind++) begin
+    // Chroma sizes, reported only
+    for (int kind = 0; kind < 2; kind++) begin
       block_end_cycle.delete();
       for (int i = 0; i < THROUGHPUT_BLOCKS / 2; i++) begin
-        case (kind)
-          0: void'(make_job(take_tag(), CU_8, 1'b1, 0, 1, 1));
-          1: void'(make_job(take_tag(), CU_16, 1'b1, 0, 1, 1));
-          2: void'(make_job(take_tag(), CU_16, 1'b0, 0, 1, 1));
-          default: void'(make_job(take_tag(), CU_32, 1'b0, 0, 1, 1));
-        endcase
+        void'(make_job(take_tag(), (kind == 0) ? CU_8 : CU_16, 1'b1, 0, 1, 1));
       end
       run_jobs();
       cycles_other = steady_cycles(THROUGHPUT_BLOCKS / 4);
-      $display(
-          "tb_gve_inv: back-to-back %s, %0.2f cycles per block in steady state",
-          kind == 0 ? "4x4 chroma" : kind == 1 ? "8x8 chroma" : kind == 2 ? "16x16 luma" : "32x32 luma",
-          cycles_other);
+      $display("tb_gve_inv: back-to-back %s, %0.2f cycles per block in steady state",
+               kind == 0 ? "4x4 chroma" : "8x8 chroma", cycles_other);
     end
+
+    // Back-to-back 16x16 and 32x32 luma on random levels: without stalls and
+    // with gaps in the level stream, both held to the target. The second pass
+    // sends one recon row per cycle, so stalls on the outputs stretch every
+    // block; that run is checked for data and only reported.
+    measure_large("16x16 luma", CU_16, 0, 0, TARGET_16X16_CYCLES);
+    measure_large("32x32 luma", CU_32, 0, 0, TARGET_32X32_CYCLES);
+    measure_large("16x16 luma", CU_16, LEVEL_STALL_PERCENT, 0, TARGET_16X16_CYCLES);
+    measure_large("32x32 luma", CU_32, LEVEL_STALL_PERCENT, 0, TARGET_32X32_CYCLES);
+    measure_large("16x16 luma", CU_16, 0, OUTPUT_STALL_PERCENT, 0);
+    measure_large("32x32 luma", CU_32, 0, OUTPUT_STALL_PERCENT, 0);
 
     if (recon_expect.size() != 0 || dist_expect.size() != 0) begin
       $display("ERROR %0d recon beats and %0d results still expected", recon_expect.size(),
