@@ -5,25 +5,29 @@ module gve_xfm_mac
   import gve_xfm_pkg::*;
   import gve_xfm_coef_pkg::*;
 (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic                                           i_flush,
-    input  logic                                           i_row_valid,
-    output logic                                           o_row_ready,
-    input  logic         [        HALF-1:0][OPERAND_W-1:0] i_row_even,
-    input  logic         [        HALF-1:0][OPERAND_W-1:0] i_row_odd,
-    input  line_meta_t                                     i_row_meta,
-    input  logic                                           i_slot_ok,
-    input  logic         [SLOT_INDEX_W-1:0]                i_slot_id,
-    output logic                                           o_slot_alloc,
-    input  logic                                           i_column_valid,
-    output logic                                           o_column_ready,
-    input  logic         [        HALF-1:0][OPERAND_W-1:0] i_column_even,
-    input  logic         [        HALF-1:0][OPERAND_W-1:0] i_column_odd,
-    input  line_meta_t                                     i_column_meta,
-    output logic                                           o_result_valid,
-    output coef_beat_t                                     o_result,
-    output result_meta_t                                   o_result_meta
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_flush,
+    input  logic                                            i_row_valid,
+    output logic                                            o_row_ready,
+    input  logic         [         HALF-1:0][OPERAND_W-1:0] i_row_even,
+    input  logic         [         HALF-1:0][OPERAND_W-1:0] i_row_odd,
+    input  line_meta_t                                      i_row_meta,
+    input  logic                                            i_slot_ok,
+    input  logic         [ SLOT_INDEX_W-1:0]                i_slot_id,
+    output logic                                            o_slot_alloc,
+    input  logic         [LEVEL_BUFFERS-1:0]                i_level_free,
+    output logic                                            o_level_alloc,
+    output logic         [ SLOT_INDEX_W-1:0]                o_level_id,
+    output block_meta_t                                     o_level_meta,
+    input  logic                                            i_column_valid,
+    output logic                                            o_column_ready,
+    input  logic         [         HALF-1:0][OPERAND_W-1:0] i_column_even,
+    input  logic         [         HALF-1:0][OPERAND_W-1:0] i_column_odd,
+    input  line_meta_t                                      i_column_meta,
+    output logic                                            o_result_valid,
+    output coef_beat_t                                      o_result,
+    output result_meta_t                                    o_result_meta
 );
 
   localparam int SHIFT_W = 4;
@@ -41,6 +45,10 @@ module gve_xfm_mac
   logic         [             1:0]                phase_r;
   logic         [             1:0]                phase_nxt;
   logic         [SLOT_INDEX_W-1:0]                slot_r;
+  logic         [SLOT_INDEX_W-1:0]                level_r;
+  logic                                           level_ok;
+  logic         [SLOT_INDEX_W-1:0]                level_id;
+  logic                                           column_go;
 
   logic                                           column_sel;
   logic                                           row_go;
@@ -91,10 +99,27 @@ module gve_xfm_mac
   result_meta_t                                   out_meta_r;
   coef_beat_t                                     result;
 
-  // Pick a line: the rest of a block in pass 1, then columns, then the first row of a block
-  // once a transpose slot is free. Finishing a started block early frees its slot sooner.
-  assign column_sel = busy_r ? column_sel_r
-      : i_column_valid && !(i_row_valid && !i_row_meta.first_line);
+  // Find a level buffer for the first column of a block: all four quarters
+  // for 16x16 levels, any one quarter below
+  always_comb begin
+    level_id = '0;
+    if (is_large(i_column_meta.block.size)) begin
+      level_ok = &i_level_free[LARGE_QUARTERS-1:0];
+    end else begin
+      level_ok = |i_level_free;
+      for (int quarter = 0; quarter < LEVEL_BUFFERS; quarter++) begin
+        if (i_level_free[quarter]) begin
+          level_id = SLOT_INDEX_W'(quarter);
+        end
+      end
+    end
+  end
+
+  // Pick a line: the rest of a block in pass 1, then columns once their levels have room, then
+  // the first row of a block once a transpose slot is free. Finishing a started block early frees
+  // its slot sooner.
+  assign column_go = i_column_valid && (!i_column_meta.first_line || level_ok);
+  assign column_sel = busy_r ? column_sel_r : column_go && !(i_row_valid && !i_row_meta.first_line);
   assign row_go = i_row_valid && (!i_row_meta.first_line || busy_r || i_slot_ok);
   assign issue = column_sel ? i_column_valid : row_go;
   assign phase = busy_r ? phase_r : 2'd0;
@@ -128,6 +153,9 @@ module gve_xfm_mac
   assign o_column_ready = issue && column_sel && phase_end;
   assign o_row_ready    = issue && !column_sel && phase_end;
   assign o_slot_alloc   = issue && !column_sel && !busy_r && i_row_meta.first_line;
+  assign o_level_alloc  = issue && column_sel && !busy_r && i_column_meta.first_line;
+  assign o_level_id     = level_id;
+  assign o_level_meta   = i_column_meta.block;
 
   // Pick the right shift: log2(N) - 1 for rows, log2(N) + 6 for columns
   always_comb begin
@@ -143,7 +171,9 @@ module gve_xfm_mac
     issue_meta.line  = meta;
     issue_meta.pass  = column_sel;
     issue_meta.group = group;
-    if (!column_sel) begin
+    if (column_sel) begin
+      issue_meta.line.slot = (!busy_r && i_column_meta.first_line) ? level_id : level_r;
+    end else begin
       issue_meta.line.slot = (!busy_r && i_row_meta.first_line) ? i_slot_id : slot_r;
     end
   end
@@ -177,10 +207,13 @@ module gve_xfm_mac
     end
   end
 
-  // Keep the slot of the block in pass 1
+  // Keep the slot of the block in pass 1 and the level buffer of the block in pass 2
   always_ff @(posedge i_clk) begin
     if (o_slot_alloc) begin
       slot_r <= i_slot_id;
+    end
+    if (o_level_alloc) begin
+      level_r <= level_id;
     end
   end
 
@@ -356,6 +389,9 @@ module gve_xfm_mac
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_alloc |-> i_slot_ok)
   else $error("gve_xfm_mac: transpose slot taken while none is free");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level_alloc |-> level_ok)
+  else $error("gve_xfm_mac: level buffer taken while none is free");
 `endif
 
 endmodule

@@ -4,24 +4,20 @@ module gve_xfm_tpose
   import gve_pkg::*;
   import gve_xfm_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_flush,
-    input  tb_size_e                         i_row_size,
-    output logic                             o_slot_ok,
-    output logic         [ SLOT_INDEX_W-1:0] o_slot_id,
-    input  logic                             i_slot_alloc,
-    input  logic                             i_write_valid,
-    input  coef_beat_t                       i_write,
-    input  result_meta_t                     i_write_meta,
-    input  logic         [LEVEL_BUFFERS-1:0] i_level_free,
-    output logic                             o_level_alloc,
-    output logic         [ SLOT_INDEX_W-1:0] o_level_id,
-    output block_meta_t                      o_level_meta,
-    output logic                             o_column_valid,
-    input  logic                             i_column_ready,
-    output coef_beat_t                       o_column,
-    output beat_meta_t                       o_column_meta
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_flush,
+    input  tb_size_e                        i_row_size,
+    output logic                            o_slot_ok,
+    output logic         [SLOT_INDEX_W-1:0] o_slot_id,
+    input  logic                            i_slot_alloc,
+    input  logic                            i_write_valid,
+    input  coef_beat_t                      i_write,
+    input  result_meta_t                    i_write_meta,
+    output logic                            o_column_valid,
+    input  logic                            i_column_ready,
+    output coef_beat_t                      o_column,
+    output beat_meta_t                      o_column_meta
 );
 
   localparam int BANK_W = 20;
@@ -29,7 +25,7 @@ module gve_xfm_tpose
   localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int SMALL_SLOTS = 2;
   localparam int SMALL_SIZE = 8;
-  localparam int COLUMN_DEPTH = 4;
+  localparam int COLUMN_DEPTH = 5;
   localparam int COUNT_W = $clog2(COLUMN_DEPTH + 1);
   localparam int ORDER_DEPTH = 4;
   localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
@@ -58,20 +54,15 @@ module gve_xfm_tpose
   logic reading_r;
   logic reading_nxt;
   logic [SLOT_INDEX_W-1:0] read_slot_r;
-  logic [SLOT_INDEX_W-1:0] read_level_r;
   logic [LINE_W-1:0] read_line_r;
   logic [LINE_W-1:0] read_line_nxt;
   logic [BEAT_W-1:0] read_beat_r;
   logic [BEAT_W-1:0] read_beat_nxt;
   logic [SLOT_INDEX_W-1:0] read_slot;
-  logic [SLOT_INDEX_W-1:0] read_level;
   logic [LINE_W-1:0] read_line;
   logic [BEAT_W-1:0] read_beat;
   logic read_active;
   logic start;
-  logic head_large;
-  logic level_ok;
-  logic [SLOT_INDEX_W-1:0] level_id;
   logic read_issue;
   logic read_large;
   logic read_end;
@@ -144,27 +135,10 @@ module gve_xfm_tpose
       .o_count     (order_count)
   );
 
-  // Start reading the oldest full slot once a level buffer is free
-  assign head_large = order_head[1];
-  always_comb begin
-    level_id = '0;
-    if (head_large) begin
-      level_ok = &i_level_free[LARGE_QUARTERS-1:0];
-    end else begin
-      level_ok = |i_level_free;
-      for (int quarter = 0; quarter < LEVEL_BUFFERS; quarter++) begin
-        if (i_level_free[quarter]) begin
-          level_id = SLOT_INDEX_W'(quarter);
-        end
-      end
-    end
-  end
-
-  assign start = !reading_r && order_valid && (slot_state_r[order_head] == SLOT_FULL) && level_ok;
+  // Start reading the oldest full slot. The level buffer is taken later, as
+  // the first column enters the datapath, so columns are fetched ahead.
+  assign start = !reading_r && order_valid && (slot_state_r[order_head] == SLOT_FULL);
   assign order_pop = start;
-  assign o_level_alloc = start;
-  assign o_level_id = level_id;
-  assign o_level_meta = slot_meta_r[order_head];
 
   // Track slot state
   assign write_last = i_write_valid && i_write_meta.line.last_line
@@ -256,7 +230,6 @@ module gve_xfm_tpose
   // Walk the columns of the slot being read, from the start cycle on
   assign read_active = reading_r || start;
   assign read_slot = reading_r ? read_slot_r : order_head;
-  assign read_level = reading_r ? read_level_r : level_id;
   assign read_line = reading_r ? read_line_r : '0;
   assign read_beat = reading_r ? read_beat_r : '0;
 
@@ -275,7 +248,7 @@ module gve_xfm_tpose
     read_meta.line.line       = read_line;
     read_meta.line.first_line = (read_line == '0);
     read_meta.line.last_line  = read_last_line;
-    read_meta.line.slot       = read_level;
+    read_meta.line.slot       = read_slot;
     read_meta.beat            = read_beat;
     read_meta.last_beat       = read_last_beat;
   end
@@ -319,8 +292,7 @@ module gve_xfm_tpose
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      read_slot_r  <= order_head;
-      read_level_r <= level_id;
+      read_slot_r <= order_head;
     end
   end
 

@@ -13,6 +13,9 @@ module tb_gve_xfm;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam longint STALL_LIMIT = 20_000;
   localparam int TARGET_8X8_CYCLES = 16;
+  localparam int TARGET_16X16_CYCLES = 64;
+  localparam int TARGET_32X32_CYCLES = 192;
+  localparam int LEVEL_STALL_PERCENT = 10;
 
   typedef enum int {
     PATTERN_RANDOM,
@@ -403,6 +406,14 @@ module tb_gve_xfm;
     $display("xfm: %s %0.2f cycles per block", name, rate);
   endtask
 
+  // Compare a measured rate with its target
+  task automatic check_rate(string name, real rate, int target);
+    if (rate > real'(target)) begin
+      $display("ERROR xfm: %s take %0.2f cycles per block, above %0d", name, rate, target);
+      errors++;
+    end
+  endtask
+
   // Interrupt traffic with a reset or a flush, drop what was queued, then check new jobs
   task automatic disturb(string name, bit use_flush);
     int delay;
@@ -508,10 +519,21 @@ module tb_gve_xfm;
       errors++;
     end
     measure("back-to-back 16x16 luma", CU_16, 1'b0, 32, rate);
+    check_rate("16x16 blocks", rate, TARGET_16X16_CYCLES);
     measure("back-to-back 32x32 luma", CU_32, 1'b0, 16, rate);
+    check_rate("32x32 blocks", rate, TARGET_32X32_CYCLES);
     measure("back-to-back 4x4 chroma pairs", CU_8, 1'b1, 64, rate);
     measure("back-to-back 8x8 chroma pairs", CU_16, 1'b1, 32, rate);
     measure("back-to-back 16x16 chroma pairs", CU_32, 1'b1, 16, rate);
+    check_rate("16x16 chroma blocks", rate, TARGET_16X16_CYCLES);
+
+    // Throughput with gaps in the level consumers. A 16x16 block must send its
+    // groups while the next block runs its first pass, so the rate stays low.
+    output_stall = LEVEL_STALL_PERCENT;
+    measure("back-to-back 16x16 luma with level stalls", CU_16, 1'b0, 32, rate);
+    check_rate("16x16 blocks with level stalls", rate, TARGET_16X16_CYCLES);
+    measure("back-to-back 32x32 luma with level stalls", CU_32, 1'b0, 16, rate);
+    check_rate("32x32 blocks with level stalls", rate, TARGET_32X32_CYCLES);
 
     if (errors == 0 && blocks_checked > 0) begin
       $display("PASS xfm: %0d blocks, %0d level groups, %0d cycles", blocks_checked, beats_checked,
