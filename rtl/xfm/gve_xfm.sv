@@ -71,6 +71,8 @@ module gve_xfm
   logic                                            slot_ok;
   logic         [ SLOT_INDEX_W-1:0]                slot_id;
   logic                                            slot_alloc;
+  logic                                            bank_ok;
+  logic                                            bank_alloc;
 
   // Datapath results
   logic                                            result_valid;
@@ -194,6 +196,8 @@ module gve_xfm
       .i_slot_ok     (slot_ok),
       .i_slot_id     (slot_id),
       .o_slot_alloc  (slot_alloc),
+      .i_bank_ok     (bank_ok),
+      .o_bank_alloc  (bank_alloc),
       .i_level_free  (level_free),
       .o_level_alloc (level_alloc),
       .o_level_id    (level_id),
@@ -217,6 +221,8 @@ module gve_xfm
       .o_slot_ok     (slot_ok),
       .o_slot_id     (slot_id),
       .i_slot_alloc  (slot_alloc),
+      .o_bank_ok     (bank_ok),
+      .i_bank_alloc  (bank_alloc),
       .i_write_valid (result_valid && !result_meta.pass),
       .i_write       (result),
       .i_write_meta  (result_meta),

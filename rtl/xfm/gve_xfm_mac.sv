@@ -16,6 +16,8 @@ module gve_xfm_mac
     input  logic                                            i_slot_ok,
     input  logic         [ SLOT_INDEX_W-1:0]                i_slot_id,
     output logic                                            o_slot_alloc,
+    input  logic                                            i_bank_ok,
+    output logic                                            o_bank_alloc,
     input  logic         [LEVEL_BUFFERS-1:0]                i_level_free,
     output logic                                            o_level_alloc,
     output logic         [ SLOT_INDEX_W-1:0]                o_level_id,
@@ -49,6 +51,8 @@ module gve_xfm_mac
   logic                                           level_ok;
   logic         [SLOT_INDEX_W-1:0]                level_id;
   logic                                           column_go;
+  logic                                           bank_point;
+  logic                                           row_continue;
 
   logic                                           column_sel;
   logic                                           row_go;
@@ -118,9 +122,14 @@ module gve_xfm_mac
   // Pick a line: the rest of a block in pass 1, then columns once their levels have room, then
   // the first row of a block once a transpose slot is free. Finishing a started block early frees
   // its slot sooner.
+  // A 32x32 block takes the banks at its first row past the flip-flop head. Until they are
+  // free its rows give way to columns, which is what frees them.
+  assign bank_point = (i_row_meta.block.size == TB_32) && (i_row_meta.line == LINE_W'(HEAD_ROWS));
   assign column_go = i_column_valid && (!i_column_meta.first_line || level_ok);
-  assign column_sel = busy_r ? column_sel_r : column_go && !(i_row_valid && !i_row_meta.first_line);
-  assign row_go = i_row_valid && (!i_row_meta.first_line || busy_r || i_slot_ok);
+  assign row_continue = i_row_valid && !i_row_meta.first_line && (!bank_point || i_bank_ok);
+  assign column_sel = busy_r ? column_sel_r : column_go && !row_continue;
+  assign row_go = i_row_valid
+      && (busy_r || ((!i_row_meta.first_line || i_slot_ok) && (!bank_point || i_bank_ok)));
   assign issue = column_sel ? i_column_valid : row_go;
   assign phase = busy_r ? phase_r : 2'd0;
   assign meta = column_sel ? i_column_meta : i_row_meta;
@@ -153,6 +162,7 @@ module gve_xfm_mac
   assign o_column_ready = issue && column_sel && phase_end;
   assign o_row_ready    = issue && !column_sel && phase_end;
   assign o_slot_alloc   = issue && !column_sel && !busy_r && i_row_meta.first_line;
+  assign o_bank_alloc   = issue && !column_sel && !busy_r && bank_point;
   assign o_level_alloc  = issue && column_sel && !busy_r && i_column_meta.first_line;
   assign o_level_id     = level_id;
   assign o_level_meta   = i_column_meta.block;

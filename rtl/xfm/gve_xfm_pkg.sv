@@ -22,12 +22,14 @@ package gve_xfm_pkg;
   localparam int unsigned SCAN_SIZE = 256;
 
   // Transpose slots: two flip-flop slots and two halves of the banked RAM.
-  // A 32x32 block takes both halves under the name of the lower one.
+  // A 32x32 block keeps its first four rows in a flip-flop slot, under whose
+  // name it goes, and the other rows in both halves.
   localparam logic [SLOT_INDEX_W-1:0] SLOT_SMALL0 = 3'd0;
   localparam logic [SLOT_INDEX_W-1:0] SLOT_SMALL1 = 3'd1;
   localparam logic [SLOT_INDEX_W-1:0] SLOT_LOWER = 3'd2;
   localparam logic [SLOT_INDEX_W-1:0] SLOT_UPPER = 3'd3;
   localparam int unsigned SLOTS = 4;
+  localparam int unsigned HEAD_ROWS = 4;
 
   // Level buffers: five 8x8 quarters. Quarters 0 to 3 also form the 16x16
   // buffer, which goes by the name of quarter 0.
@@ -104,6 +106,11 @@ package gve_xfm_pkg;
 
   function automatic logic is_large(tb_size_e size);
     return (size == TB_16) || (size == TB_32);
+  endfunction
+
+  // First-pass row of a 32x32 block kept in its flip-flop slot
+  function automatic logic is_head(tb_size_e size, logic [LINE_W-1:0] line);
+    return (size == TB_32) && (line < LINE_W'(HEAD_ROWS));
   endfunction
 
 endpackage

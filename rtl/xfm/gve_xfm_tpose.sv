@@ -11,6 +11,8 @@ module gve_xfm_tpose
     output logic                            o_slot_ok,
     output logic         [SLOT_INDEX_W-1:0] o_slot_id,
     input  logic                            i_slot_alloc,
+    output logic                            o_bank_ok,
+    input  logic                            i_bank_alloc,
     input  logic                            i_write_valid,
     input  coef_beat_t                      i_write,
     input  result_meta_t                    i_write_meta,
@@ -39,7 +41,7 @@ module gve_xfm_tpose
   logic lower_free;
   logic upper_free;
 
-  // Flip-flop slots for 8x8 and 4x4
+  // Flip-flop slots for 8x8, 4x4 and the first rows of 32x32
   coef_t small_r[SMALL_SLOTS][SMALL_SIZE][SMALL_SIZE];
 
   // Block order
@@ -65,6 +67,8 @@ module gve_xfm_tpose
   logic start;
   logic read_issue;
   logic read_large;
+  logic read_wide;
+  logic read_head;
   logic read_end;
   logic read_last_line;
   logic read_last_beat;
@@ -75,6 +79,7 @@ module gve_xfm_tpose
   // Read data stage
   logic rd_valid_r;
   logic rd_large_r;
+  logic rd_head_r;
   logic [2:0] rd_column_r;
   coef_beat_t rd_small_r;
   beat_meta_t rd_meta_r;
@@ -101,10 +106,6 @@ module gve_xfm_tpose
 
   always_comb begin
     case (i_row_size)
-      TB_32: begin
-        o_slot_ok = lower_free && upper_free && order_push_ready;
-        o_slot_id = SLOT_LOWER;
-      end
       TB_16: begin
         o_slot_ok = (lower_free || upper_free) && order_push_ready;
         o_slot_id = lower_free ? SLOT_LOWER : SLOT_UPPER;
@@ -116,6 +117,9 @@ module gve_xfm_tpose
       end
     endcase
   end
+
+  // Offer both halves to the first bank row of a 32x32 block
+  assign o_bank_ok  = lower_free && upper_free;
 
   assign order_push = i_slot_alloc;
 
@@ -153,6 +157,10 @@ module gve_xfm_tpose
       slot_state_nxt[o_slot_id] = SLOT_FILL;
     end
 
+    if (i_bank_alloc) begin
+      slot_state_nxt[SLOT_LOWER] = SLOT_FILL;
+    end
+
     if (write_last) begin
       slot_state_nxt[i_write_meta.line.slot] = SLOT_FULL;
     end
@@ -163,6 +171,9 @@ module gve_xfm_tpose
 
     if (read_issue && read_end) begin
       slot_state_nxt[read_slot] = SLOT_FREE;
+      if (read_wide) begin
+        slot_state_nxt[SLOT_LOWER] = SLOT_FREE;
+      end
     end
 
     if (i_flush) begin
@@ -173,9 +184,9 @@ module gve_xfm_tpose
   // Hold the upper half while a 32x32 block owns the lower one
   always_comb begin
     wide_nxt = wide_r;
-    if (i_slot_alloc && (i_row_size == TB_32)) begin
+    if (i_bank_alloc) begin
       wide_nxt = 1'b1;
-    end else if (read_issue && read_end && (read_slot == SLOT_LOWER)) begin
+    end else if (read_issue && read_end && read_wide) begin
       wide_nxt = 1'b0;
     end
     if (i_flush) begin
@@ -207,7 +218,13 @@ module gve_xfm_tpose
 
   // Write rows into the flip-flop slots
   always_ff @(posedge i_clk) begin
-    if (i_write_valid && !is_large(i_write_meta.line.block.size)) begin
+    if (i_write_valid && is_head(i_write_meta.line.block.size, i_write_meta.line.line)) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        small_r[i_write_meta.line.slot[0]][{
+          i_write_meta.line.line[1:0], i_write_meta.group
+        }][lane] <= i_write[lane];
+      end
+    end else if (i_write_valid && !is_large(i_write_meta.line.block.size)) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (i_write_meta.line.block.size == TB_4) begin
           small_r[i_write_meta.line.slot[0]][2*i_write_meta.line.line[0]+lane/4][lane%4]
@@ -220,7 +237,11 @@ module gve_xfm_tpose
   end
 
   // Write rows into the skewed banks: row r, column c goes to bank (r + c) mod 8
-  assign write_large = i_write_valid && is_large(i_write_meta.line.block.size);
+  assign write_large = i_write_valid && is_large(
+      i_write_meta.line.block.size
+  ) && !is_head(
+      i_write_meta.line.block.size, i_write_meta.line.line
+  );
   assign write_addr = {
     i_write_meta.line.line[4] || (i_write_meta.line.slot == SLOT_UPPER),
     i_write_meta.line.line[3:0],
@@ -234,7 +255,9 @@ module gve_xfm_tpose
   assign read_beat = reading_r ? read_beat_r : '0;
 
   assign read_block = slot_meta_r[read_slot];
-  assign read_large = read_slot[1];
+  assign read_large = is_large(read_block.size);
+  assign read_wide = (read_block.size == TB_32);
+  assign read_head = read_wide && (read_beat == '0);
   assign read_credit = (column_count + COUNT_W'(rd_valid_r)) < COUNT_W'(COLUMN_DEPTH);
   // Rows of the next block have the banks first, so a column read waits for a free cycle
   assign read_issue = read_active && read_credit && !(read_large && write_large);
@@ -296,10 +319,12 @@ module gve_xfm_tpose
     end
   end
 
-  // Read a column of a flip-flop slot
+  // Read a column of a flip-flop slot, or the first rows of a 32x32 column
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (read_block.size == TB_4) begin
+      if (read_wide) begin
+        small_column[lane] = small_r[read_slot[0]][{2'(lane), read_line[3]}][read_line[2:0]];
+      end else if (read_block.size == TB_4) begin
         small_column[lane] = small_r[read_slot[0]][lane%4][2*read_line[0]+lane/4];
       end else begin
         small_column[lane] = small_r[read_slot[0]][lane][read_line[2:0]];
@@ -357,6 +382,7 @@ module gve_xfm_tpose
   always_ff @(posedge i_clk) begin
     if (read_issue) begin
       rd_large_r  <= read_large;
+      rd_head_r   <= read_head;
       rd_column_r <= read_line[2:0];
       rd_small_r  <= small_column;
       rd_meta_r   <= read_meta;
@@ -368,7 +394,11 @@ module gve_xfm_tpose
     for (int lane = 0; lane < LANES; lane++) begin
       logic [2:0] bank;
       bank = 3'(lane) + rd_column_r;
-      read_data[lane] = rd_large_r ? bank_rdata[bank][COEF_W-1:0] : rd_small_r[lane];
+      if (rd_large_r && !(rd_head_r && lane < HEAD_ROWS)) begin
+        read_data[lane] = bank_rdata[bank][COEF_W-1:0];
+      end else begin
+        read_data[lane] = rd_small_r[lane];
+      end
     end
   end
 
@@ -404,6 +434,9 @@ module gve_xfm_tpose
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_alloc |-> o_slot_ok)
   else $error("gve_xfm_tpose: slot taken while none is free");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_alloc |-> o_bank_ok)
+  else $error("gve_xfm_tpose: banks taken while a block holds them");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> column_push_ready)
   else $error("gve_xfm_tpose: column FIFO overflow");

@@ -383,12 +383,13 @@ module tb_gve_xfm;
              cycle, blocks_checked, beats_checked, errors);
   endtask
 
-  // Steady-state cycles per block over the second half of a burst
+  // Steady-state cycles per block over the second half of a burst. The last
+  // block finishes early because nothing follows it, so it is left out.
   function automatic real cycles_per_block(int first_block, int blocks);
     int start;
     int stop;
     start = first_block + blocks / 2;
-    stop  = first_block + blocks - 1;
+    stop  = first_block + blocks - 2;
     return real'(block_end_cycle[stop] - block_end_cycle[start]) / real'(stop - start);
   endfunction
 
@@ -520,7 +521,7 @@ module tb_gve_xfm;
     end
     measure("back-to-back 16x16 luma", CU_16, 1'b0, 32, rate);
     check_rate("16x16 blocks", rate, TARGET_16X16_CYCLES);
-    measure("back-to-back 32x32 luma", CU_32, 1'b0, 16, rate);
+    measure("back-to-back 32x32 luma", CU_32, 1'b0, 24, rate);
     check_rate("32x32 blocks", rate, TARGET_32X32_CYCLES);
     measure("back-to-back 4x4 chroma pairs", CU_8, 1'b1, 64, rate);
     measure("back-to-back 8x8 chroma pairs", CU_16, 1'b1, 32, rate);
@@ -532,7 +533,7 @@ module tb_gve_xfm;
     output_stall = LEVEL_STALL_PERCENT;
     measure("back-to-back 16x16 luma with level stalls", CU_16, 1'b0, 32, rate);
     check_rate("16x16 blocks with level stalls", rate, TARGET_16X16_CYCLES);
-    measure("back-to-back 32x32 luma with level stalls", CU_32, 1'b0, 16, rate);
+    measure("back-to-back 32x32 luma with level stalls", CU_32, 1'b0, 24, rate);
     check_rate("32x32 blocks with level stalls", rate, TARGET_32X32_CYCLES);
 
     if (errors == 0 && blocks_checked > 0) begin
