@@ -5,31 +5,33 @@ module gve_xfm_mac
   import gve_xfm_pkg::*;
   import gve_xfm_coef_pkg::*;
 (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_flush,
-    input  logic                                            i_row_valid,
-    output logic                                            o_row_ready,
-    input  logic         [         HALF-1:0][OPERAND_W-1:0] i_row_even,
-    input  logic         [         HALF-1:0][OPERAND_W-1:0] i_row_odd,
-    input  line_meta_t                                      i_row_meta,
-    input  logic                                            i_slot_ok,
-    input  logic         [ SLOT_INDEX_W-1:0]                i_slot_id,
-    output logic                                            o_slot_alloc,
-    input  logic                                            i_bank_ok,
-    output logic                                            o_bank_alloc,
-    input  logic         [LEVEL_BUFFERS-1:0]                i_level_free,
-    output logic                                            o_level_alloc,
-    output logic         [ SLOT_INDEX_W-1:0]                o_level_id,
-    output block_meta_t                                     o_level_meta,
-    input  logic                                            i_column_valid,
-    output logic                                            o_column_ready,
-    input  logic         [         HALF-1:0][OPERAND_W-1:0] i_column_even,
-    input  logic         [         HALF-1:0][OPERAND_W-1:0] i_column_odd,
-    input  line_meta_t                                      i_column_meta,
-    output logic                                            o_result_valid,
-    output coef_beat_t                                      o_result,
-    output result_meta_t                                    o_result_meta
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_flush,
+    input  logic                                             i_row_valid,
+    output logic                                             o_row_ready,
+    input  logic         [          HALF-1:0][OPERAND_W-1:0] i_row_even,
+    input  logic         [          HALF-1:0][OPERAND_W-1:0] i_row_odd,
+    input  line_meta_t                                       i_row_meta,
+    input  logic                                             i_slot_ok,
+    input  logic         [  SLOT_INDEX_W-1:0]                i_slot_id,
+    output logic                                             o_slot_alloc,
+    input  logic                                             i_bank_ok,
+    output logic                                             o_bank_alloc,
+    input  logic         [ LEVEL_BUFFERS-1:0]                i_level_free,
+    input  logic                                             i_large_ok,
+    input  logic         [LARGE_QUARTERS-1:0]                i_column_free,
+    output logic                                             o_level_alloc,
+    output logic         [  SLOT_INDEX_W-1:0]                o_level_id,
+    output block_meta_t                                      o_level_meta,
+    input  logic                                             i_column_valid,
+    output logic                                             o_column_ready,
+    input  logic         [          HALF-1:0][OPERAND_W-1:0] i_column_even,
+    input  logic         [          HALF-1:0][OPERAND_W-1:0] i_column_odd,
+    input  line_meta_t                                       i_column_meta,
+    output logic                                             o_result_valid,
+    output coef_beat_t                                       o_result,
+    output result_meta_t                                     o_result_meta
 );
 
   localparam int SHIFT_W = 4;
@@ -103,12 +105,12 @@ module gve_xfm_mac
   result_meta_t                                   out_meta_r;
   coef_beat_t                                     result;
 
-  // Find a level buffer for the first column of a block: all four quarters
+  // Find a level buffer for the first column of a block: the 16x16 buffer
   // for 16x16 levels, any one quarter below
   always_comb begin
     level_id = '0;
     if (is_large(i_column_meta.block.size)) begin
-      level_ok = &i_level_free[LARGE_QUARTERS-1:0];
+      level_ok = i_large_ok;
     end else begin
       level_ok = |i_level_free;
       for (int quarter = 0; quarter < LEVEL_BUFFERS; quarter++) begin
@@ -125,7 +127,11 @@ module gve_xfm_mac
   // A 32x32 block takes the banks at its first row past the flip-flop head. Until they are
   // free its rows give way to columns, which is what frees them.
   assign bank_point = (i_row_meta.block.size == TB_32) && (i_row_meta.line == LINE_W'(HEAD_ROWS));
-  assign column_go = i_column_valid && (!i_column_meta.first_line || level_ok);
+  // A large block may take the level buffer while the previous one is still
+  // being sent; each group of four columns then waits until it has been read.
+  assign column_go = i_column_valid && (!i_column_meta.first_line || level_ok) && (!is_large(
+      i_column_meta.block.size
+  ) || i_column_free[i_column_meta.line[3:2]]);
   assign row_continue = i_row_valid && !i_row_meta.first_line && (!bank_point || i_bank_ok);
   assign column_sel = busy_r ? column_sel_r : column_go && !row_continue;
   assign row_go = i_row_valid

@@ -5,19 +5,21 @@ module gve_xfm_scan
   import gve_xfm_pkg::*;
   import gve_xfm_coef_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_flush,
-    input  logic                             i_alloc,
-    input  logic         [ SLOT_INDEX_W-1:0] i_alloc_id,
-    input  block_meta_t                      i_alloc_meta,
-    output logic         [LEVEL_BUFFERS-1:0] o_free,
-    input  logic                             i_level_valid,
-    input  level_beat_t                      i_levels,
-    input  result_meta_t                     i_level_meta,
-    output logic                             o_group_valid,
-    input  logic                             i_group_ready,
-    output level_group_t                     o_group
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_flush,
+    input  logic                              i_alloc,
+    input  logic         [  SLOT_INDEX_W-1:0] i_alloc_id,
+    input  block_meta_t                       i_alloc_meta,
+    output logic         [ LEVEL_BUFFERS-1:0] o_free,
+    output logic                              o_large_ok,
+    output logic         [LARGE_QUARTERS-1:0] o_column_free,
+    input  logic                              i_level_valid,
+    input  level_beat_t                       i_levels,
+    input  result_meta_t                      i_level_meta,
+    output logic                              o_group_valid,
+    input  logic                              i_group_ready,
+    output level_group_t                      o_group
 );
 
   localparam int QUARTER_SIZE = 8;
@@ -61,6 +63,12 @@ module gve_xfm_scan
   logic [GROUP_IDX_W-1:0] group_nxt;
 
   block_meta_t head_meta;
+  block_meta_t emit_meta;
+  block_meta_t emit_meta_r;
+  logic refill_r;
+  logic refill_nxt;
+  logic overlap_ok;
+  logic alloc_over;
   tb_size_e coded_size;
   logic head_full;
   logic [SCAN_SIZE-1:0] nonzero;
@@ -101,18 +109,57 @@ module gve_xfm_scan
     end
   end
 
+  // Let the next 16x16 block in while the head one is being sent. The new
+  // block refills the buffer as the head block leaves it.
+  assign overlap_ok = head_large && (emit_state_r == EMIT_SEND) && !refill_r && order_push_ready;
+  assign o_large_ok = (&o_free[LARGE_QUARTERS-1:0]) || overlap_ok;
+  assign alloc_over = i_alloc && is_large(i_alloc_meta.size) && (buffer_state_r[0] != SLOT_FREE);
+
+  // Open a group of four columns once every group in it has been sent: the
+  // lowest groups there are 0, 2, 5 and 9 in the diagonal scan
+  always_comb begin
+    o_column_free = '1;
+    if (head_large && (emit_state_r == EMIT_SEND)) begin
+      o_column_free[0] = 1'b0;
+      o_column_free[1] = (group_r < GROUP_IDX_W'(2));
+      o_column_free[2] = (group_r < GROUP_IDX_W'(5));
+      o_column_free[3] = (group_r < GROUP_IDX_W'(9));
+    end
+  end
+
+  always_comb begin
+    refill_nxt = refill_r;
+    if (alloc_over) begin
+      refill_nxt = 1'b1;
+    end
+    if (order_pop && head_large) begin
+      refill_nxt = 1'b0;
+    end
+    if (i_flush) begin
+      refill_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refill_r <= 1'b0;
+    end else begin
+      refill_r <= refill_nxt;
+    end
+  end
+
   always_comb begin
     buffer_state_nxt = buffer_state_r;
 
     for (int quarter = 0; quarter < LEVEL_BUFFERS; quarter++) begin
-      if (i_alloc && alloc_mask[quarter]) begin
+      if (i_alloc && alloc_mask[quarter] && !alloc_over) begin
         buffer_state_nxt[quarter] = SLOT_FILL;
       end
       if (level_last && full_mask[quarter]) begin
         buffer_state_nxt[quarter] = SLOT_FULL;
       end
       if (order_pop && pop_mask[quarter]) begin
-        buffer_state_nxt[quarter] = SLOT_FREE;
+        buffer_state_nxt[quarter] = (refill_r || alloc_over) ? SLOT_FILL : SLOT_FREE;
       end
     end
 
@@ -175,11 +222,19 @@ module gve_xfm_scan
     end
   end
 
-  // Select the head block
+  // Select the head block. Its parameters are kept from the start of the
+  // emission on, because an overlapping block replaces them in the buffer.
   assign head_meta  = buffer_meta_r[order_head];
-  assign coded_size = coded_size_of(head_meta.size);
-  assign head_large = is_large(head_meta.size);
-  assign head_full  = order_valid && (buffer_state_r[order_head] == SLOT_FULL);
+  assign emit_meta  = (emit_state_r == EMIT_IDLE) ? head_meta : emit_meta_r;
+  assign coded_size = coded_size_of(emit_meta.size);
+  assign head_large = is_large(emit_meta.size);
+
+  always_ff @(posedge i_clk) begin
+    if (emit_state_r == EMIT_IDLE) begin
+      emit_meta_r <= head_meta;
+    end
+  end
+  assign head_full = order_valid && (buffer_state_r[order_head] == SLOT_FULL);
 
   // Flag nonzero and unit levels in scan order
   always_comb begin
@@ -333,8 +388,8 @@ module gve_xfm_scan
   // Gather one group in scan order and clear the levels past the last position
   always_comb begin
     beat            = '0;
-    beat.tag        = head_meta.tag;
-    beat.comp       = head_meta.comp;
+    beat.tag        = emit_meta.tag;
+    beat.comp       = emit_meta.comp;
     beat.coded_size = coded_size;
     beat.empty      = !coded_r;
     beat.first      = first_r;
@@ -390,8 +445,8 @@ module gve_xfm_scan
 
   // Fields the emission does not need
   logic unused_fields;
-  assign unused_fields = ^{i_level_meta.pass, head_meta.qp_div, head_meta.qp_mod, head_meta.intra,
-      head_meta.job_last};
+  assign unused_fields = ^{i_level_meta.pass, emit_meta.qp_div, emit_meta.qp_mod, emit_meta.intra,
+      emit_meta.job_last};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -402,11 +457,15 @@ module gve_xfm_scan
   else $error("gve_xfm_scan: level group changed while stalled");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_level_valid |-> buffer_state_r[i_level_meta.line.slot] == SLOT_FILL)
+      i_level_valid |-> buffer_state_r[i_level_meta.line.slot] == SLOT_FILL || refill_r)
   else $error("gve_xfm_scan: levels written to a buffer that is not filling");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> (alloc_mask & ~o_free) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc && !alloc_over |-> (alloc_mask & ~o_free) == '0)
   else $error("gve_xfm_scan: level buffer taken while busy");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_over |-> overlap_ok)
+  else $error("gve_xfm_scan: 16x16 levels placed over a block not being sent");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc && is_large(
       i_alloc_meta.size

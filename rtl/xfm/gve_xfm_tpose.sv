@@ -62,6 +62,7 @@ module gve_xfm_tpose
   logic [BEAT_W-1:0] read_beat_nxt;
   logic [SLOT_INDEX_W-1:0] read_slot;
   logic [LINE_W-1:0] read_line;
+  logic [LINE_W-1:0] read_column;
   logic [BEAT_W-1:0] read_beat;
   logic read_active;
   logic start;
@@ -262,13 +263,18 @@ module gve_xfm_tpose
   // Rows of the next block have the banks first, so a column read waits for a free cycle
   assign read_issue = read_active && read_credit && !(read_large && write_large);
   assign read_last_line = (read_line == last_line_of(read_block.size, 1'b1));
+
+  // Read large blocks from the last column down. The scan sends the previous
+  // block's levels from the last group down, so its right-hand columns are
+  // the first ones free for the new block.
+  assign read_column = read_large ? last_line_of(read_block.size, 1'b1) - read_line : read_line;
   assign read_last_beat = (read_beat == last_beat_of(read_block.size));
   assign read_end = read_last_line && read_last_beat;
 
   always_comb begin
     read_meta                 = '0;
     read_meta.line.block      = read_block;
-    read_meta.line.line       = read_line;
+    read_meta.line.line       = read_column;
     read_meta.line.first_line = (read_line == '0);
     read_meta.line.last_line  = read_last_line;
     read_meta.line.slot       = read_slot;
@@ -323,7 +329,7 @@ module gve_xfm_tpose
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (read_wide) begin
-        small_column[lane] = small_r[read_slot[0]][{2'(lane), read_line[3]}][read_line[2:0]];
+        small_column[lane] = small_r[read_slot[0]][{2'(lane), read_column[3]}][read_column[2:0]];
       end else if (read_block.size == TB_4) begin
         small_column[lane] = small_r[read_slot[0]][lane%4][2*read_line[0]+lane/4];
       end else begin
@@ -336,9 +342,9 @@ module gve_xfm_tpose
   always_comb begin
     for (int bank = 0; bank < LANES; bank++) begin
       logic [2:0] row_low;
-      row_low = 3'(bank) - read_line[2:0];
+      row_low = 3'(bank) - read_column[2:0];
       read_addr[bank] = {
-        read_beat[1] || (read_slot == SLOT_UPPER), read_beat[0], row_low, read_line[3]
+        read_beat[1] || (read_slot == SLOT_UPPER), read_beat[0], row_low, read_column[3]
       };
     end
   end
@@ -383,7 +389,7 @@ module gve_xfm_tpose
     if (read_issue) begin
       rd_large_r  <= read_large;
       rd_head_r   <= read_head;
-      rd_column_r <= read_line[2:0];
+      rd_column_r <= read_column[2:0];
       rd_small_r  <= small_column;
       rd_meta_r   <= read_meta;
     end

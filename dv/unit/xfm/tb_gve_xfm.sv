@@ -531,9 +531,9 @@ module tb_gve_xfm;
     // Throughput with gaps in the level consumers. A 16x16 block must send its
     // groups while the next block runs its first pass, so the rate stays low.
     output_stall = LEVEL_STALL_PERCENT;
-    measure("back-to-back 16x16 luma with level stalls", CU_16, 1'b0, 32, rate);
+    measure("back-to-back 16x16 luma with level stalls", CU_16, 1'b0, 96, rate);
     check_rate("16x16 blocks with level stalls", rate, TARGET_16X16_CYCLES);
-    measure("back-to-back 32x32 luma with level stalls", CU_32, 1'b0, 24, rate);
+    measure("back-to-back 32x32 luma with level stalls", CU_32, 1'b0, 64, rate);
     check_rate("32x32 blocks with level stalls", rate, TARGET_32X32_CYCLES);
 
     if (errors == 0 && blocks_checked > 0) begin
