@@ -371,10 +371,33 @@ prefetch) so that one-port macros reach that rate.
 
 The macros add up to 156 Kbit, under the specification's limit of 160 Kbit.
 
-Each cycle a transpose writes a row of 8 samples and reads a column of 8. The banks are skewed, with a sample
-at (row, column) placed in bank (row + column) mod 8, so a row and a column each hit all eight banks once.
-Blocks of 8x8 and smaller skip the macros and use a ping-pong buffer of flip-flops, which runs back-to-back
-8x8 blocks at 16 cycles per block.
+In each cycle a transpose either writes a row of 8 samples or reads a column of 8. The banks are skewed, with
+a sample at (row, column) placed in bank (row + column) mod 8, so a row and a column each hit all eight banks
+once. Blocks of 8x8 and smaller skip the macros and use a ping-pong buffer of flip-flops, which runs
+back-to-back 8x8 blocks at 16 cycles per block.
+
+Larger blocks use the banks, and the same flip-flop buffers take the rows that would otherwise keep the
+datapath waiting for a bank. This is how back-to-back 16x16 and 32x32 blocks reach 64 and 192 cycles in both
+units.
+
+* In ``gve_xfm`` a 16x16 block takes one half of the banks, so the first pass of one block runs while the
+  columns of the block before it wait for their turn. A 32x32 block keeps its first four rows of
+  intermediates in a flip-flop slot and its other rows in both halves. The next 32x32 block runs its first
+  four rows while the last rows of the current one are on their way to the banks, and takes the banks at its
+  fifth row, once the current block's columns have been read. The column FIFO ahead of the datapath has five
+  entries, because the bank writes that trail a switch from rows to columns take five column beats to
+  drain.
+* In ``gve_inv`` the first pass of a 16x16 or 32x32 block runs phase by phase over all columns, so the rows
+  that the second pass needs first are written early. The last eight cycles of the first pass (last phase,
+  columns 8 to 15) write a flip-flop buffer instead of the banks. The second pass then starts on the next
+  cycle without a bank conflict, and reads those rows last.
+
+The quantizer's level block holds the levels of one 16x16 block and one more 8x8 quarter. The second pass of
+a 16x16 or 32x32 block in ``gve_xfm`` reads its columns from the last one down and may start while the
+levels of the previous block are still being sent, which the scan does from the last coefficient group
+down. Each group of four columns waits until the scan has sent every group in it. In diagonal order, the
+lowest of these groups are 9 for columns 12 to 15, 5 for columns 8 to 11, 2 for columns 4 to 7 and 0 for
+columns 0 to 3.
 
 The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all),
 the level slots (3 Kbit), the quantizer's level block (3 Kbit) and the job queue.

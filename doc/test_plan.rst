@@ -152,9 +152,14 @@ Unit testbenches
 Only the three hardest units have testbenches of their own. The other units are tested at the top level.
 
 * ``gve_xfm``: random residual blocks of every size and QP, compared with the model's transform and quantizer,
-  with random backpressure at its output. Back-to-back 8x8 blocks must take 16 cycles each.
+  with random backpressure at its output. Back-to-back 8x8, 16x16 and 32x32 blocks of random residuals must
+  take 16, 64 and 192 cycles each without stalls, and 16x16 and 32x32 blocks also with 10% random stalls on
+  the level port.
 * ``gve_inv``: random level blocks, compared with the model's dequantizer, inverse transform, reconstruction
-  and SSD.
+  and SSD. Back-to-back 8x8, 16x16 and 32x32 blocks must take 16, 64 and 192 cycles each without stalls,
+  and 16x16 and 32x32 blocks also with 30% random gaps in the level stream. The rate with 10% stalls on
+  the recon and result ports is reported without a limit, because the second pass sends one recon row per
+  cycle.
 * ``gve_cabac``: random mixes of context and bypass bins, runs of one context, and packer backpressure.
   The bytes must equal the model's coder, and one context bin per cycle must be sustained.
 

@@ -83,8 +83,8 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU, full decision, QP 22 to 37, no memory stalls | at most 5,200 | not measured, the full decision is not built | none yet |
 | Cycles per CTU, restricted decision, QP 22 to 37, 908 CTUs of 64x64 to 200x120 clips | none | 3,013 | `make test-top_intra_dc8` |
 | Sustained coder rate | 1 context bin per cycle | 1.000 | `make test-unit_cabac` |
-| Back-to-back 8x8 forward transforms | 16 cycles each | 15.83 cycles | `make test-unit_xfm` |
-| Back-to-back 8x8 inverse transforms | 16 cycles each | 16.00 cycles | `make test-unit_inv` |
+| Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
+| Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Rate-distortion cost against exhaustive search | within 4% | not measured, the exhaustive search is not built | none yet |
 | SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, see below | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 70,211 um2, 488,530 cells, 60,086 flip-flops | `make synth` |
@@ -106,8 +106,12 @@ for `gve_top`.
 - Inter is not reachable: `gve_dec` has no port for a CU's candidate count and motion vectors from
   `gve_fetch`. P jobs with candidate packets are not tested and may stall, because `gve_fetch` frees
   candidate blocks by following inter jobs.
-- 16x16 and 32x32 blocks take 71 and 202 cycles in `gve_xfm` and 72 and 200 cycles in `gve_inv`, against
-  64 and 192 in the cycle budget, because each unit has one 16x16 level store.
+- Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
+  about every cycle. `gve_xfm` can start the next large block only as fast as the scan sends the last one,
+  and `gve_rate` takes two cycles per group behind a four-entry FIFO, so dense large blocks are expected to
+  take longer in the full decision. This is not measured. With 10% random stalls on the level port,
+  `make test-unit_xfm` measures 191.97 cycles per 32x32 block, but 192.17 and 192.30 with `XFM_SEED=2`
+  and `XFM_SEED=3`, where its check fails.
 - Each intra core fetches and filters its references before it predicts, without overlap (about 15 cycles
   per 8x8 block). With the full decision this is expected, but not yet measured, to exceed the plan's
   1,472 cycles per CTU for each core.
