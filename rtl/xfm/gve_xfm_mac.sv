@@ -5,33 +5,33 @@ module gve_xfm_mac
   import gve_xfm_pkg::*;
   import gve_xfm_coef_pkg::*;
 (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_flush,
-    input  logic                                             i_row_valid,
-    output logic                                             o_row_ready,
-    input  logic         [          HALF-1:0][OPERAND_W-1:0] i_row_even,
-    input  logic         [          HALF-1:0][OPERAND_W-1:0] i_row_odd,
-    input  line_meta_t                                       i_row_meta,
-    input  logic                                             i_slot_ok,
-    input  logic         [  SLOT_INDEX_W-1:0]                i_slot_id,
-    output logic                                             o_slot_alloc,
-    input  logic                                             i_bank_ok,
-    output logic                                             o_bank_alloc,
-    input  logic         [ LEVEL_BUFFERS-1:0]                i_level_free,
-    input  logic                                             i_large_ok,
-    input  logic         [LARGE_QUARTERS-1:0]                i_column_free,
-    output logic                                             o_level_alloc,
-    output logic         [  SLOT_INDEX_W-1:0]                o_level_id,
-    output block_meta_t                                      o_level_meta,
-    input  logic                                             i_column_valid,
-    output logic                                             o_column_ready,
-    input  logic         [          HALF-1:0][OPERAND_W-1:0] i_column_even,
-    input  logic         [          HALF-1:0][OPERAND_W-1:0] i_column_odd,
-    input  line_meta_t                                       i_column_meta,
-    output logic                                             o_result_valid,
-    output coef_beat_t                                       o_result,
-    output result_meta_t                                     o_result_meta
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  logic                                               i_flush,
+    input  logic                                               i_row_valid,
+    output logic                                               o_row_ready,
+    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_row_even,
+    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_row_odd,
+    input  line_meta_t                                         i_row_meta,
+    input  logic                                               i_slot_ok,
+    input  logic         [    SLOT_INDEX_W-1:0]                i_slot_id,
+    output logic                                               o_slot_alloc,
+    input  logic                                               i_bank_ok,
+    output logic                                               o_bank_alloc,
+    input  logic         [   LEVEL_BUFFERS-1:0]                i_level_free,
+    input  logic                                               i_large_ok,
+    input  logic         [2*LARGE_QUARTERS-1:0]                i_column_free,
+    output logic                                               o_level_alloc,
+    output logic         [    SLOT_INDEX_W-1:0]                o_level_id,
+    output block_meta_t                                        o_level_meta,
+    input  logic                                               i_column_valid,
+    output logic                                               o_column_ready,
+    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_column_even,
+    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_column_odd,
+    input  line_meta_t                                         i_column_meta,
+    output logic                                               o_result_valid,
+    output coef_beat_t                                         o_result,
+    output result_meta_t                                       o_result_meta
 );
 
   localparam int SHIFT_W = 4;
@@ -53,6 +53,9 @@ module gve_xfm_mac
   logic                                           level_ok;
   logic         [SLOT_INDEX_W-1:0]                level_id;
   logic                                           column_go;
+  logic                                           column_large;
+  logic                                           column_group;
+  logic                                           column_gate;
   logic                                           bank_point;
   logic                                           row_continue;
 
@@ -121,22 +124,28 @@ module gve_xfm_mac
     end
   end
 
+  // A 32x32 block takes the banks at its first row past the flip-flop head. Until they are free
+  // its rows give way to columns, which is what frees them.
+  assign bank_point = (i_row_meta.block.size == TB_32) && (i_row_meta.line == LINE_W'(HEAD_ROWS));
+
+  // Columns of a large block send outputs 8 to 15 first. The scan sends the previous block's
+  // groups from the last one down, so rows 8 to 15 of a column are free before rows 0 to 7.
+  assign column_large = is_large(i_column_meta.block.size);
+  assign column_group = !((i_column_meta.block.size == TB_32) ? phase[1] : phase[0]);
+
+  // A large block may take the level buffer while the previous one is still being sent. Each
+  // eight rows of four columns then wait until the scan has sent them.
+  assign column_gate = !column_large || i_column_free[{i_column_meta.line[3:2], column_group}];
+
   // Pick a line: the rest of a block in pass 1, then columns once their levels have room, then
   // the first row of a block once a transpose slot is free. Finishing a started block early frees
   // its slot sooner.
-  // A 32x32 block takes the banks at its first row past the flip-flop head. Until they are
-  // free its rows give way to columns, which is what frees them.
-  assign bank_point = (i_row_meta.block.size == TB_32) && (i_row_meta.line == LINE_W'(HEAD_ROWS));
-  // A large block may take the level buffer while the previous one is still
-  // being sent; each group of four columns then waits until it has been read.
-  assign column_go = i_column_valid && (!i_column_meta.first_line || level_ok) && (!is_large(
-      i_column_meta.block.size
-  ) || i_column_free[i_column_meta.line[3:2]]);
+  assign column_go = i_column_valid && (!i_column_meta.first_line || level_ok) && column_gate;
   assign row_continue = i_row_valid && !i_row_meta.first_line && (!bank_point || i_bank_ok);
   assign column_sel = busy_r ? column_sel_r : column_go && !row_continue;
   assign row_go = i_row_valid
       && (busy_r || ((!i_row_meta.first_line || i_slot_ok) && (!bank_point || i_bank_ok)));
-  assign issue = column_sel ? i_column_valid : row_go;
+  assign issue = column_sel ? i_column_valid && column_gate : row_go;
   assign phase = busy_r ? phase_r : 2'd0;
   assign meta = column_sel ? i_column_meta : i_row_meta;
   assign even = column_sel ? i_column_even : i_row_even;
@@ -162,6 +171,9 @@ module gve_xfm_mac
         group      = 1'b0;
       end
     endcase
+    if (column_sel && is_large(size)) begin
+      group = !group;
+    end
   end
 
   assign phase_end      = (phase == last_phase);

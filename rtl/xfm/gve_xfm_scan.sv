@@ -5,21 +5,21 @@ module gve_xfm_scan
   import gve_xfm_pkg::*;
   import gve_xfm_coef_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_flush,
-    input  logic                              i_alloc,
-    input  logic         [  SLOT_INDEX_W-1:0] i_alloc_id,
-    input  block_meta_t                       i_alloc_meta,
-    output logic         [ LEVEL_BUFFERS-1:0] o_free,
-    output logic                              o_large_ok,
-    output logic         [LARGE_QUARTERS-1:0] o_column_free,
-    input  logic                              i_level_valid,
-    input  level_beat_t                       i_levels,
-    input  result_meta_t                      i_level_meta,
-    output logic                              o_group_valid,
-    input  logic                              i_group_ready,
-    output level_group_t                      o_group
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_flush,
+    input  logic                                i_alloc,
+    input  logic         [    SLOT_INDEX_W-1:0] i_alloc_id,
+    input  block_meta_t                         i_alloc_meta,
+    output logic         [   LEVEL_BUFFERS-1:0] o_free,
+    output logic                                o_large_ok,
+    output logic         [2*LARGE_QUARTERS-1:0] o_column_free,
+    input  logic                                i_level_valid,
+    input  level_beat_t                         i_levels,
+    input  result_meta_t                        i_level_meta,
+    output logic                                o_group_valid,
+    input  logic                                i_group_ready,
+    output level_group_t                        o_group
 );
 
   localparam int QUARTER_SIZE = 8;
@@ -92,11 +92,9 @@ module gve_xfm_scan
   level_group_t out_r;
   logic out_free;
 
-  // Track buffer state; a 16x16 block holds quarters 0 to 3 together
-  assign level_last = i_level_valid && i_level_meta.line.last_line
-      && (i_level_meta.group == is_large(
-      i_level_meta.line.block.size
-  ));
+  // Track buffer state. A 16x16 block holds quarters 0 to 3 together, and its
+  // columns send rows 8 to 15 first, so every block ends with group 0.
+  assign level_last = i_level_valid && i_level_meta.line.last_line && !i_level_meta.group;
   assign alloc_mask = is_large(i_alloc_meta.size) ? LARGE_MASK : LEVEL_BUFFERS'(1) << i_alloc_id;
   assign full_mask = is_large(
       i_level_meta.line.block.size
@@ -115,15 +113,20 @@ module gve_xfm_scan
   assign o_large_ok = (&o_free[LARGE_QUARTERS-1:0]) || overlap_ok;
   assign alloc_over = i_alloc && is_large(i_alloc_meta.size) && (buffer_state_r[0] != SLOT_FREE);
 
-  // Open a group of four columns once every group in it has been sent: the
-  // lowest groups there are 0, 2, 5 and 9 in the diagonal scan
+  // Open eight rows of four columns (index 2 * column / 4 + row / 8) once every
+  // group in them has been sent. The lowest of these groups in the diagonal
+  // scan are 0, 3, 2, 7, 5, 11, 9 and 14.
   always_comb begin
     o_column_free = '1;
     if (head_large && (emit_state_r == EMIT_SEND)) begin
       o_column_free[0] = 1'b0;
-      o_column_free[1] = (group_r < GROUP_IDX_W'(2));
-      o_column_free[2] = (group_r < GROUP_IDX_W'(5));
-      o_column_free[3] = (group_r < GROUP_IDX_W'(9));
+      o_column_free[1] = (group_r < GROUP_IDX_W'(3));
+      o_column_free[2] = (group_r < GROUP_IDX_W'(2));
+      o_column_free[3] = (group_r < GROUP_IDX_W'(7));
+      o_column_free[4] = (group_r < GROUP_IDX_W'(5));
+      o_column_free[5] = (group_r < GROUP_IDX_W'(11));
+      o_column_free[6] = (group_r < GROUP_IDX_W'(9));
+      o_column_free[7] = (group_r < GROUP_IDX_W'(14));
     end
   end
 
