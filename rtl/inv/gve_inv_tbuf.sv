@@ -9,6 +9,8 @@ module gve_inv_tbuf
     input  op_t                             i_rd_op,
     output vec_t                            o_ff_vec,
     output logic      [BANKS-1:0][XF_W-1:0] o_ram_rdata,
+    output logic                            o_tail_valid,
+    output logic      [BANKS-1:0][XF_W-1:0] o_tail_row,
     input  op_t                             i_wr_op,
     input  out_half_t                       i_wr_low,
     input  out_half_t                       i_wr_high
@@ -34,8 +36,8 @@ module gve_inv_tbuf
   logic                                                           wr_buffer;
   logic                                                           rd_tail;
   logic                                                           rd_tail_r;
-  logic [      BANKS-1:0][       XF_W-1:0]                        tail_rdata_r;
-  logic [      BANKS-1:0][       XF_W-1:0]                        bank_rdata;
+  logic                                                           tail_buffer_r;
+  logic [            2:0]                                         tail_index_r;
 
   assign wr_tail = i_wr_op.valid && is_tail(
       i_wr_op.pass, i_wr_op.size, i_wr_op.phase, i_wr_op.vec[3]
@@ -138,17 +140,17 @@ module gve_inv_tbuf
     end
   end
 
-  // Skew the tail row as the banks would return it
+  // Read the tail row a cycle later, with the bank data. Its writes are
+  // over by then.
   always_ff @(posedge i_clk) begin
     if (rd_tail) begin
-      for (int m = 0; m < BANKS; m++) begin
-        tail_rdata_r[3'(int'(i_rd_op.vec[2:0])+m)] <=
-            ff_r[i_rd_op.slot == SLOT_RAM_ALT][3'(i_rd_op.vec-tail_row_of(i_rd_op.size))][m];
-      end
+      tail_buffer_r <= (i_rd_op.slot == SLOT_RAM_ALT);
+      tail_index_r  <= 3'(i_rd_op.vec - tail_row_of(i_rd_op.size));
     end
   end
 
-  assign o_ram_rdata = rd_tail_r ? tail_rdata_r : bank_rdata;
+  assign o_tail_valid = rd_tail_r;
+  assign o_tail_row   = ff_r[tail_buffer_r][tail_index_r];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     gve_ram_sp #(
@@ -162,7 +164,7 @@ module gve_inv_tbuf
         .i_we   (bank_we[b]),
         .i_addr (bank_we[b] ? bank_waddr[b] : rd_addr),
         .i_wdata(bank_wdata[b]),
-        .o_rdata(bank_rdata[b])
+        .o_rdata(o_ram_rdata[b])
     );
   end
 
