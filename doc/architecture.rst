@@ -378,26 +378,45 @@ back-to-back 8x8 blocks at 16 cycles per block.
 
 Larger blocks use the banks, and the same flip-flop buffers take the rows that would otherwise keep the
 datapath waiting for a bank. This is how back-to-back 16x16 and 32x32 blocks reach 64 and 192 cycles in both
-units.
+units (measured by ``make test-unit_xfm`` and ``make test-unit_inv``).
 
-* In ``gve_xfm`` a 16x16 block takes one half of the banks, so the first pass of one block runs while the
-  columns of the block before it wait for their turn. A 32x32 block keeps its first four rows of
+* In ``gve_xfm`` a 16x16 block takes one half of the banks, so the next block can run its first pass into
+  the other half before the columns of the first are read. A 32x32 block keeps its first four rows of
   intermediates in a flip-flop slot and its other rows in both halves. The next 32x32 block runs its first
   four rows while the last rows of the current one are on their way to the banks, and takes the banks at its
   fifth row, once the current block's columns have been read. The column FIFO ahead of the datapath has five
-  entries, because the bank writes that trail a switch from rows to columns take five column beats to
-  drain.
+  entries. With four, the bank writes that trail a switch from rows to columns cost one cycle per 16x16
+  block.
 * In ``gve_inv`` the first pass of a 16x16 or 32x32 block runs phase by phase over all columns, so the rows
   that the second pass needs first are written early. The last eight cycles of the first pass (last phase,
   columns 8 to 15) write a flip-flop buffer instead of the banks. The second pass then starts on the next
   cycle without a bank conflict, and reads those rows last.
 
 The quantizer's level block holds the levels of one 16x16 block and one more 8x8 quarter. The second pass of
-a 16x16 or 32x32 block in ``gve_xfm`` reads its columns from the last one down and may start while the
-levels of the previous block are still being sent, which the scan does from the last coefficient group
-down. Each group of four columns waits until the scan has sent every group in it. In diagonal order, the
-lowest of these groups are 9 for columns 12 to 15, 5 for columns 8 to 11, 2 for columns 4 to 7 and 0 for
-columns 0 to 3.
+a 16x16 or 32x32 block in ``gve_xfm`` may start while the levels of the previous block are still being sent,
+which the scan does from the last coefficient group down. To make room in that order, the second pass reads
+the columns from the last one down and computes outputs 8 to 15 of each column before outputs 0 to 7. Each
+half column of a group of four columns waits until the scan has sent every coefficient group in it. The
+table gives the lowest of these groups in diagonal order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Columns
+     - Rows 8 to 15
+     - Rows 0 to 7
+   * - 12 to 15
+     - 14
+     - 9
+   * - 8 to 11
+     - 11
+     - 5
+   * - 4 to 7
+     - 7
+     - 2
+   * - 0 to 3
+     - 3
+     - 0
 
 The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all),
 the level slots (3 Kbit), the quantizer's level block (3 Kbit) and the job queue.
