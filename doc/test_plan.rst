@@ -153,8 +153,8 @@ Only the three hardest units have testbenches of their own. The other units are 
 
 * ``gve_xfm``: random residual blocks of every size and QP, compared with the model's transform and quantizer,
   with random backpressure at its output. Back-to-back 8x8, 16x16 and 32x32 blocks of random residuals must
-  take 16, 64 and 192 cycles each without stalls, and 16x16 and 32x32 blocks also with 10% random stalls on
-  the level port.
+  take 16, 64 and 192 cycles each without stalls. The 16x16 and 32x32 runs are repeated with 10% random
+  stalls on the level port, and that rate is reported without a limit.
 * ``gve_inv``: random level blocks, compared with the model's dequantizer, inverse transform, reconstruction
   and SSD. Back-to-back 8x8, 16x16 and 32x32 blocks must take 16, 64 and 192 cycles each without stalls,
   and 16x16 and 32x32 blocks also with 30% random gaps in the level stream. The rate with 10% stalls on

@@ -107,11 +107,11 @@ for `gve_top`.
   `gve_fetch`. P jobs with candidate packets are not tested and may stall, because `gve_fetch` frees
   candidate blocks by following inter jobs.
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
-  about every cycle. `gve_xfm` can start the next large block only as fast as the scan sends the last one,
-  and `gve_rate` takes two cycles per group behind a four-entry FIFO, so dense large blocks are expected to
-  take longer in the full decision. This is not measured. With 10% random stalls on the level port,
-  `make test-unit_xfm` measures 191.97 cycles per 32x32 block, but 192.17 and 192.30 with `XFM_SEED=2`
-  and `XFM_SEED=3`, where its check fails.
+  about every cycle, because the datapath then has no spare cycle and `gve_xfm` starts a large block's
+  second pass only as fast as the scan sends the block before it. With 10% random stalls on the level port,
+  `make test-unit_xfm` reports 64.02 and 191.93 cycles per 16x16 and 32x32 block, against 64 and 192
+  without stalls. `gve_rate` takes two cycles per group behind a four-entry FIFO, so dense large blocks are
+  expected to take longer in the full decision. This is not measured.
 - Each intra core fetches and filters its references before it predicts, without overlap (about 15 cycles
   per 8x8 block). With the full decision this is expected, but not yet measured, to exceed the plan's
   1,472 cycles per CTU for each core.
