@@ -65,8 +65,6 @@ module gve_inv
   out_half_t done_high;
   vec_t ff_vec;
   logic [BANKS-1:0][XF_W-1:0] ram_rdata;
-  logic tail_valid;
-  logic [BANKS-1:0][XF_W-1:0] tail_row;
 
   logic [ROB_COUNT_W-1:0] rob_free;
   logic [ROB_PTR_W-1:0] rob_alloc_beat;
@@ -150,17 +148,15 @@ module gve_inv
 
   // Operand fetch and datapath
   gve_inv_front u_front (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_op        (issue_op),
-      .i_col       (store_col),
-      .i_ff_vec    (ff_vec),
-      .i_ram_rdata (ram_rdata),
-      .i_tail_valid(tail_valid),
-      .i_tail_row  (tail_row),
-      .o_op        (dp_op),
-      .o_vec       (dp_vec)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_op       (issue_op),
+      .i_col      (store_col),
+      .i_ff_vec   (ff_vec),
+      .i_ram_rdata(ram_rdata),
+      .o_op       (dp_op),
+      .o_vec      (dp_vec)
   );
 
   gve_inv_dp u_dp (
@@ -176,16 +172,14 @@ module gve_inv
 
   // Transpose buffers
   gve_inv_tbuf u_tbuf (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rd_op     (issue_op),
-      .o_ff_vec    (ff_vec),
-      .o_ram_rdata (ram_rdata),
-      .o_tail_valid(tail_valid),
-      .o_tail_row  (tail_row),
-      .i_wr_op     (done_op),
-      .i_wr_low    (done_low),
-      .i_wr_high   (done_high)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd_op    (issue_op),
+      .o_ff_vec   (ff_vec),
+      .o_ram_rdata(ram_rdata),
+      .i_wr_op    (done_op),
+      .i_wr_low   (done_low),
+      .i_wr_high  (done_high)
   );
 
   // Residual rows in raster order

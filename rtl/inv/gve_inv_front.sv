@@ -11,8 +11,6 @@ module gve_inv_front
     input  level_vec_t                       i_col,
     input  vec_t                             i_ff_vec,
     input  logic       [BANKS-1:0][XF_W-1:0] i_ram_rdata,
-    input  logic                             i_tail_valid,
-    input  logic       [BANKS-1:0][XF_W-1:0] i_tail_row,
     output op_t                              o_op,
     output vec_t                             o_vec
 );
@@ -69,10 +67,10 @@ module gve_inv_front
   end
 
   // Unskew one RAM half row, in which lane m of row y sits in bank (y + m) mod 8.
-  // A tail row from flip-flops comes in lane order.
+  // A tail row was fetched from flip-flops in lane order.
   always_comb begin
     for (int m = 0; m < BANKS; m++) begin
-      ram_row[m] = i_tail_valid ? i_tail_row[m] : i_ram_rdata[3'(int'(op_f1_r.vec[2:0])+m)];
+      ram_row[m] = is_tail_read(op_f1_r) ? fetch_r[m] : i_ram_rdata[3'(int'(op_f1_r.vec[2:0])+m)];
     end
   end
 

@@ -158,4 +158,10 @@ package gve_inv_pkg;
     endcase
   endfunction
 
+  // Second-pass read of columns 8 to 15 of a tail row, which come from flip-flops
+  function automatic logic is_tail_read(op_t op);
+    return op.valid && (op.pass == PASS_ROW) && is_large(op.size) && (op.phase == 2'd1) &&
+        (op.vec >= tail_row_of(op.size)) && (op.vec < tail_row_of(op.size) + VEC_IDX_W'(8));
+  endfunction
+
 endpackage

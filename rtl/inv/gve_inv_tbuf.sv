@@ -9,8 +9,6 @@ module gve_inv_tbuf
     input  op_t                             i_rd_op,
     output vec_t                            o_ff_vec,
     output logic      [BANKS-1:0][XF_W-1:0] o_ram_rdata,
-    output logic                            o_tail_valid,
-    output logic      [BANKS-1:0][XF_W-1:0] o_tail_row,
     input  op_t                             i_wr_op,
     input  out_half_t                       i_wr_low,
     input  out_half_t                       i_wr_high
@@ -35,9 +33,7 @@ module gve_inv_tbuf
   logic                                                           wr_tail;
   logic                                                           wr_buffer;
   logic                                                           rd_tail;
-  logic                                                           rd_tail_r;
-  logic                                                           tail_buffer_r;
-  logic [            2:0]                                         tail_index_r;
+  logic                                                           rd_buffer;
 
   assign wr_tail = i_wr_op.valid && is_tail(
       i_wr_op.pass, i_wr_op.size, i_wr_op.phase, i_wr_op.vec[3]
@@ -72,20 +68,14 @@ module gve_inv_tbuf
   end
 
   // Flip-flop buffers for 8x8, with a 4x4 block in each half. The tail of a
-  // large block sits at row - first tail row, column - 8.
+  // large block sits at row mod 8, column mod 8, like an 8x8 block.
   always_ff @(posedge i_clk) begin
-    if (wr_tail) begin
-      for (int j = 0; j < BANKS; j++) begin
-        ff_r[wr_buffer][3'(wr_row[j]-tail_row_of(i_wr_op.size))][wr_col[j][2:0]] <= wr_value[j];
-      end
-    end else if (i_wr_op.valid && i_wr_op.pass == PASS_COL && !is_large(i_wr_op.size)) begin
+    if (wr_tail || (i_wr_op.valid && i_wr_op.pass == PASS_COL && !is_large(i_wr_op.size))) begin
       for (int j = 0; j < BANKS; j++) begin
         if (i_wr_op.size == TB_4) begin
-          ff_r[i_wr_op.slot[1]][{
-            i_wr_op.slot[0], wr_row_low[j][1:0]
-          }][wr_col[j][2:0]] <= wr_value[j];
+          ff_r[wr_buffer][{i_wr_op.slot[0], wr_row_low[j][1:0]}][wr_col[j][2:0]] <= wr_value[j];
         end else begin
-          ff_r[i_wr_op.slot[1]][wr_row_low[j]][wr_col[j][2:0]] <= wr_value[j];
+          ff_r[wr_buffer][wr_row_low[j]][wr_col[j][2:0]] <= wr_value[j];
         end
       end
     end
@@ -95,12 +85,12 @@ module gve_inv_tbuf
     o_ff_vec = '0;
     if (i_rd_op.size == TB_4) begin
       for (int m = 0; m < 4; m++) begin
-        o_ff_vec[m]   = ff_r[i_rd_op.slot[1]][{i_rd_op.slot[0], i_rd_op.vec[0], 1'b0}][m];
-        o_ff_vec[m+8] = ff_r[i_rd_op.slot[1]][{i_rd_op.slot[0], i_rd_op.vec[0], 1'b1}][m];
+        o_ff_vec[m]   = ff_r[rd_buffer][{i_rd_op.slot[0], i_rd_op.vec[0], 1'b0}][m];
+        o_ff_vec[m+8] = ff_r[rd_buffer][{i_rd_op.slot[0], i_rd_op.vec[0], 1'b1}][m];
       end
     end else begin
       for (int m = 0; m < FF_SIZE; m++) begin
-        o_ff_vec[m] = ff_r[i_rd_op.slot[1]][i_rd_op.vec[2:0]][m];
+        o_ff_vec[m] = ff_r[rd_buffer][i_rd_op.vec[2:0]][m];
       end
     end
   end
@@ -121,36 +111,13 @@ module gve_inv_tbuf
     end
   end
 
-  // Second-pass reads. Columns 8 to 15 of the tail rows come from flip-flops.
-  assign rd_tail = i_rd_op.valid && i_rd_op.pass == PASS_ROW && rd_large && i_rd_op.phase == 2'd1
-      && (i_rd_op.vec >= tail_row_of(
-      i_rd_op.size
-  )) && (i_rd_op.vec < tail_row_of(
-      i_rd_op.size
-  ) + VEC_IDX_W'(8));
+  // Second-pass reads. Columns 8 to 15 of the tail rows come from the
+  // flip-flop line read, which the operand fetch takes instead of the banks.
+  assign rd_tail = is_tail_read(i_rd_op);
+  assign rd_buffer = rd_large ? (i_rd_op.slot == SLOT_RAM_ALT) : i_rd_op.slot[1];
   assign rd_en = i_rd_op.valid && i_rd_op.pass == PASS_ROW && rd_large && i_rd_op.phase < 2'd2
       && !rd_tail;
   assign rd_addr = {i_rd_op.vec, i_rd_op.phase[0]};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_tail_r <= 1'b0;
-    end else begin
-      rd_tail_r <= rd_tail;
-    end
-  end
-
-  // Read the tail row a cycle later, with the bank data. Its writes are
-  // over by then.
-  always_ff @(posedge i_clk) begin
-    if (rd_tail) begin
-      tail_buffer_r <= (i_rd_op.slot == SLOT_RAM_ALT);
-      tail_index_r  <= 3'(i_rd_op.vec - tail_row_of(i_rd_op.size));
-    end
-  end
-
-  assign o_tail_valid = rd_tail_r;
-  assign o_tail_row   = ff_r[tail_buffer_r][tail_index_r];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     gve_ram_sp #(
