@@ -66,10 +66,11 @@ module gve_inv_front
     end
   end
 
-  // Unskew one RAM half row. Lane m of row y sits in bank (y + m) mod 8.
+  // Unskew one RAM half row, in which lane m of row y sits in bank (y + m) mod 8.
+  // A tail row was fetched from flip-flops in lane order.
   always_comb begin
     for (int m = 0; m < BANKS; m++) begin
-      ram_row[m] = i_ram_rdata[3'(int'(op_f1_r.vec[2:0])+m)];
+      ram_row[m] = is_tail_read(op_f1_r) ? fetch_r[m] : i_ram_rdata[3'(int'(op_f1_r.vec[2:0])+m)];
     end
   end
 
@@ -107,7 +108,7 @@ module gve_inv_front
   end
 
   always_ff @(posedge i_clk) begin
-    if (op_f2_r.valid && op_f2_r.phase == 2'd0) begin
+    if (op_f2_r.valid && (op_f2_r.phase == 2'd0 || phase_major(op_f2_r.pass, op_f2_r.size))) begin
       vec_r <= vec_nxt;
     end
   end
@@ -119,7 +120,10 @@ module gve_inv_front
   // Assertions
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      op_f2_r.valid && op_f2_r.phase == 2'd0 && op_m_r.valid |-> m_vector_end)
+      op_f2_r.valid && op_f2_r.phase == 2'd0 && op_m_r.valid
+      && !phase_major(
+      op_m_r.pass, op_m_r.size
+  ) |-> m_vector_end)
   else $error("gve_inv_front: operands replaced before the vector finished");
 `endif
 

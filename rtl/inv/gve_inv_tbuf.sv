@@ -30,10 +30,19 @@ module gve_inv_tbuf
   logic [      BANKS-1:0][       XF_W-1:0]                        bank_wdata;
   logic                                                           rd_en;
   logic [BANK_ADDR_W-1:0]                                         rd_addr;
+  logic                                                           wr_tail;
+  logic                                                           wr_buffer;
+  logic                                                           rd_tail;
+  logic                                                           rd_buffer;
 
-  assign wr_large = i_wr_op.valid && i_wr_op.pass == PASS_COL &&
-      (i_wr_op.size == TB_16 || i_wr_op.size == TB_32);
-  assign rd_large = i_rd_op.size == TB_16 || i_rd_op.size == TB_32;
+  assign wr_tail = i_wr_op.valid && is_tail(
+      i_wr_op.pass, i_wr_op.size, i_wr_op.phase, i_wr_op.vec[3]
+  );
+  assign wr_large = i_wr_op.valid && i_wr_op.pass == PASS_COL && is_large(i_wr_op.size) && !wr_tail;
+  assign rd_large = is_large(i_rd_op.size);
+
+  // Buffer of an 8x8 block, or tail buffer of a large one
+  assign wr_buffer = is_large(i_wr_op.size) ? (i_wr_op.slot == SLOT_RAM_ALT) : i_wr_op.slot[1];
 
   // Row and column of each first-pass output
   always_comb begin
@@ -58,16 +67,15 @@ module gve_inv_tbuf
     end
   end
 
-  // Flip-flop buffers for 8x8, with a 4x4 block in each half
+  // Flip-flop buffers for 8x8, with a 4x4 block in each half. The tail of a
+  // large block sits at row mod 8, column mod 8, like an 8x8 block.
   always_ff @(posedge i_clk) begin
-    if (i_wr_op.valid && i_wr_op.pass == PASS_COL && !wr_large) begin
+    if (wr_tail || (i_wr_op.valid && i_wr_op.pass == PASS_COL && !is_large(i_wr_op.size))) begin
       for (int j = 0; j < BANKS; j++) begin
         if (i_wr_op.size == TB_4) begin
-          ff_r[i_wr_op.slot[1]][{
-            i_wr_op.slot[0], wr_row_low[j][1:0]
-          }][wr_col[j][2:0]] <= wr_value[j];
+          ff_r[wr_buffer][{i_wr_op.slot[0], wr_row_low[j][1:0]}][wr_col[j][2:0]] <= wr_value[j];
         end else begin
-          ff_r[i_wr_op.slot[1]][wr_row_low[j]][wr_col[j][2:0]] <= wr_value[j];
+          ff_r[wr_buffer][wr_row_low[j]][wr_col[j][2:0]] <= wr_value[j];
         end
       end
     end
@@ -77,12 +85,12 @@ module gve_inv_tbuf
     o_ff_vec = '0;
     if (i_rd_op.size == TB_4) begin
       for (int m = 0; m < 4; m++) begin
-        o_ff_vec[m]   = ff_r[i_rd_op.slot[1]][{i_rd_op.slot[0], i_rd_op.vec[0], 1'b0}][m];
-        o_ff_vec[m+8] = ff_r[i_rd_op.slot[1]][{i_rd_op.slot[0], i_rd_op.vec[0], 1'b1}][m];
+        o_ff_vec[m]   = ff_r[rd_buffer][{i_rd_op.slot[0], i_rd_op.vec[0], 1'b0}][m];
+        o_ff_vec[m+8] = ff_r[rd_buffer][{i_rd_op.slot[0], i_rd_op.vec[0], 1'b1}][m];
       end
     end else begin
       for (int m = 0; m < FF_SIZE; m++) begin
-        o_ff_vec[m] = ff_r[i_rd_op.slot[1]][i_rd_op.vec[2:0]][m];
+        o_ff_vec[m] = ff_r[rd_buffer][i_rd_op.vec[2:0]][m];
       end
     end
   end
@@ -103,7 +111,12 @@ module gve_inv_tbuf
     end
   end
 
-  assign rd_en   = i_rd_op.valid && i_rd_op.pass == PASS_ROW && rd_large && i_rd_op.phase < 2'd2;
+  // Second-pass reads. Columns 8 to 15 of the tail rows come from the
+  // flip-flop line read, which the operand fetch takes instead of the banks.
+  assign rd_tail = is_tail_read(i_rd_op);
+  assign rd_buffer = rd_large ? (i_rd_op.slot == SLOT_RAM_ALT) : i_rd_op.slot[1];
+  assign rd_en = i_rd_op.valid && i_rd_op.pass == PASS_ROW && rd_large && i_rd_op.phase < 2'd2
+      && !rd_tail;
   assign rd_addr = {i_rd_op.vec, i_rd_op.phase[0]};
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -132,6 +145,10 @@ module gve_inv_tbuf
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_large |-> &bank_we)
   else $error("gve_inv_tbuf: first-pass outputs share a bank");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_tail |-> i_wr_op.slot == SLOT_RAM || i_wr_op.slot == SLOT_RAM_ALT)
+  else $error("gve_inv_tbuf: tail of a block outside the RAM slots");
 `endif
 
 endmodule

@@ -4,24 +4,22 @@ module gve_xfm_tpose
   import gve_pkg::*;
   import gve_xfm_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_flush,
-    input  tb_size_e                         i_row_size,
-    output logic                             o_slot_ok,
-    output logic         [ SLOT_INDEX_W-1:0] o_slot_id,
-    input  logic                             i_slot_alloc,
-    input  logic                             i_write_valid,
-    input  coef_beat_t                       i_write,
-    input  result_meta_t                     i_write_meta,
-    input  logic         [LEVEL_BUFFERS-1:0] i_level_free,
-    output logic                             o_level_alloc,
-    output logic         [ SLOT_INDEX_W-1:0] o_level_id,
-    output block_meta_t                      o_level_meta,
-    output logic                             o_column_valid,
-    input  logic                             i_column_ready,
-    output coef_beat_t                       o_column,
-    output beat_meta_t                       o_column_meta
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_flush,
+    input  tb_size_e                        i_row_size,
+    output logic                            o_slot_ok,
+    output logic         [SLOT_INDEX_W-1:0] o_slot_id,
+    input  logic                            i_slot_alloc,
+    output logic                            o_bank_ok,
+    input  logic                            i_bank_alloc,
+    input  logic                            i_write_valid,
+    input  coef_beat_t                      i_write,
+    input  result_meta_t                    i_write_meta,
+    output logic                            o_column_valid,
+    input  logic                            i_column_ready,
+    output coef_beat_t                      o_column,
+    output beat_meta_t                      o_column_meta
 );
 
   localparam int BANK_W = 20;
@@ -29,7 +27,7 @@ module gve_xfm_tpose
   localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int SMALL_SLOTS = 2;
   localparam int SMALL_SIZE = 8;
-  localparam int COLUMN_DEPTH = 4;
+  localparam int COLUMN_DEPTH = 5;
   localparam int COUNT_W = $clog2(COLUMN_DEPTH + 1);
   localparam int ORDER_DEPTH = 4;
   localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
@@ -43,7 +41,7 @@ module gve_xfm_tpose
   logic lower_free;
   logic upper_free;
 
-  // Flip-flop slots for 8x8 and 4x4
+  // Flip-flop slots for 8x8, 4x4 and the first rows of 32x32
   coef_t small_r[SMALL_SLOTS][SMALL_SIZE][SMALL_SIZE];
 
   // Block order
@@ -58,22 +56,20 @@ module gve_xfm_tpose
   logic reading_r;
   logic reading_nxt;
   logic [SLOT_INDEX_W-1:0] read_slot_r;
-  logic [SLOT_INDEX_W-1:0] read_level_r;
   logic [LINE_W-1:0] read_line_r;
   logic [LINE_W-1:0] read_line_nxt;
   logic [BEAT_W-1:0] read_beat_r;
   logic [BEAT_W-1:0] read_beat_nxt;
   logic [SLOT_INDEX_W-1:0] read_slot;
-  logic [SLOT_INDEX_W-1:0] read_level;
   logic [LINE_W-1:0] read_line;
+  logic [LINE_W-1:0] read_column;
   logic [BEAT_W-1:0] read_beat;
   logic read_active;
   logic start;
-  logic head_large;
-  logic level_ok;
-  logic [SLOT_INDEX_W-1:0] level_id;
   logic read_issue;
   logic read_large;
+  logic read_wide;
+  logic read_head;
   logic read_end;
   logic read_last_line;
   logic read_last_beat;
@@ -84,6 +80,7 @@ module gve_xfm_tpose
   // Read data stage
   logic rd_valid_r;
   logic rd_large_r;
+  logic rd_head_r;
   logic [2:0] rd_column_r;
   coef_beat_t rd_small_r;
   beat_meta_t rd_meta_r;
@@ -110,10 +107,6 @@ module gve_xfm_tpose
 
   always_comb begin
     case (i_row_size)
-      TB_32: begin
-        o_slot_ok = lower_free && upper_free && order_push_ready;
-        o_slot_id = SLOT_LOWER;
-      end
       TB_16: begin
         o_slot_ok = (lower_free || upper_free) && order_push_ready;
         o_slot_id = lower_free ? SLOT_LOWER : SLOT_UPPER;
@@ -125,6 +118,9 @@ module gve_xfm_tpose
       end
     endcase
   end
+
+  // Offer both halves to the first bank row of a 32x32 block
+  assign o_bank_ok  = lower_free && upper_free;
 
   assign order_push = i_slot_alloc;
 
@@ -144,27 +140,10 @@ module gve_xfm_tpose
       .o_count     (order_count)
   );
 
-  // Start reading the oldest full slot once a level buffer is free
-  assign head_large = order_head[1];
-  always_comb begin
-    level_id = '0;
-    if (head_large) begin
-      level_ok = &i_level_free[LARGE_QUARTERS-1:0];
-    end else begin
-      level_ok = |i_level_free;
-      for (int quarter = 0; quarter < LEVEL_BUFFERS; quarter++) begin
-        if (i_level_free[quarter]) begin
-          level_id = SLOT_INDEX_W'(quarter);
-        end
-      end
-    end
-  end
-
-  assign start = !reading_r && order_valid && (slot_state_r[order_head] == SLOT_FULL) && level_ok;
+  // Start reading the oldest full slot. The level buffer is taken later, as
+  // the first column enters the datapath, so columns are fetched ahead.
+  assign start = !reading_r && order_valid && (slot_state_r[order_head] == SLOT_FULL);
   assign order_pop = start;
-  assign o_level_alloc = start;
-  assign o_level_id = level_id;
-  assign o_level_meta = slot_meta_r[order_head];
 
   // Track slot state
   assign write_last = i_write_valid && i_write_meta.line.last_line
@@ -179,6 +158,10 @@ module gve_xfm_tpose
       slot_state_nxt[o_slot_id] = SLOT_FILL;
     end
 
+    if (i_bank_alloc) begin
+      slot_state_nxt[SLOT_LOWER] = SLOT_FILL;
+    end
+
     if (write_last) begin
       slot_state_nxt[i_write_meta.line.slot] = SLOT_FULL;
     end
@@ -189,6 +172,9 @@ module gve_xfm_tpose
 
     if (read_issue && read_end) begin
       slot_state_nxt[read_slot] = SLOT_FREE;
+      if (read_wide) begin
+        slot_state_nxt[SLOT_LOWER] = SLOT_FREE;
+      end
     end
 
     if (i_flush) begin
@@ -199,9 +185,9 @@ module gve_xfm_tpose
   // Hold the upper half while a 32x32 block owns the lower one
   always_comb begin
     wide_nxt = wide_r;
-    if (i_slot_alloc && (i_row_size == TB_32)) begin
+    if (i_bank_alloc) begin
       wide_nxt = 1'b1;
-    end else if (read_issue && read_end && (read_slot == SLOT_LOWER)) begin
+    end else if (read_issue && read_end && read_wide) begin
       wide_nxt = 1'b0;
     end
     if (i_flush) begin
@@ -233,7 +219,13 @@ module gve_xfm_tpose
 
   // Write rows into the flip-flop slots
   always_ff @(posedge i_clk) begin
-    if (i_write_valid && !is_large(i_write_meta.line.block.size)) begin
+    if (i_write_valid && is_head(i_write_meta.line.block.size, i_write_meta.line.line)) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        small_r[i_write_meta.line.slot[0]][{
+          i_write_meta.line.line[1:0], i_write_meta.group
+        }][lane] <= i_write[lane];
+      end
+    end else if (i_write_valid && !is_large(i_write_meta.line.block.size)) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (i_write_meta.line.block.size == TB_4) begin
           small_r[i_write_meta.line.slot[0]][2*i_write_meta.line.line[0]+lane/4][lane%4]
@@ -246,7 +238,11 @@ module gve_xfm_tpose
   end
 
   // Write rows into the skewed banks: row r, column c goes to bank (r + c) mod 8
-  assign write_large = i_write_valid && is_large(i_write_meta.line.block.size);
+  assign write_large = i_write_valid && is_large(
+      i_write_meta.line.block.size
+  ) && !is_head(
+      i_write_meta.line.block.size, i_write_meta.line.line
+  );
   assign write_addr = {
     i_write_meta.line.line[4] || (i_write_meta.line.slot == SLOT_UPPER),
     i_write_meta.line.line[3:0],
@@ -256,26 +252,32 @@ module gve_xfm_tpose
   // Walk the columns of the slot being read, from the start cycle on
   assign read_active = reading_r || start;
   assign read_slot = reading_r ? read_slot_r : order_head;
-  assign read_level = reading_r ? read_level_r : level_id;
   assign read_line = reading_r ? read_line_r : '0;
   assign read_beat = reading_r ? read_beat_r : '0;
 
   assign read_block = slot_meta_r[read_slot];
-  assign read_large = read_slot[1];
+  assign read_large = is_large(read_block.size);
+  assign read_wide = (read_block.size == TB_32);
+  assign read_head = read_wide && (read_beat == '0);
   assign read_credit = (column_count + COUNT_W'(rd_valid_r)) < COUNT_W'(COLUMN_DEPTH);
   // Rows of the next block have the banks first, so a column read waits for a free cycle
   assign read_issue = read_active && read_credit && !(read_large && write_large);
   assign read_last_line = (read_line == last_line_of(read_block.size, 1'b1));
+
+  // Read large blocks from the last column down. The scan sends the previous
+  // block's levels from the last group down, so its right-hand columns are
+  // the first ones free for the new block.
+  assign read_column = read_large ? last_line_of(read_block.size, 1'b1) - read_line : read_line;
   assign read_last_beat = (read_beat == last_beat_of(read_block.size));
   assign read_end = read_last_line && read_last_beat;
 
   always_comb begin
     read_meta                 = '0;
     read_meta.line.block      = read_block;
-    read_meta.line.line       = read_line;
+    read_meta.line.line       = read_column;
     read_meta.line.first_line = (read_line == '0);
     read_meta.line.last_line  = read_last_line;
-    read_meta.line.slot       = read_level;
+    read_meta.line.slot       = read_slot;
     read_meta.beat            = read_beat;
     read_meta.last_beat       = read_last_beat;
   end
@@ -319,15 +321,16 @@ module gve_xfm_tpose
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      read_slot_r  <= order_head;
-      read_level_r <= level_id;
+      read_slot_r <= order_head;
     end
   end
 
-  // Read a column of a flip-flop slot
+  // Read a column of a flip-flop slot, or the first rows of a 32x32 column
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (read_block.size == TB_4) begin
+      if (read_wide) begin
+        small_column[lane] = small_r[read_slot[0]][{2'(lane), read_column[3]}][read_column[2:0]];
+      end else if (read_block.size == TB_4) begin
         small_column[lane] = small_r[read_slot[0]][lane%4][2*read_line[0]+lane/4];
       end else begin
         small_column[lane] = small_r[read_slot[0]][lane][read_line[2:0]];
@@ -339,9 +342,9 @@ module gve_xfm_tpose
   always_comb begin
     for (int bank = 0; bank < LANES; bank++) begin
       logic [2:0] row_low;
-      row_low = 3'(bank) - read_line[2:0];
+      row_low = 3'(bank) - read_column[2:0];
       read_addr[bank] = {
-        read_beat[1] || (read_slot == SLOT_UPPER), read_beat[0], row_low, read_line[3]
+        read_beat[1] || (read_slot == SLOT_UPPER), read_beat[0], row_low, read_column[3]
       };
     end
   end
@@ -385,7 +388,8 @@ module gve_xfm_tpose
   always_ff @(posedge i_clk) begin
     if (read_issue) begin
       rd_large_r  <= read_large;
-      rd_column_r <= read_line[2:0];
+      rd_head_r   <= read_head;
+      rd_column_r <= read_column[2:0];
       rd_small_r  <= small_column;
       rd_meta_r   <= read_meta;
     end
@@ -396,7 +400,11 @@ module gve_xfm_tpose
     for (int lane = 0; lane < LANES; lane++) begin
       logic [2:0] bank;
       bank = 3'(lane) + rd_column_r;
-      read_data[lane] = rd_large_r ? bank_rdata[bank][COEF_W-1:0] : rd_small_r[lane];
+      if (rd_large_r && !(rd_head_r && lane < HEAD_ROWS)) begin
+        read_data[lane] = bank_rdata[bank][COEF_W-1:0];
+      end else begin
+        read_data[lane] = rd_small_r[lane];
+      end
     end
   end
 
@@ -432,6 +440,9 @@ module gve_xfm_tpose
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_alloc |-> o_slot_ok)
   else $error("gve_xfm_tpose: slot taken while none is free");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_alloc |-> o_bank_ok)
+  else $error("gve_xfm_tpose: banks taken while a block holds them");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> column_push_ready)
   else $error("gve_xfm_tpose: column FIFO overflow");

@@ -89,8 +89,8 @@ YUV files, so you can reproduce a test result outside the simulator.
 | --- | --- | --- | --- |
 | Cycles per CTU, full decision, QP 22 to 37, 908 CTUs of 64x64 to 200x120 clips | at most 5,200 | 5,657, missed | `make test-top_intra_dc8` |
 | Sustained coder rate | 1 context bin per cycle | 1.000 | `make test-unit_cabac` |
-| Back-to-back 8x8 forward transforms | 16 cycles each | 15.83 cycles | `make test-unit_xfm` |
-| Back-to-back 8x8 inverse transforms | 16 cycles each | 16.00 cycles | `make test-unit_inv` |
+| Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
+| Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
 | Rate-distortion cost against exhaustive search | within 4% | not measured, the exhaustive search is not built | none yet |
 | SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, see below | `make synth` |
@@ -125,6 +125,15 @@ own, `gve_intra` went from 6,455 to 8,553 flip-flops and from 15,398 to 16,957 u
 - A prediction core sends a reference request while its line is still in use only if the whole reply fits
   in the neighbor store's output queue and the core's skid buffer (6 beats, so 8x8 luma and chroma up to
   8x8). The references of 16x16 and 32x32 luma and of 16x16 chroma are requested once the line is free.
+- Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
+  about every cycle, because the datapath then has no spare cycle and `gve_xfm` starts a large block's
+  second pass only as fast as the scan sends the block before it. With 10% random stalls on the level port,
+  `make test-unit_xfm` reports 64.02 and 191.93 cycles per 16x16 and 32x32 block, against 64 and 192
+  without stalls. `gve_rate` takes two cycles per group behind a four-entry FIFO, so dense large blocks are
+  expected to take longer in the full decision. This is not measured.
+- Each intra core fetches and filters its references before it predicts, without overlap (about 15 cycles
+  per 8x8 block). With the full decision this is expected, but not yet measured, to exceed the plan's
+  1,472 cycles per CTU for each core.
 - `gve_dec` frees a recon slot once the CU's commit is accepted, and `gve_nbr` copies the slot after that.
   Intra jobs cannot overtake the copy, because their reference fetch waits for every accepted commit. An
   inter job's recon, which needs no reference fetch, could reach the same slot before the copy ends, so
