@@ -136,7 +136,7 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
 	SYN_TOP=$(SYN_TOP) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth pnr
+.PHONY: synth synth-timing pnr
 
 # Synthesize one top and summarize its cells and macros
 synth:
@@ -145,6 +145,20 @@ synth:
 	@$(SYN_FLOW) synth > $(SYN_WORK)/$@.log 2>&1 \
 		|| { tail -40 $(SYN_WORK)/$@.log; echo "FAIL synth $(SYN_TOP)"; exit 1; }
 	@$(PYTHON) syn/synth_report.py $(SYN_TOP) $(SYN_REPORTS)/synth_stat.txt $(SYN_RESULTS)/1_2_yosys.v
+
+# Time the synthesized netlist of one top at the slow corner
+SYN_PATHS ?= 10
+
+synth-timing:
+	@test -f $(SYN_RESULTS)/1_2_yosys.v || { echo "FAIL synth-timing $(SYN_TOP): run make synth first"; exit 1; }
+	@libs="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+		test -n "$$libs" || { echo "FAIL synth-timing $(SYN_TOP): no Liberty files"; exit 1; }; \
+		SYN_TOP=$(SYN_TOP) SYN_PATHS=$(SYN_PATHS) SYN_LIB_FILES="$$libs" \
+		SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v SYN_SDC=$(abspath syn/constraint.sdc) \
+		sta -no_init -no_splash -exit syn/synth_timing.tcl > $(SYN_WORK)/$@.log 2>&1 \
+		|| { tail -20 $(SYN_WORK)/$@.log; echo "FAIL synth-timing $(SYN_TOP)"; exit 1; }
+	@sed -n '/^synth timing:/,/^Startpoint:/p' $(SYN_WORK)/$@.log | sed '$$d'
+	@grep -q "worst setup slack" $(SYN_WORK)/$@.log || { echo "FAIL synth-timing $(SYN_TOP): no slack"; exit 1; }
 
 # Run the whole flow on one top and summarize timing and routing
 pnr:

@@ -35,6 +35,7 @@ def read_stat(path, top):
 
     # Read the cell rows up to the first blank line
     cells = {}
+    cell_areas = {}
     for line in lines[start + 1:]:
         if not line.strip():
             break
@@ -42,6 +43,10 @@ def read_stat(path, top):
         if match is None:
             fail(f"{path}: unparsed cell row '{line.strip()}'")
         cells[match.group(3)] = int(match.group(1))
+        try:
+            cell_areas[match.group(3)] = float(match.group(2))
+        except ValueError:
+            fail(f"{path}: unparsed cell area '{line.strip()}'")
     if not cells:
         fail(f"{path} lists no cells for {top}")
 
@@ -52,7 +57,7 @@ def read_stat(path, top):
     sequential = SEQUENTIAL_LINE.search(text[header.end():])
     if sequential is None:
         fail(f"{path} has no sequential area line for {top}")
-    return cells, areas[top], float(sequential.group(1))
+    return cells, cell_areas, areas[top], float(sequential.group(1))
 
 
 def read_netlist_macros(path):
@@ -74,7 +79,7 @@ def main():
         fail("usage: synth_report.py TOP SYNTH_STAT NETLIST")
     top, stat_path, netlist_path = sys.argv[1:]
 
-    cells, area, sequential_area = read_stat(stat_path, top)
+    cells, cell_areas, area, sequential_area = read_stat(stat_path, top)
     netlist_macros = read_netlist_macros(netlist_path)
 
     # Check the netlist against the statistics
@@ -82,6 +87,7 @@ def main():
     if stat_macros != netlist_macros:
         fail(f"macro counts differ: statistics {stat_macros}, netlist {netlist_macros}")
 
+    macro_area = sum(cell_areas[name] for name in stat_macros)
     flops = sum(count for name, count in cells.items() if "DFF" in name)
     latches = sum(count for name, count in cells.items() if re.match(r"^D[HL]Lx", name))
     total_cells = sum(cells.values())
@@ -101,6 +107,7 @@ def main():
     print(f"synth report: {top}")
     print(f"  cells                  {total_cells}")
     print(f"  cell area              {area:.1f} um2 (macros included)")
+    print(f"  cell area              {area - macro_area:.1f} um2 (without macros)")
     print(f"  sequential area        {sequential_area:.1f} um2")
     print(f"  flip-flops             {flops}")
     print(f"  latches                {latches}")
