@@ -76,10 +76,7 @@ module gve_fetch_axi
   logic [1:0] column;
   logic [1:0] strip_row;
   logic [63:0] gather_r[STRIP_ROWS-1][STRIP_ROWS];
-  logic write_valid_r;
-  logic write_slot_r;
-  word_addr_t write_addr_r;
-  src_word_t write_data_r;
+  logic fill_slot_r;
   logic fill_done_r;
   logic err_valid_r;
   job_idx_t err_job_r;
@@ -233,37 +230,37 @@ module gve_fetch_axi
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_valid_r <= 1'b0;
-      fill_done_r   <= 1'b0;
-      err_valid_r   <= 1'b0;
+      fill_done_r <= 1'b0;
+      err_valid_r <= 1'b0;
     end else if (i_flush) begin
-      write_valid_r <= 1'b0;
-      fill_done_r   <= 1'b0;
-      err_valid_r   <= 1'b0;
+      fill_done_r <= 1'b0;
+      err_valid_r <= 1'b0;
     end else begin
-      write_valid_r <= beat_valid_r && (strip_row == 2'd3);
-      fill_done_r   <= info_pop && info.ctu_last;
-      err_valid_r   <= beat_valid_r && beat_resp_r[1];
+      fill_done_r <= info_pop && info.ctu_last;
+      err_valid_r <= beat_valid_r && beat_resp_r[1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (beat_valid_r) begin
-      write_slot_r <= info.slot;
-      write_addr_r <= word_addr;
-      write_data_r <= {beat_data_r, gather_r[2][column], gather_r[1][column], gather_r[0][column]};
-      err_job_r <= info.job;
-      err_resp_r <= beat_resp_r;
-      err_addr_r <= info_addr;
+      fill_slot_r <= info.slot;
+      err_job_r   <= info.job;
+      err_resp_r  <= beat_resp_r;
+      err_addr_r  <= info_addr;
     end
   end
 
-  assign o_write_valid = write_valid_r;
-  assign o_write_slot = write_slot_r;
-  assign o_write_addr = write_addr_r;
-  assign o_write_data = write_data_r;
+  // Write the word straight from the gather registers
+  // The source buffer takes it in the cycle of the fourth beat, which saves a 256-bit stage, and
+  // the fill is reported one cycle after its last write.
+  assign o_write_valid = beat_valid_r && (strip_row == 2'd3) && !i_flush;
+  assign o_write_slot = info.slot;
+  assign o_write_addr = word_addr;
+  assign o_write_data = {
+    beat_data_r, gather_r[2][column], gather_r[1][column], gather_r[0][column]
+  };
   assign o_fill_done = fill_done_r;
-  assign o_fill_slot = write_slot_r;
+  assign o_fill_slot = fill_slot_r;
   assign o_err_valid = err_valid_r;
   assign o_err_job = err_job_r;
   assign o_err_resp = err_resp_r;
