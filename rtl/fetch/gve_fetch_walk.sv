@@ -50,14 +50,12 @@ module gve_fetch_walk
   logic [CTU_ADDR_W-1:0] setup_rem_nxt;
   logic [CTU_COORD_W-1:0] setup_quot_r;
   logic [CTU_COORD_W-1:0] setup_quot_nxt;
-  logic [CTU_COORD_W-1:0] setup_wc_r;
-  logic [CELL_W-1:0] setup_width8_r;
-  logic [CELL_W-1:0] setup_height8_r;
-  logic [CTU_ADDR_W-1:0] setup_first_r;
-  logic [11:0] setup_count_r;
+  logic [CTU_COORD_W-1:0] setup_wc;
+  logic [CELL_W-1:0] setup_width8;
+  logic [CELL_W-1:0] setup_height8;
   logic [ADDR_W-1:0] setup_base_r[3];
   logic [ADDR_W-1:0] setup_base_nxt[3];
-  logic [STRIDE_W-1:0] setup_stride_r[3];
+  logic [STRIDE_W-1:0] setup_stride[3];
   job_desc_t setup_desc;
   logic [CTU_ADDR_W:0] setup_trial;
   logic setup_take;
@@ -126,8 +124,15 @@ module gve_fetch_walk
   assign o_start_ready = active_r && (setup_state_r == SETUP_IDLE);
   assign setup_take = i_start_valid && o_start_ready;
   assign walk_take = !walk_active_r && (setup_state_r == SETUP_DONE);
+  // Read the job's fields from its queue entry, which stays put while the job is in flight
   assign setup_desc = i_job_table[setup_job_r];
-  assign setup_trial = (CTU_ADDR_W + 1)'(setup_wc_r) << setup_step_r;
+  assign setup_wc = CTU_COORD_W'((setup_desc.width + 11'd31) >> 5);
+  assign setup_width8 = setup_desc.width[10:3];
+  assign setup_height8 = setup_desc.height[10:3];
+  assign setup_stride[PLANE_Y] = setup_desc.src_y_stride;
+  assign setup_stride[PLANE_CB] = setup_desc.src_cb_stride;
+  assign setup_stride[PLANE_CR] = setup_desc.src_cr_stride;
+  assign setup_trial = (CTU_ADDR_W + 1)'(setup_wc) << setup_step_r;
 
   always_comb begin
     setup_state_nxt = setup_state_r;
@@ -159,11 +164,11 @@ module gve_fetch_walk
           setup_rem_nxt = setup_rem_r - CTU_ADDR_W'(setup_trial);
           setup_quot_nxt[setup_step_r] = 1'b1;
           setup_base_nxt[PLANE_Y] = setup_base_r[PLANE_Y] +
-              (ADDR_W'(setup_stride_r[PLANE_Y]) << (5 + setup_step_r));
+              (ADDR_W'(setup_stride[PLANE_Y]) << (5 + setup_step_r));
           setup_base_nxt[PLANE_CB] = setup_base_r[PLANE_CB] +
-              (ADDR_W'(setup_stride_r[PLANE_CB]) << (4 + setup_step_r));
+              (ADDR_W'(setup_stride[PLANE_CB]) << (4 + setup_step_r));
           setup_base_nxt[PLANE_CR] = setup_base_r[PLANE_CR] +
-              (ADDR_W'(setup_stride_r[PLANE_CR]) << (4 + setup_step_r));
+              (ADDR_W'(setup_stride[PLANE_CR]) << (4 + setup_step_r));
         end
         if (setup_step_r == '0) begin
           setup_state_nxt = SETUP_DONE;
@@ -196,16 +201,6 @@ module gve_fetch_walk
     if (setup_take) begin
       setup_job_r <= i_start_job;
     end
-    if (setup_state_r == SETUP_LOAD) begin
-      setup_wc_r <= CTU_COORD_W'((setup_desc.width + 11'd31) >> 5);
-      setup_width8_r <= setup_desc.width[10:3];
-      setup_height8_r <= setup_desc.height[10:3];
-      setup_first_r <= setup_desc.first_ctu;
-      setup_count_r <= setup_desc.ctu_count;
-      setup_stride_r[PLANE_Y] <= setup_desc.src_y_stride;
-      setup_stride_r[PLANE_CB] <= setup_desc.src_cb_stride;
-      setup_stride_r[PLANE_CR] <= setup_desc.src_cr_stride;
-    end
     setup_step_r <= setup_step_nxt;
     setup_rem_r  <= setup_rem_nxt;
     setup_quot_r <= setup_quot_nxt;
@@ -235,18 +230,18 @@ module gve_fetch_walk
       walk_y_r <= '0;
     end else if (walk_take) begin
       walk_job_r <= setup_job_r;
-      walk_addr_r <= setup_first_r;
+      walk_addr_r <= setup_desc.first_ctu;
       walk_x_r <= CTU_COORD_W'(setup_rem_r);
       walk_y_r <= setup_quot_r;
-      walk_wc_r <= setup_wc_r;
-      walk_left_r <= setup_count_r;
+      walk_wc_r <= setup_wc;
+      walk_left_r <= setup_desc.ctu_count;
       walk_first_r <= 1'b1;
-      walk_width8_r <= setup_width8_r;
-      walk_wrem8_r <= setup_width8_r - {setup_rem_r[5:0], 2'b00};
-      walk_hrem8_r <= setup_height8_r - {setup_quot_r, 2'b00};
+      walk_width8_r <= setup_width8;
+      walk_wrem8_r <= setup_width8 - {setup_rem_r[5:0], 2'b00};
+      walk_hrem8_r <= setup_height8 - {setup_quot_r, 2'b00};
       walk_rowbase_r <= setup_base_r;
       walk_xoff_r <= {setup_rem_r[5:0], 2'b00};
-      walk_stride_r <= setup_stride_r;
+      walk_stride_r <= setup_stride;
     end else if (ctu_start) begin
       walk_addr_r  <= walk_addr_r + 1'b1;
       walk_left_r  <= walk_left_r - 1'b1;
@@ -455,7 +450,7 @@ module gve_fetch_walk
       o_burst_valid |-> o_burst_addr[8:0] + 9'(o_burst.len) >= o_burst_addr[8:0])
   else $error("gve_fetch_walk: burst crosses a 4 KB boundary");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_take |-> setup_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_take |-> setup_desc.ctu_count != '0)
   else $error("gve_fetch_walk: job without CTUs");
 `endif
 
