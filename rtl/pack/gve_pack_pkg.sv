@@ -15,14 +15,16 @@ package gve_pack_pkg;
   localparam int STREAM_MAX_BEATS = gve_job_pkg::AXI_MAX_BITSTREAM_BEATS;
   localparam int STREAM_LEN_WIDTH = 4;
   localparam int STREAM_BEAT_COUNT_WIDTH = STREAM_LEN_WIDTH + 1;
-  localparam int STREAM_BUFFER_DEPTH = 2 * STREAM_MAX_BEATS;
+  // The coder makes well under one byte per cycle, so a burst drains long before the next one
+  // fills, and one burst of buffer is enough.
+  localparam int STREAM_BUFFER_DEPTH = STREAM_MAX_BEATS;
   localparam int STREAM_BURST_DEPTH = 4;
   localparam int PAGE_WORD_WIDTH = 9;
 
   // Recon bursts
   localparam int RECON_MAX_BEATS = 4;
   localparam int RECON_LEN_WIDTH = 2;
-  localparam int RECON_BUFFER_DEPTH = 16;
+  localparam int RECON_BUFFER_DEPTH = 2 * RECON_MAX_BEATS;
   localparam int RECON_BURST_DEPTH = 4;
 
   // Outstanding writes
