@@ -87,7 +87,6 @@ package gve_pack_pkg;
     gve_pkg::job_idx_t job;
     logic              job_last;
     logic              close;
-    recon_word_t       word;
   } recon_stage_t;
 
   // Write data owed to an accepted AW

@@ -60,6 +60,7 @@ module gve_pack_recon
   logic pending_job_last_nxt;
 
   logic advance;
+  logic beat_accept;
   logic continues;
   logic need_push;
   logic burst_push;
@@ -67,6 +68,7 @@ module gve_pack_recon
   word_addr_t plane_base;
   logic [STRIDE_WIDTH-1:0] plane_stride;
   recon_stage_t incoming;
+  recon_word_t incoming_word;
   recon_burst_t burst;
   logic data_push_ready;
   logic burst_push_ready;
@@ -74,8 +76,11 @@ module gve_pack_recon
   logic [BURST_COUNT_WIDTH-1:0] burst_count;
 
   // Move the pipeline whenever its last stage is free
+  // The samples go into the data queue as the beat arrives, and only the tags wait for the
+  // address. The queue keeps arrival order, which is also the order of the bursts.
   assign advance = !address_valid_r || tail_accept;
-  assign o_wout_ready = advance;
+  assign o_wout_ready = advance && data_push_ready;
+  assign beat_accept = i_wout_valid && o_wout_ready;
 
   // Describe the incoming beat
   always_comb begin
@@ -83,8 +88,8 @@ module gve_pack_recon
     incoming.job = i_wout.ctu.job;
     incoming.job_last = i_wout.ctu_last && i_wout.ctu.last;
     incoming.close = i_wout.ctu_last || (i_wout.strobe != '1);
-    incoming.word.data = i_wout.samples;
-    incoming.word.strobe = i_wout.strobe;
+    incoming_word.data = i_wout.samples;
+    incoming_word.strobe = i_wout.strobe;
   end
 
   // Look up the plane of the beat
@@ -116,7 +121,7 @@ module gve_pack_recon
       multiply_valid_r <= 1'b0;
       address_valid_r  <= 1'b0;
     end else if (advance) begin
-      lookup_valid_r   <= i_wout_valid;
+      lookup_valid_r   <= beat_accept;
       multiply_valid_r <= lookup_valid_r;
       address_valid_r  <= multiply_valid_r;
     end
@@ -146,7 +151,7 @@ module gve_pack_recon
       && (address_r.job == pending_job_r) && (address_word_r[PAGE_WORD_MSB:0] != '0);
   assign need_push = pending_valid_r && (pending_closed_r || (address_valid_r && !continues));
   assign burst_push = need_push && burst_push_ready;
-  assign tail_accept = address_valid_r && data_push_ready && (!need_push || burst_push_ready);
+  assign tail_accept = address_valid_r && (!need_push || burst_push_ready);
 
   always_comb begin
     pending_valid_nxt = pending_valid_r;
@@ -219,9 +224,9 @@ module gve_pack_recon
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
-      .i_push_valid(tail_accept),
+      .i_push_valid(beat_accept),
       .o_push_ready(data_push_ready),
-      .i_push_data (address_r.word),
+      .i_push_data (incoming_word),
       .o_pop_valid (o_data_valid),
       .i_pop_ready (i_data_ready),
       .o_pop_data  (o_data),
