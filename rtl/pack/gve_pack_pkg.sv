@@ -24,6 +24,7 @@ package gve_pack_pkg;
   // Recon bursts
   localparam int RECON_MAX_BEATS = 4;
   localparam int RECON_LEN_WIDTH = 2;
+  // The recon queue must hold the three beats of the address pipeline and an open burst.
   localparam int RECON_BUFFER_DEPTH = 2 * RECON_MAX_BEATS;
   localparam int RECON_BURST_DEPTH = 4;
 
