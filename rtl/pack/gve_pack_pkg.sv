@@ -15,14 +15,17 @@ package gve_pack_pkg;
   localparam int STREAM_MAX_BEATS = gve_job_pkg::AXI_MAX_BITSTREAM_BEATS;
   localparam int STREAM_LEN_WIDTH = 4;
   localparam int STREAM_BEAT_COUNT_WIDTH = STREAM_LEN_WIDTH + 1;
-  localparam int STREAM_BUFFER_DEPTH = 2 * STREAM_MAX_BEATS;
+  // The coder makes well under one byte per cycle, so a burst drains long before the next one
+  // fills, and one burst of buffer is enough.
+  localparam int STREAM_BUFFER_DEPTH = STREAM_MAX_BEATS;
   localparam int STREAM_BURST_DEPTH = 4;
   localparam int PAGE_WORD_WIDTH = 9;
 
   // Recon bursts
   localparam int RECON_MAX_BEATS = 4;
   localparam int RECON_LEN_WIDTH = 2;
-  localparam int RECON_BUFFER_DEPTH = 16;
+  // The recon queue must hold the three beats of the address pipeline and an open burst.
+  localparam int RECON_BUFFER_DEPTH = 2 * RECON_MAX_BEATS;
   localparam int RECON_BURST_DEPTH = 4;
 
   // Outstanding writes
@@ -85,7 +88,6 @@ package gve_pack_pkg;
     gve_pkg::job_idx_t job;
     logic              job_last;
     logic              close;
-    recon_word_t       word;
   } recon_stage_t;
 
   // Write data owed to an accepted AW
