@@ -70,7 +70,9 @@ module gve_inv_front
   // A tail row was fetched from flip-flops in lane order.
   always_comb begin
     for (int m = 0; m < BANKS; m++) begin
-      ram_row[m] = is_tail_read(op_f1_r) ? fetch_r[m] : i_ram_rdata[3'(int'(op_f1_r.vec[2:0])+m)];
+      ram_row[m] =
+          is_tail_read(op_f1_r.valid, op_f1_r.pass, op_f1_r.size, op_f1_r.phase, op_f1_r.vec) ?
+          fetch_r[m] : i_ram_rdata[3'(int'(op_f1_r.vec[2:0])+m)];
     end
   end
 

@@ -159,9 +159,10 @@ package gve_inv_pkg;
   endfunction
 
   // Second-pass read of columns 8 to 15 of a tail row, which come from flip-flops
-  function automatic logic is_tail_read(op_t op);
-    return op.valid && (op.pass == PASS_ROW) && is_large(op.size) && (op.phase == 2'd1) &&
-        (op.vec >= tail_row_of(op.size)) && (op.vec < tail_row_of(op.size) + VEC_IDX_W'(8));
+  function automatic logic is_tail_read(logic valid, pass_e pass, tb_size_e size,
+                                        logic [PHASE_W-1:0] phase, logic [VEC_IDX_W-1:0] vec);
+    return valid && (pass == PASS_ROW) && is_large(size) && (phase == 2'd1) &&
+        (vec >= tail_row_of(size)) && (vec < tail_row_of(size) + VEC_IDX_W'(8));
   endfunction
 
 endpackage

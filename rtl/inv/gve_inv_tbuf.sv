@@ -113,7 +113,9 @@ module gve_inv_tbuf
 
   // Second-pass reads. Columns 8 to 15 of the tail rows come from the
   // flip-flop line read, which the operand fetch takes instead of the banks.
-  assign rd_tail = is_tail_read(i_rd_op);
+  assign rd_tail = is_tail_read(
+      i_rd_op.valid, i_rd_op.pass, i_rd_op.size, i_rd_op.phase, i_rd_op.vec
+  );
   assign rd_buffer = rd_large ? (i_rd_op.slot == SLOT_RAM_ALT) : i_rd_op.slot[1];
   assign rd_en = i_rd_op.valid && i_rd_op.pass == PASS_ROW && rd_large && i_rd_op.phase < 2'd2
       && !rd_tail;
