@@ -40,6 +40,9 @@ CONTROL_WORDS = re.compile(
     r"hold|first|last|start|flush|push|pop|enable|_st\b|ST_"
 )
 
+NOTE = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a copy of the"
+        " sources; no row is ever applied to the product.")
+
 UNITS = ["regs", "fetch", "nbr", "intra", "xfm", "inv", "rate", "dec", "bin", "cabac", "pack", "common"]
 
 
@@ -104,7 +107,8 @@ def main():
     # Read the existing rows so that a later draw only appends
     existing = []
     if args.table.exists():
-        existing = [row for row in args.table.read_text().splitlines()[1:] if row.strip()]
+        existing = [row for row in args.table.read_text().splitlines()
+                    if row.strip() and not row.startswith(("#", "id\t"))]
     taken = {tuple(row.split("\t")[2:4]) for row in existing}
     next_id = len(existing) + 1
 
@@ -128,6 +132,7 @@ def main():
 
     header = "id\tunit\tfile\tline\tclass\toperator\told\tnew"
     with args.table.open("w") as table:
+        table.write(NOTE + "\n")
         table.write(header + "\n")
         for row in existing:
             table.write(row + "\n")

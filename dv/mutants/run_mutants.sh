@@ -16,6 +16,8 @@ unit_tests() {
     xfm) echo "unit_xfm" ;;
     inv) echo "unit_inv" ;;
     common) echo "common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w" ;;
+    nbr) echo "unit_nbr" ;;
+    intra) echo "unit_intra unit_presel" ;;
     *) echo "" ;;
   esac
 }
@@ -85,7 +87,7 @@ make --no-print-directory tb-cases BUILD="$(dirname "$work")" > /dev/null \
   || { echo "FAIL mutants: the clips could not be made"; exit 1; }
 
 # Select the rows of the chosen units
-rows=$(tail -n +2 "$table" | awk -F'\t' -v units=" $units " \
+rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units=" $units " \
   'units == " all " || index(units, " " $2 " ") { print }')
 count=$(printf '%s\n' "$rows" | grep -c . || true)
 if [[ $count -eq 0 ]]; then
