@@ -856,5 +856,4 @@ module gve_tb_top;
     gve_tb_log::finish();
   end
 
-  `include "gve_tb_chain.svh"
 endmodule
