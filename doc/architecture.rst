@@ -252,12 +252,9 @@ If the CTU above or above-right is not final yet, pre-selection of a CTU is held
 two CTUs wide can run into this. MPMs are derived later, during decision, from neighbors that have been
 decided.
 
-``gve_fetch`` offers each filled source slot to pre-selection in fetch order. A slot that decision releases
-stays allocated until pre-selection has signalled that it is done with that CTU, so pre-selection never
-loses the source it reads. Decision must take the ``presel_t`` of a CTU before it decides that CTU, which
-keeps the CTU from becoming final under its own pre-selection. The restricted decision of the first release
-drops ``presel_t`` instead, so there a CTU can become final before its pre-selection has read the top-line
-samples above it, and the kept modes of that CTU can then differ from the reference model's.
+``gve_fetch`` offers each filled source slot to pre-selection in fetch order and passes a CTU on to decision
+only once pre-selection has signalled that it is done with it. This is what makes a CTU unable to become
+final before its own pre-selection is over, whatever decision does with the result.
 
 The core (``gve_intra_presel``) works through a CTU in a fixed order: the 8x8 CUs in z-order, the 16x16 CUs
 in quadrant order, the 32x32 CU, and last the copy of the right source column. It has two reference lines.

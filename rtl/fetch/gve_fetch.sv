@@ -94,8 +94,8 @@ module gve_fetch
   logic [SLOTS-1:0] slot_valid;
   ctu_key_t slot_key[SLOTS];
   ctu_tag_t slot_tag[SLOTS];
-  logic src_release;
-  logic [1:0] release_pending_r;
+  logic walk_ctu_valid;
+  logic walk_ctu_ready;
   ctu_key_t release_key;
   logic start_fire;
 
@@ -123,6 +123,7 @@ module gve_fetch
   // Pre-selection slot tracking
   logic pre_take_ptr_r;
   logic pre_done_ptr_r;
+  logic show_ptr_r;
   logic release_ptr_r;
   logic [SLOTS-1:0] pre_taken_r;
   logic [SLOTS-1:0] pre_done_r;
@@ -144,10 +145,10 @@ module gve_fetch
       .i_burst_ready(burst_ready),
       .i_fill_done  (fill_done),
       .i_fill_slot  (fill_slot),
-      .o_ctu_valid  (o_ctu_valid),
+      .o_ctu_valid  (walk_ctu_valid),
       .o_ctu        (o_ctu),
-      .i_ctu_ready  (i_ctu_ready),
-      .i_src_release(src_release),
+      .i_ctu_ready  (walk_ctu_ready),
+      .i_src_release(i_src_release),
       .o_slot_valid (slot_valid),
       .o_slot_key   (slot_key),
       .o_slot_tag   (slot_tag),
@@ -234,18 +235,20 @@ module gve_fetch
   assign o_job_ready = src_job_ready[0] && src_job_ready[1] && cand_job_ready;
 
   // Offer each filled slot to pre-selection in fetch order
-  // A slot that decision releases is kept until its pre-selection is done,
-  // so pre-selection never loses the source it reads.
+  // A CTU goes to decision only after its pre-selection is done, so decision
+  // never makes a CTU final while pre-selection still reads its source slot
+  // or the top-line samples above it.
   assign o_pre_ctu_valid = slot_valid[pre_take_ptr_r] && !pre_taken_r[pre_take_ptr_r];
   assign o_pre_ctu = slot_tag[pre_take_ptr_r];
-  assign src_release = (release_pending_r != '0) && pre_done_r[release_ptr_r];
+  assign o_ctu_valid = walk_ctu_valid && pre_done_r[show_ptr_r];
+  assign walk_ctu_ready = i_ctu_ready && pre_done_r[show_ptr_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       pre_take_ptr_r <= 1'b0;
       pre_done_ptr_r <= 1'b0;
+      show_ptr_r <= 1'b0;
       release_ptr_r <= 1'b0;
-      release_pending_r <= '0;
       pre_taken_r <= '0;
       pre_done_r <= '0;
     end else begin
@@ -257,8 +260,10 @@ module gve_fetch
         pre_done_r[pre_done_ptr_r] <= 1'b1;
         pre_done_ptr_r <= !pre_done_ptr_r;
       end
-      release_pending_r <= release_pending_r + 2'(i_src_release) - 2'(src_release);
-      if (src_release) begin
+      if (o_ctu_valid && i_ctu_ready) begin
+        show_ptr_r <= !show_ptr_r;
+      end
+      if (i_src_release) begin
         pre_taken_r[release_ptr_r] <= 1'b0;
         pre_done_r[release_ptr_r] <= 1'b0;
         release_ptr_r <= !release_ptr_r;
@@ -386,7 +391,7 @@ module gve_fetch
       .i_job_valid       (i_job_valid),
       .i_start_fire      (start_fire),
       .i_start_job       (i_start_job),
-      .i_src_release     (src_release),
+      .i_src_release     (i_src_release),
       .i_release_key     (release_key),
       .i_job_push        (i_job_push),
       .i_job             (i_job),
@@ -451,12 +456,8 @@ module gve_fetch
   else $error("gve_fetch: pre-selection done without a CTU taken");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      src_release |-> pre_done_r[release_ptr_r])
+      i_src_release |-> pre_done_r[release_ptr_r])
   else $error("gve_fetch: slot released before its pre-selection is done");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_src_release && release_pending_r == 2'd2))
-  else $error("gve_fetch: third release while two are pending");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pre_ctu_valid && !i_pre_ctu_ready && !i_flush |=> o_pre_ctu_valid && $stable(
