@@ -389,8 +389,9 @@ units (measured by ``make test-unit_xfm`` and ``make test-unit_inv``).
   block.
 * In ``gve_inv`` the first pass of a 16x16 or 32x32 block runs phase by phase over all columns, so the rows
   that the second pass needs first are written early. The last eight cycles of the first pass (last phase,
-  columns 8 to 15) write a flip-flop buffer instead of the banks. The second pass then starts on the next
-  cycle without a bank conflict, and reads those rows last.
+  columns 8 to 15) write one of the two 8x8 flip-flop buffers instead of the banks. The second pass then
+  starts on the next cycle without a bank conflict, and reaches those rows only after their writes are
+  over.
 
 The quantizer's level block holds the levels of one 16x16 block and one more 8x8 quarter. The second pass of
 a 16x16 or 32x32 block in ``gve_xfm`` may start while the levels of the previous block are still being sent,
