@@ -136,7 +136,7 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
 	SYN_TOP=$(SYN_TOP) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth synth-timing pnr
+.PHONY: synth synth-timing synth-flops pnr
 
 # Synthesize one top and summarize its cells and macros
 synth:
@@ -159,6 +159,13 @@ synth-timing:
 		|| { tail -20 $(SYN_WORK)/$@.log; echo "FAIL synth-timing $(SYN_TOP)"; exit 1; }
 	@sed -n '/^synth timing:/,/^Startpoint:/p' $(SYN_WORK)/$@.log | sed '$$d'
 	@grep -q "worst setup slack" $(SYN_WORK)/$@.log || { echo "FAIL synth-timing $(SYN_TOP): no slack"; exit 1; }
+
+# List the flip-flops of the synthesized netlist of one top by instance path
+SYN_DEPTH ?= 1
+SYN_ROWS ?= 40
+
+synth-flops:
+	@$(PYTHON) syn/flop_report.py $(SYN_TOP) $(SYN_RESULTS)/1_2_yosys.v $(SYN_DEPTH) $(SYN_ROWS)
 
 # Run the whole flow on one top and summarize timing and routing
 pnr:
