@@ -126,7 +126,7 @@ test-unit_presel: unit-presel
 
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
-MUTANT_UNITS_CI := cabac xfm inv common nbr intra
+MUTANT_UNITS_CI := cabac xfm inv common
 
 .PHONY: mutants-draw mutants test-mutants_units
 

@@ -55,7 +55,8 @@ Findings
      - ``top_intra_dc8`` keeps the queue full with I jobs of changing QP and slice range, and
        ``top_abort_mid_frame``, ``top_axi_error_read`` and ``top_axi_error_write`` check one record per
        pushed job after an abort or an AXI error with two jobs in flight. All pass on I frames.
-       ``top_full_decision`` runs such a queue with the full decision and fails until it is in the RTL. Not
+       ``top_full_decision`` runs such a queue with the full decision, bit-exact (it fails only on the recon
+       burst length of an 8x8 picture, a known issue). Not
        landed yet: other frame types in the same run
    * - Recon plane overwritten
      - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
@@ -64,7 +65,7 @@ Findings
      - high
      - The recon leaves the plane one quadrant at a time, and the following CTU may reuse a quadrant once it
        has been read out. Ring space never gates a recon write.
-     - ``top_ring_full`` and ``top_two_instances``, both passing on I frames with the restricted decision
+     - ``top_ring_full`` and ``top_two_instances``, both passing on I frames with the full decision
    * - Parser restart mid-packet
      - An abort during the 32x32 chroma hold, a reset or a malformed packet stops the parser mid-packet. It
        restarts expecting a first beat, reads a chroma beat as job tag and CTU address, and may match the
@@ -80,8 +81,7 @@ Findings
      - medium
      - Banks are split into luma and chroma halves. A half is copied only after its own last replay, and a
        job is held until the half it needs is ready.
-     - ``top_bank_snapshot_check``, landed for intra frames. It fails until the full decision is in the
-       RTL. On the restricted RTL the CTU bank equals the coder's contexts at every CTU start
+     - ``top_bank_snapshot_check``, landed for intra frames, passes
    * - Pre-selection references replaced
      - On noisy intra content at QP 22, pre-selection of CTU n+1 is still running when CTU n is decided. CTU
        n+2 is then fetched into CTU n's source slot, and CTU n's recon goes into the top line, so the left
@@ -89,7 +89,7 @@ Findings
      - medium
      - Pre-selection latched both when it started a CTU. That fix was itself too late and was replaced by
        the pre-selection case of the second reading.
-     - ``top_slow_fetch_preselect``, landed. It fails until the full decision is in the RTL
+     - ``top_slow_fetch_preselect``, landed, passes
    * - Candidate buffer freed in order
      - If candidates are kept in a ring that frees from its tail only, the 32x32 luma (2 KB) finds no room
        until quadrant 3 has been decided. Each CTU then ends with about 890 cycles of almost serial work.
@@ -104,8 +104,8 @@ Findings
      - high
      - Separate luma and chroma replay lanes that skip bypass bins. The chain is in the cycle budget, with a
        two-bin luma lane and early stop as remedies.
-     - ``top_cycles_qp_sweep``, landed. It fails until the full decision is in the RTL. On the restricted
-       RTL the noise clip at QP 22 takes 5,291 cycles per CTU
+     - ``top_cycles_qp_sweep``, landed, fails: noise takes 6,664 to 10,077 cycles per CTU and gradient
+       5,238 to 5,426, above 5,200. Replay and chain stall counters are not built
    * - Transpose in one macro
      - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it
        writes and eight for the column it reads, while the macro gives one.
@@ -173,7 +173,7 @@ fixes.
      - medium
      - When pre-selection of CTU n ends, it saves CTU n's right source column and the top-line sample above
        it, and pre-selection of CTU n+1 reads only those.
-     - ``top_slow_fetch_preselect``, landed. It fails until the full decision is in the RTL
+     - ``top_slow_fetch_preselect``, landed, passes
    * - Bank reset at a slice start
      - The previous slice's last chroma replay is still running when the new slice resets the banks. The
        replay then writes the old slice's chroma updates over the reset chroma half, and the new slice's
@@ -181,7 +181,7 @@ fixes.
      - medium
      - Each half is reset only after the previous slice's last replay into it has finished or been
        cancelled, and the new slice's jobs that read it wait for the reset.
-     - ``top_slice_start_reset``, landed. It fails until the full decision is in the RTL
+     - ``top_slice_start_reset``, landed, passes
    * - Early stop without a cancel
      - An abandoned split path leaves its jobs held in ``gve_rate`` for replays that never come, and the
        in-order pipe blocks behind them. The candidate blocks of the skipped CUs are never freed, and their

@@ -184,9 +184,7 @@ A few tests observe handshakes between units of instance 0 through hierarchical 
    * - Coder contexts
      - ``u_cabac.u_ctx.store_r``, sampled at the first bin of every CTU
 
-A job's tag is read from ``job_table`` at the queue index that the event carries. You can run the
-full-decision tests with ``+full_tests_model=restricted`` to check these monitors against the restricted
-RTL, in which case the model runs its restricted decision.
+A job's tag is read from ``job_table`` at the queue index that the event carries.
 
 Rate-distortion check
 ---------------------
@@ -272,9 +270,10 @@ whether a test has landed.
      - Checks
      - Status
    * - ``top_intra_dc8``
-     - Intra frames with the restricted decision of the first release (every CU 8x8, DC), through coder and
-       packer. The bytes equal the reference encoder's in its restricted mode, and the C decoder decodes
-       them.
+     - Intra frames of every clip at 64x64, 96x64, 72x40 and 200x120 with the full decision, as a full queue
+       of jobs with changing QP and slice range, through coder and packer. The bytes equal the reference
+       encoder's, and the C decoder decodes them. The name is kept from the first release, which coded
+       every CU as 8x8 DC.
      - landed, passes
    * - ``top_intra_full``
      - Intra frames of every clip at QP 22, 27, 32 and 37 with the full decision.
@@ -284,7 +283,8 @@ whether a test has landed.
        cut into slices that start in the middle of a CTU row, as a queue of jobs with changing QP. The bytes
        equal the model's full decision, and the C decoder rebuilds the recon in memory from the block's
        bytes.
-     - landed, fails until the full decision is in the RTL
+     - landed, fails only on the recon bursts of an 8x8 picture, which span four rows (a known issue);
+       every slice is bit-exact
    * - ``top_inter_basic``
      - An intra frame followed by inter frames, two candidates per CU, back-to-back stream.
      - planned
@@ -402,12 +402,12 @@ whether a test has landed.
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. Inter content
        with 16x16 and 32x32 regenerations waits for inter in the RTL.
-     - landed for intra frames, fails until the full decision is in the RTL
+     - landed for intra frames, passes
    * - ``top_slow_fetch_preselect``
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
        never seen.
-     - landed, fails until the full decision is in the RTL
+     - landed, passes
    * - ``top_queued_packet_held``
      - An intra job runs while an inter job is queued, and the stream offers the inter job's first packet
        early. The stream is held at that beat, no packet is lost, and the inter job matches the model.
@@ -416,7 +416,7 @@ whether a test has landed.
      - Back-to-back slices of one to four CTUs on noise at QP 22, so that a slice's first CTU starts
        decision while replays of the previous slice still run. The bytes equal the model's, and the test
        fails if no replay is seen after the next slice's start.
-     - landed, fails until the full decision is in the RTL
+     - landed, passes
    * - ``top_early_stop_cancel``
      - Early stop enabled on inter content with early wins of the unsplit node. No hang, no leaked candidate
        block, and the same bytes as with early stop off. It can run only once early stop is built.
@@ -427,7 +427,7 @@ whether a test has landed.
        span from the start of decision of a slice's first CTU to the commit of its last, over the CTU
        count, printed beside the whole slice from push to record. The limit is 5,200 for each clip and QP.
        Replay and chain stall counters are not built.
-     - landed, fails until the full decision is in the RTL
+     - landed, fails: the worst figure is 10,077 (noise, QP 22)
    * - ``top_cycles_inter``
      - Cycles per CTU on inter content with two candidates on every CU, with the pre-selection counter and
        a stall counter for each buffer port.

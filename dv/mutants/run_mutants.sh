@@ -35,18 +35,7 @@ run_one() {
   : > "$log"
 
   # Apply the mutant to its line, which must still hold the old text
-  if ! MUTANT_OLD=$old MUTANT_NEW=$new python3 - "$copy/$file" "$line" <<'EOF'
-import os, sys
-path, number = sys.argv[1], int(sys.argv[2])
-lines = open(path).read().split("\n")
-text = lines[number - 1]
-if text.strip() != os.environ["MUTANT_OLD"]:
-    sys.exit(1)
-indent = text[: len(text) - len(text.lstrip())]
-lines[number - 1] = indent + os.environ["MUTANT_NEW"]
-open(path, "w").write("\n".join(lines))
-EOF
-  then
+  if ! python3 dv/mutants/apply_mutant.py "$copy/$file" "$line" "$old" "$new"; then
     echo "$id $unit LINE_GONE $file:$line"
     return
   fi

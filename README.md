@@ -37,21 +37,27 @@ memory. The bitstream format is the project's own and is given in the format spe
 - Eight-entry job queue. An entry stays allocated until its job's completion record is written, and every
   CTU carries its job index through the pipeline, so jobs with different parameters follow each other
   without a gap.
-- The full intra decision of the format specification: three pre-selected intra candidates per 8x8 CU and
-  two per 16x16 and 32x32 CU, the bottom-up split comparison with regeneration of a 16x16 or 32x32 winner,
-  and CTU, quadrant and working context banks. The bitstream equals the reference encoder's byte for byte,
-  and the C decoder rebuilds exactly the reconstruction that the block writes to memory, on ffmpeg clips
-  with partial CTUs at the right and bottom edges.
+- The full intra decision of the format specification. A pre-selection core ranks intra modes by 8x8
+  Hadamard SATD one CTU ahead of decision. Decision costs three intra candidates per 8x8 CU and two per
+  16x16 and 32x32 CU, compares each node with its split bottom-up, and regenerates a 16x16 or 32x32
+  winner. Candidates are costed against CTU, quadrant and working context banks. The bitstream equals the
+  reference encoder's byte for byte, and the C decoder rebuilds exactly the reconstruction that the block
+  writes to memory, on ffmpeg clips with partial CTUs at the right and bottom edges and slices that start
+  in the middle of a CTU row. `VERSION` reads 1.1.
 - Transform and inverse transform for 4 to 32 points at 8 samples per cycle, with skewed eight-bank
   transposes and flip-flop ping-pong buffers for 8x8 and smaller blocks.
+- Intra prediction cores for all 35 modes and every block size. A core fetches a CU's references once for
+  all of its candidates.
 - Arithmetic coder with one context bin and four bypass bins per cycle, and carry resolution through a
-  counter of outstanding 0xFF bytes passed on as runs.
+  counter of outstanding 0xFF bytes passed on as runs. The binarizer offers a bin in every cycle in which
+  it has syntax.
 - Packer with slice headers from the queue entry, AXI4 bursts into the ring under the host read pointer,
   and recon write-out on its own ID that never waits for ring space.
 - Abort and AXI error handling: one completion record per pushed job, with the failing job's status,
   `ABORTED` for the other jobs in flight and `DISCARDED` for queued jobs, and the failing burst's address
-  in `ERR_ADDR`.
-- Intra prediction cores for all 35 modes and every block size, and the pre-selection core.
+  in `ERR_ADDR`. Resets in the middle of read and write bursts are tested.
+- A C reference encoder with the same decision and an exhaustive search over every intra mode and split,
+  which is the baseline of the rate-distortion target.
 
 ## Running the checks
 
@@ -63,22 +69,20 @@ PyPI, then runs the test command:
 make lint elab test
 ```
 
-`make test` ends with one `N passed, N failed` line. A failing test that is listed in
+`make test` first builds what several tests share (the reference model, the top-level testbenches and the
+clips), then runs the tests side by side, half as many at a time as the machine has processors (set
+`TEST_JOBS` to change it). It ends with one `N passed, N failed` line. A failing test that is listed in
 `dv/known_issues.txt` is counted as failed but does not fail the target.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on `gve_top`, waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys `read_slang` of `gve_top`, fails on latches, combinational loops, undriven or multiply driven nets |
-| `make test` | unit tests, reference model self-tests, the SciPy transform check and the top-level tests |
-| `make test-<name>` | one test, for example `make test-top_intra_dc8` |
-| `make synth`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
-
-To see where a CU's time goes in the restricted decision, run the top-level testbench with `+chain`, for
-example `build/tb/one/sim +test=top_intra_dc8 +cases=build/cases +chain` after `make test-top_intra_dc8`.
-At the end of the run it prints, for every step of an 8x8 CU of instance 0 (issue, reference fetch,
-prediction rows, levels, rate, distortion, cost, record, commit and replay), the mean, minimum and maximum
-number of cycles from the CU's luma issue.
+| `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests and the mutants of the units that have their own testbench |
+| `make test-<name>` | one test, for example `make test-top_full_decision` |
+| `make rd-check` | the rate-distortion target on the reference model, outside `make test` |
+| `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
+| `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
 
 The reference model's command-line tool (`build/model/gve_model`, built by `make model`) encodes and decodes
 YUV files, so you can reproduce a test result outside the simulator.
@@ -87,61 +91,76 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU, full decision, QP 22 to 37, 908 CTUs of 64x64 to 200x120 clips | at most 5,200 | 5,657, missed | `make test-top_intra_dc8` |
-| Sustained coder rate | 1 context bin per cycle | 1.000 | `make test-unit_cabac` |
+| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,077 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,150 to 4,935, gradient 5,426 to 5,238, noise 10,077 to 6,664, scroll 4,951 to 4,709 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, whole slice, same runs | none | testsrc2 5,226 to 5,011, gradient 5,508 to 5,315, noise 10,194 to 6,754, scroll 5,019 to 4,777 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
+| Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
+| Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
+| Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
-| Rate-distortion cost against exhaustive search | within 4% | not measured, the exhaustive search is not built | none yet |
-| SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, see below | `make synth` |
-| Cell area of `gve_top` at the slow corner, macros included | none | 70,211 um2, 488,530 cells, 60,086 flip-flops | `make synth` |
+| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | 1.088, missed (worst gradient at QP 37, 1.476) | `make rd-check` |
+| SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, earlier release, see below | `make synth` |
+| Cell area of `gve_top` at the slow corner, macros included | none | 70,258 um2, 489,394 cells, 60,088 flip-flops, earlier release | `make synth` |
 
-The synthesis figures were taken with the restricted decision of an earlier release. Because `gve_dec` then issues only 8x8 jobs,
-synthesis removes the 16x16 and 32x32 paths of `gve_xfm` and `gve_inv`, including their sixteen 64x20
-transpose macros (20 Kbit). With them the macro total is 154.25 Kbit. No timing or layout result exists
-for `gve_top`.
+The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
+full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
-The `gve_top` figures predate the smoothed reference line that each intra prediction core now keeps. On its
-own, `gve_intra` went from 6,455 to 8,553 flip-flops and from 15,398 to 16,957 um2 of cells with that change
-(`make synth SYN_TOP=gve_intra`).
+The synthesis figures of `gve_top` were taken on the restricted decision of the earlier release (every CU
+8x8 DC), with which synthesis removes the 16x16 and 32x32 paths of `gve_xfm` and `gve_inv` and their
+sixteen 64x20 transpose macros (20 Kbit; with them the macro total is 154.25 Kbit). The full decision has
+not been synthesized as a whole yet. Unit by unit figures, with the pre-selection core and the storage
+reductions of the packer and fetch unit, are in `syn/README.rst`.
 
 ## Known issues
 
-- The full decision takes 5,657 cycles per CTU in `make test-top_intra_dc8`, above the target of 5,200. The
-  figure was measured with the testbench's default memory timing, so it is not exactly the target's
-  condition of no memory stalls.
-- The commit of each 8x8 CU waits for the CU's chroma cost, because `gve_nbr` holds
-  every reference fetch while a commit is queued, including the fetches of the chroma job that the commit
-  waits for. This puts the chroma job's whole pipe latency on the chain of every 8x8 CU. If a queued commit
-  did not hold the fetches of the job it names, the commit could go out with the chroma job.
-- Inter candidates are not built, so `gve_dec` costs intra candidates only. Inter is not reachable: `gve_dec` has no port for a CU's candidate count and motion vectors from
-  `gve_fetch`. P jobs with candidate packets are not tested and may stall, because `gve_fetch` frees
-  candidate blocks by following inter jobs.
-- 16x16 and 32x32 blocks take 71 and 202 cycles in `gve_xfm` and 72 and 200 cycles in `gve_inv`, against
-  64 and 192 in the cycle budget, because each unit has one 16x16 level store.
-- The reference fetch of a CU's first intra candidate waits until `gve_nbr` has copied the previous CU's
-  recon slot into the recon plane, two cycles per word for twelve words. In the restricted decision this
-  wait is about 20 of the roughly 220 cycles between two CU issues (`+chain` on `make test-top_intra_dc8`).
-- A prediction core sends a reference request while its line is still in use only if the whole reply fits
-  in the neighbor store's output queue and the core's skid buffer (6 beats, so 8x8 luma and chroma up to
-  8x8). The references of 16x16 and 32x32 luma and of 16x16 chroma are requested once the line is free.
+- The cycle target is missed. On noise the decision takes 6,664 to 10,077 cycles per CTU and on gradient
+  5,238 to 5,426, while testsrc2 and scroll stay within 5,200 (`make test-top_cycles_qp_sweep`). Each 8x8
+  CU takes about 300 cycles: about 175 from the issue of a luma candidate to its cost, the three costs
+  about 50 cycles apart, then about 88 cycles for the chroma job, because the CU's commit waits for the
+  chroma cost and `gve_nbr` holds every reference fetch while a commit is queued. A 16x16 regeneration
+  adds about 600 cycles, and a 32x32 cost-only job holds the pipe for about 200. `gve_rate` takes about 37
+  cycles from the last levels of an 8x8 block to its rate, and its luma replay about 65 cycles per record.
+- The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.088). The
+  format specification ranks a CU's candidates by luma cost alone and offers 16x16 and 32x32 CUs only
+  planar, DC and the children's best modes. A model experiment (not committed) reached 1.033 by ranking
+  16x16 and 32x32 candidates by luma plus chroma cost, taking the children's two best modes, adding modes
+  10 and 26 at 32x32 and keeping three candidates at both sizes, at a cost of about 700 pre-selection
+  cycles and 1,800 transform cycles per CTU.
+- On an 8x8 picture the packer writes 4-beat recon bursts that span four picture rows, against the
+  interface specification's one or two bursts per CTU row segment. The bytes are right
+  (`make test-top_full_decision` fails only on this).
+- Inter candidates are not built, so `gve_dec` costs intra candidates only. `gve_dec` has no port for a
+  CU's candidate count and motion vectors from `gve_fetch`. P jobs with candidate packets are not tested
+  and may stall, because `gve_fetch` frees candidate blocks by following inter jobs.
+- Area. The pre-selection core holds about 6,600 flip-flops (two reference lines with smoothed copies,
+  64 SATD accumulators, two `presel_t` registers), and `make synth SYN_TOP=gve_intra` gives 13,701
+  flip-flops and 30,027 um2 for the intra unit. The smoothed line that each prediction core keeps added
+  about 2,100 flip-flops. Storage beyond the microarchitecture's list was found, and not yet removed, in
+  `gve_dec` (level slots of 5,208 bits against 3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops),
+  `gve_inv` (a second 16x16 level store of 3,072 bits), `gve_xfm` (3,840 bits of scan buffers against 3
+  Kbit), `gve_nbr` (2,048 bits of column copies also held in the recon plane) and `gve_fetch` (three
+  1,280-bit prefetch rings on the source read ports).
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
-  about every cycle, because the datapath then has no spare cycle and `gve_xfm` starts a large block's
-  second pass only as fast as the scan sends the block before it. With 10% random stalls on the level port,
-  `make test-unit_xfm` reports 64.02 and 191.93 cycles per 16x16 and 32x32 block, against 64 and 192
-  without stalls. `gve_rate` takes two cycles per group behind a four-entry FIFO, so dense large blocks are
-  expected to take longer in the full decision. This is not measured.
-- Each intra core fetches and filters its references before it predicts, without overlap (about 15 cycles
-  per 8x8 block). With the full decision this is expected, but not yet measured, to exceed the plan's
-  1,472 cycles per CTU for each core.
-- `gve_dec` frees a recon slot once the CU's commit is accepted, and `gve_nbr` copies the slot after that.
-  Intra jobs cannot overtake the copy, because their reference fetch waits for every accepted commit. An
-  inter job's recon, which needs no reference fetch, could reach the same slot before the copy ends, so
-  this must be closed before inter lands.
-- The reference model's exhaustive-search mode is not implemented.
-- The coverage, formal and mutant targets are not built yet.
-- No timing or layout result exists for `gve_top`, and its synthesis figures leave out the logic that the
-  restricted decision of the earlier release did not use. The full decision has not been synthesized.
+  about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 64.02 and
+  191.93 cycles, and `gve_inv` loses cycles when its recon output stalls.
+- A prediction core sends a reference request while its line is still in use only if the whole reply fits
+  in the neighbor store's output queue and the core's skid buffer (6 beats). The references of 16x16 and
+  32x32 luma and of 16x16 chroma are requested once the line is free. Nothing checks the 6-beat figure if
+  the queue depth changes.
+- `o_syntax_ready` of `gve_bin` and `o_cand_tready` of the candidate parser depend combinationally on
+  their consumers' ready. The rate estimator's replay lanes still use the binarizer's older residual
+  engine (`gve_bin_resid`), so the residual bin order is written twice.
+- The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
+- `gve_dec_tree.sv` has about 615 lines of logic, a little over the size at which a module is split.
+  Regeneration costs are not compared with the costs of the first run.
+- The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
+  80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
+- The coverage and formal targets are not built. The mutants of `gve_dec`, `gve_rate`, `gve_fetch`,
+  `gve_regs`, `gve_bin` and `gve_pack`, which have no testbench of their own, run only in `make mutants`.
+- No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
+  the earlier release meets 3,125 ps at the slow corner before layout (`make synth-timing`).
 
 ## Layout
 
@@ -151,6 +170,7 @@ own, `gve_intra` went from 6,455 to 8,553 flip-flops and from 15,398 to 16,957 u
 | `dv/model/` | C reference encoder and decoder, command-line tool, DPI wrapper |
 | `dv/tb/` | top-level testbench |
 | `dv/unit/` | unit testbenches |
+| `dv/mutants/` | the mutant table (deliberate test bugs) and the scripts that draw and run it |
 | `dv/tests/cases/` | the clip generator (clips are made at test time) |
 | `doc/` | format, interface and architecture specifications, design review, verification plan |
 | `sw/include/` | register header |
