@@ -494,3 +494,47 @@ operators. The table of old text, new text and the catching test is committed be
 runs against its test, and a survivor gets a new test or is proved equivalent with eqy or mcy. At most two
 survivors may be waived, each with a reason. A unit's share of the mutants joins CI when its own tests first
 pass.
+
+The table is ``dv/mutants/mutants.tsv``, drawn by ``make mutants-draw`` (seed 20261220) over the units'
+lines outside packages, reset conditions and assertion blocks. Its first line marks the rows as deliberate
+test bugs. ``make mutants`` copies the sources for each row, applies the row, runs the unit's own
+testbenches and then ``top_partial_ctu``, and counts a kill when a test fails or the cycle watchdog fires.
+A build error is not a kill. Survivors and their reasons are listed in ``dv/mutants/survivors.txt``, and an
+unlisted survivor fails the run.
+
+``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv`` and the common library
+(``test-mutants_units``). The rows of ``gve_nbr`` and ``gve_intra``, whose testbenches also pass, were run
+once with ``make test-mutants_units MUTANT_UNITS_CI="cabac xfm inv common nbr intra"`` and are kept out of
+CI for its run time. The rows of the other units, which have no testbench of their own, have not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Mutants
+     - Result
+     - Test
+   * - M01, M05, M10, M14, M27
+     - killed
+     - ``unit_presel``
+   * - M02
+     - killed
+     - ``unit_intra``
+   * - M04, M08, M13, M18
+     - killed
+     - ``unit_nbr``
+   * - M20, M24
+     - killed
+     - ``unit_inv``
+   * - M28
+     - killed
+     - ``unit_xfm``
+   * - M30
+     - killed
+     - ``unit_cabac``
+   * - M03, M16
+     - survived
+     - neither ``unit_xfm`` nor ``top_partial_ctu`` (reasons in ``dv/mutants/survivors.txt``)
+   * - M06, M07, M09, M11, M12, M15, M17, M19, M21 to M23, M25, M26, M29
+     - not run
+     - ``top_partial_ctu`` only, through ``make mutants``

@@ -157,8 +157,11 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- The coverage and formal targets are not built. The mutants of `gve_dec`, `gve_rate`, `gve_fetch`,
-  `gve_regs`, `gve_bin` and `gve_pack`, which have no testbench of their own, run only in `make mutants`.
+- The coverage and formal targets are not built. Of the 30 mutants, CI runs the six of `gve_cabac`,
+  `gve_xfm` and `gve_inv`. The ten of `gve_nbr` and `gve_intra` were killed in one run outside CI and are
+  kept out of it for its run time. The fourteen of the units without a testbench of their own have not
+  been run. Two mutants of `gve_xfm` survive: M03 opens a level-buffer half-column one group early and no
+  test reaches that cycle, and M16 is expected to be equivalent but is not proved.
 - No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
   the earlier release meets 3,125 ps at the slow corner before layout (`make synth-timing`).
 
