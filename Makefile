@@ -137,7 +137,7 @@ mutants:
 	@MUTANT_WORK=$(BUILD)/mutants dv/mutants/run_mutants.sh
 
 test-mutants_units:
-	@MUTANT_WORK=$(BUILD)/mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)" dv/mutants/run_mutants.sh
+	@MUTANT_WORK=$(BUILD)/mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)" MUTANT_SKIP_LISTED=1 dv/mutants/run_mutants.sh
 
 # Build what several tests share, so that the tests can run side by side
 test-prebuild:

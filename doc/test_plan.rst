@@ -503,7 +503,7 @@ A build error is not a kill. Survivors and their reasons are listed in ``dv/muta
 unlisted survivor fails the run.
 
 ``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv`` and the common library
-(``test-mutants_units``). The rows of ``gve_nbr`` and ``gve_intra``, whose testbenches also pass, were run
+(``test-mutants_units``), except the listed survivors, which only ``make mutants`` runs again. The rows of ``gve_nbr`` and ``gve_intra``, whose testbenches also pass, were run
 once with ``make test-mutants_units MUTANT_UNITS_CI="cabac xfm inv common nbr intra"`` and are kept out of
 CI for its run time. The rows of the other units, which have no testbench of their own, have not been run.
 
@@ -525,7 +525,7 @@ CI for its run time. The rows of the other units, which have no testbench of the
      - ``unit_nbr``
    * - M20, M24
      - killed
-     - ``unit_inv``
+     - ``unit_inv`` (its cycle watchdog)
    * - M28
      - killed
      - ``unit_xfm``

@@ -29,6 +29,12 @@ run_one() {
   local log=$copy.log
   local test status
 
+  # A listed survivor is not run again when only unlisted survivors matter
+  if [[ ${MUTANT_SKIP_LISTED:-0} == 1 ]] && grep -q "^$id " "$survivors" 2>/dev/null; then
+    echo "$id $unit SURVIVED listed in $survivors, not run again"
+    return
+  fi
+
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -rp rtl dv sw Makefile "$copy"/
@@ -62,7 +68,7 @@ run_one() {
   rm -rf "$copy"
 }
 export -f run_one unit_tests
-export work top_test cases
+export work top_test cases survivors
 
 if [[ ! -f $table ]]; then
   echo "FAIL mutants: table $table is missing"
