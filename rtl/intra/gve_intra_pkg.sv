@@ -33,6 +33,42 @@ package gve_intra_pkg;
     logic [SIDE_IDX_W-1:0] index;
   } ref_sel_t;
 
+  // Map an angular reference index to a line sample
+  localparam int unsigned PROJECT_W = 22;
+
+  function automatic ref_sel_t ref_project(input ref_index_t index, input logic vertical,
+                                           input logic signed [INV_ANGLE_W-1:0] inverse,
+                                           input logic [2:0] log2_size);
+    ref_sel_t select;
+    logic signed [PROJECT_W-1:0] scaled;
+    ref_index_t limit;
+    ref_index_t clipped;
+
+    limit = ref_index_t'(2) <<< log2_size;
+    if (index < 0) begin
+      scaled = PROJECT_W'(index) * PROJECT_W'(inverse) + PROJECT_W'(128);
+      select.side = vertical ? SEL_LEFT : SEL_TOP;
+      select.index = SIDE_IDX_W'((scaled >>> 8) - PROJECT_W'(1));
+    end else if (index == 0) begin
+      select.side  = SEL_CORNER;
+      select.index = '0;
+    end else begin
+      clipped = (index > limit) ? limit : index;
+      select.side = vertical ? SEL_TOP : SEL_LEFT;
+      select.index = SIDE_IDX_W'(clipped - 1'b1);
+    end
+    return select;
+  endfunction
+
+  function automatic pix_t ref_lookup(input ref_sel_t select, input pix_t [SIDE_MAX-1:0] left,
+                                      input pix_t [SIDE_MAX-1:0] top, input pix_t corner);
+    case (select.side)
+      SEL_LEFT: return left[select.index];
+      SEL_TOP:  return top[select.index];
+      default:  return corner;
+    endcase
+  endfunction
+
   // Angle of modes 2 to 34
   function automatic logic signed [ANGLE_W-1:0] mode_angle(input intra_mode_t mode);
     case (mode)

@@ -32,7 +32,6 @@ module gve_intra_pred
   localparam int unsigned SUM_W = 16;
   localparam int unsigned FACT_W = 5;
   localparam int unsigned STEP_W = 13;
-  localparam int unsigned PROJECT_W = 22;
 
   typedef enum logic [1:0] {
     KIND_PLANAR,
@@ -118,40 +117,6 @@ module gve_intra_pred
   logic [OUT_COUNT_W-1:0] out_count;
   logic [2:0] in_flight;
   logic unused_push_ready;
-
-  // Map an angular reference index to a line sample
-  function automatic ref_sel_t project(input ref_index_t index, input logic vertical,
-                                       input logic signed [INV_ANGLE_W-1:0] inverse,
-                                       input logic [2:0] log2_size);
-    ref_sel_t select;
-    logic signed [PROJECT_W-1:0] scaled;
-    ref_index_t limit;
-    ref_index_t clipped;
-
-    limit = ref_index_t'(2) <<< log2_size;
-    if (index < 0) begin
-      scaled = PROJECT_W'(index) * PROJECT_W'(inverse) + PROJECT_W'(128);
-      select.side = vertical ? SEL_LEFT : SEL_TOP;
-      select.index = SIDE_IDX_W'((scaled >>> 8) - PROJECT_W'(1));
-    end else if (index == 0) begin
-      select.side  = SEL_CORNER;
-      select.index = '0;
-    end else begin
-      clipped = (index > limit) ? limit : index;
-      select.side = vertical ? SEL_TOP : SEL_LEFT;
-      select.index = SIDE_IDX_W'(clipped - 1'b1);
-    end
-    return select;
-  endfunction
-
-  function automatic pix_t lookup(input ref_sel_t select, input pix_t [SIDE_MAX-1:0] left,
-                                  input pix_t [SIDE_MAX-1:0] top, input pix_t corner);
-    case (select.side)
-      SEL_LEFT: return left[select.index];
-      SEL_TOP:  return top[select.index];
-      default:  return corner;
-    endcase
-  endfunction
 
   // Take the next block with the last beat of the previous one, so that
   // blocks follow one another without a gap
@@ -264,9 +229,10 @@ module gve_intra_pred
         lane_select_b[lane].side  = SEL_TOP;
         lane_select_b[lane].index = SIDE_IDX_W'(x1_r[lane]);
       end else begin
-        lane_select_a[lane] = project(index1_r[lane], vertical1_r, inverse1_r, stage1_r.log2_size);
+        lane_select_a[lane] =
+            ref_project(index1_r[lane], vertical1_r, inverse1_r, stage1_r.log2_size);
         lane_select_b[lane] =
-            project(index1_r[lane] + 1'b1, vertical1_r, inverse1_r, stage1_r.log2_size);
+            ref_project(index1_r[lane] + 1'b1, vertical1_r, inverse1_r, stage1_r.log2_size);
       end
     end
   end
@@ -277,8 +243,8 @@ module gve_intra_pred
     line_top = smooth2_r ? i_top_smooth : i_top;
     line_corner = smooth2_r ? i_corner_smooth : i_corner;
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_sample_a[lane] = lookup(select_a2_r[lane], line_left, line_top, line_corner);
-      lane_sample_b[lane] = lookup(select_b2_r[lane], line_left, line_top, line_corner);
+      lane_sample_a[lane] = ref_lookup(select_a2_r[lane], line_left, line_top, line_corner);
+      lane_sample_b[lane] = ref_lookup(select_b2_r[lane], line_left, line_top, line_corner);
     end
   end
 
