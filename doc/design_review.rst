@@ -55,9 +55,8 @@ Findings
      - ``top_intra_dc8`` keeps the queue full with I jobs of changing QP and slice range, and
        ``top_abort_mid_frame``, ``top_axi_error_read`` and ``top_axi_error_write`` check one record per
        pushed job after an abort or an AXI error with two jobs in flight. All pass on I frames.
-       ``top_full_decision`` runs such a queue with the full decision, bit-exact (it fails only on the recon
-       burst length of an 8x8 picture, a known issue). Not
-       landed yet: other frame types in the same run
+       ``top_full_decision`` runs such a queue with the full decision, bit-exact. Not landed yet: other
+       frame types in the same run
    * - Recon plane overwritten
      - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
        its first quadrant lands in the single recon plane over data that was not yet written out. Memory

@@ -283,8 +283,7 @@ whether a test has landed.
        cut into slices that start in the middle of a CTU row, as a queue of jobs with changing QP. The bytes
        equal the model's full decision, and the C decoder rebuilds the recon in memory from the block's
        bytes.
-     - landed, fails only on the recon bursts of an 8x8 picture, which span four rows (a known issue);
-       every slice is bit-exact
+     - landed
    * - ``top_inter_basic``
      - An intra frame followed by inter frames, two candidates per CU, back-to-back stream.
      - planned

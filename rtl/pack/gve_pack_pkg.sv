@@ -88,6 +88,7 @@ package gve_pack_pkg;
     gve_pkg::job_idx_t job;
     logic              job_last;
     logic              close;
+    logic              row_start;
   } recon_stage_t;
 
   // Write data owed to an accepted AW

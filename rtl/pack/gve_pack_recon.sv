@@ -72,6 +72,7 @@ module gve_pack_recon
   recon_burst_t burst;
   logic data_push_ready;
   logic burst_push_ready;
+  logic [PICTURE_DIM_WIDTH-1:0] last_y_r;
   logic [DATA_COUNT_WIDTH-1:0] data_count;
   logic [BURST_COUNT_WIDTH-1:0] burst_count;
 
@@ -88,6 +89,7 @@ module gve_pack_recon
     incoming.job = i_wout.ctu.job;
     incoming.job_last = i_wout.ctu_last && i_wout.ctu.last;
     incoming.close = i_wout.ctu_last || (i_wout.strobe != '1);
+    incoming.row_start = i_wout.y != last_y_r;
     incoming_word.data = i_wout.samples;
     incoming_word.strobe = i_wout.strobe;
   end
@@ -108,6 +110,15 @@ module gve_pack_recon
         plane_stride = i_job_table[lookup_r.job].rec_y_stride;
       end
     endcase
+  end
+
+  // Remember the row of the last beat
+  // Rows of a narrow picture can be contiguous in memory, and a burst must still stay within one
+  // row segment.
+  always_ff @(posedge i_clk) begin
+    if (beat_accept) begin
+      last_y_r <= i_wout.y;
+    end
   end
 
   // Address pipeline
@@ -148,7 +159,8 @@ module gve_pack_recon
   // Join the beat to the open burst
   // A burst stops at a partial strobe, at the end of the CTU and before a 4 KB boundary.
   assign continues = pending_valid_r && !pending_closed_r && (address_word_r == pending_next_r)
-      && (address_r.job == pending_job_r) && (address_word_r[PAGE_WORD_MSB:0] != '0);
+      && (address_r.job == pending_job_r) && !address_r.row_start
+      && (address_word_r[PAGE_WORD_MSB:0] != '0);
   assign need_push = pending_valid_r && (pending_closed_r || (address_valid_r && !continues));
   assign burst_push = need_push && burst_push_ready;
   assign tail_accept = address_valid_r && (!need_push || burst_push_ready);

@@ -128,9 +128,6 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   16x16 and 32x32 candidates by luma plus chroma cost, taking the children's two best modes, adding modes
   10 and 26 at 32x32 and keeping three candidates at both sizes, at a cost of about 700 pre-selection
   cycles and 1,800 transform cycles per CTU.
-- On an 8x8 picture the packer writes 4-beat recon bursts that span four picture rows, against the
-  interface specification's one or two bursts per CTU row segment. The bytes are right
-  (`make test-top_full_decision` fails only on this).
 - Inter candidates are not built, so `gve_dec` costs intra candidates only. `gve_dec` has no port for a
   CU's candidate count and motion vectors from `gve_fetch`. P jobs with candidate packets are not tested
   and may stall, because `gve_fetch` frees candidate blocks by following inter jobs.
