@@ -10,7 +10,8 @@ static void usage(void) {
   fprintf(stderr,
           "usage: gve_model encode -i in.yuv -w W -h H -q QP [-t I|P] [--first N --count N]\n"
           "                        [--slice-ctus N] [--mode restricted|full|exhaustive] [--tag N]\n"
-          "                        [--me none|zero] [--ref prev.yuv] [--trace decisions.txt]\n"
+          "                        [--me none|zero|search] [--me-count N] [--ref prev.yuv]\n"
+          "                        [--trace decisions.txt]\n"
           "                        -o out.bin [-r recon.yuv]\n"
           "       gve_model decode -i out.bin -w W -h H -o recon.yuv [--ref prev.yuv]\n");
 }
@@ -44,6 +45,24 @@ static void zero_candidate(void *user, int x0, int y0, int log2size, gve_inter_c
   cands->mvy[0] = 0;
 }
 
+/* Candidates of one slice from the motion search, passed through its packets */
+static int search_candidates(const gve_job *job, const gve_frame *src, const gve_frame *ref, int count,
+                             gve_cand_table *table) {
+  static gve_packet packet;
+  gve_me_config config = {GVE_ME_RANGE, count, 0};
+  char error[160];
+
+  gve_cand_table_clear(table);
+  for (int addr = job->first_ctu; addr < job->first_ctu + job->ctu_count; addr++) {
+    if (gve_me_packet(src, ref, job->tag, addr, &config, &packet) ||
+        gve_packet_parse(&packet, job->width, job->height, job->tag, addr, ref, table, NULL, error, sizeof(error))) {
+      fprintf(stderr, "gve_model: candidate packet of CTU %d: %s\n", addr, error);
+      return -1;
+    }
+  }
+  return 0;
+}
+
 static int encode(int argc, char **argv) {
   const char *input = NULL;
   const char *output = NULL;
@@ -58,6 +77,9 @@ static int encode(int argc, char **argv) {
   int count = -1;
   int slice_ctus = 0;
   int tag = 0;
+  int search = 0;
+  int me_count = GVE_MAX_INTER_CAND;
+  gve_cand_table table;
   gve_enc_options opt;
   uint8_t *yuv;
   size_t yuv_size;
@@ -107,7 +129,10 @@ static int encode(int argc, char **argv) {
     } else if (!strcmp(arg, "--tag")) {
       tag = atoi(value);
     } else if (!strcmp(arg, "--me")) {
+      search = !strcmp(value, "search");
       opt.cands = !strcmp(value, "zero") ? zero_candidate : NULL;
+    } else if (!strcmp(arg, "--me-count")) {
+      me_count = atoi(value);
     } else if (!strcmp(arg, "--mode")) {
       if (!strcmp(value, "restricted")) {
         opt.decision = GVE_DECIDE_RESTRICTED;
@@ -125,7 +150,8 @@ static int encode(int argc, char **argv) {
     }
     i++;
   }
-  if (!input || !output || width <= 0 || height <= 0 || qp < 0 || qp > 51) {
+  if (!input || !output || width <= 0 || height <= 0 || qp < 0 || qp > 51 || me_count < 0 ||
+      me_count > GVE_MAX_INTER_CAND) {
     usage();
     return 2;
   }
@@ -155,6 +181,11 @@ static int encode(int argc, char **argv) {
     free(ref_data);
     have_ref = 1;
   }
+  if (gve_cand_table_init(&table, width, height)) return 1;
+  if (search) {
+    opt.cands = gve_cand_table_lookup;
+    opt.cands_user = &table;
+  }
 
   out_file = fopen(output, "wb");
   if (recon_path) recon_file = fopen(recon_path, "wb");
@@ -181,6 +212,10 @@ static int encode(int argc, char **argv) {
       job.qp = qp;
       job.tag = tag & 0xFF;
       job.frame_number = f & 0xFFFF;
+      if (search && type == GVE_FRAME_P && search_candidates(&job, &src, &ref, me_count, &table)) {
+        status = 1;
+        break;
+      }
       rc = gve_encode_slice(&job, &src, type == GVE_FRAME_P ? &ref : NULL, &recon, &opt, &out);
       if (rc) {
         fprintf(stderr, "gve_model: frame %d slice at CTU %d failed (%d)\n", f, start, rc);
@@ -217,6 +252,7 @@ static int encode(int argc, char **argv) {
   gve_frame_free(&src);
   gve_frame_free(&recon);
   gve_frame_free(&ref);
+  gve_cand_table_free(&table);
   free(yuv);
   return status;
 }

@@ -74,6 +74,7 @@ static void write_node(gve_encoder *encoder, gve_sink *sink, int x0, int y0, int
     gve_write_cu(sink, state, cu);
     encoder->cu_sizes[log2size - 3]++;
     encoder->inter_cus += cu->inter;
+    encoder->inter_sizes[log2size - 3] += cu->inter;
     return;
   }
   for (int q = 0; q < 4; q++) {
@@ -191,6 +192,7 @@ int gve_encode_slice(const gve_job *job, const gve_frame *src, const gve_frame *
   out->bank_mismatches = encoder->bank_mismatches;
   out->cus = encoder->cus;
   for (int i = 0; i < 3; i++) out->cu_sizes[i] = encoder->cu_sizes[i];
+  for (int i = 0; i < 3; i++) out->inter_sizes[i] = encoder->inter_sizes[i];
   out->inter_cus = encoder->inter_cus;
   out->ssd = gve_slice_ssd(job, src, recon);
   out->decision_cost = encoder->decision_cost;

@@ -33,6 +33,7 @@ struct gve_encoder {
   int64_t cus;
   int64_t cu_sizes[3];
   int64_t inter_cus;
+  int64_t inter_sizes[3];
   int64_t decision_cost;
 };
 

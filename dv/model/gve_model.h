@@ -282,6 +282,7 @@ typedef struct {
   int64_t cus;
   int64_t cu_sizes[3];
   int64_t inter_cus;
+  int64_t inter_sizes[3];
   int64_t ssd;
   int64_t decision_cost;
 } gve_slice_out;
@@ -305,6 +306,67 @@ typedef struct {
 
 int gve_decode_slice(const uint8_t *data, size_t size, const gve_frame *ref, gve_frame *recon,
                      gve_slice_info *info, char *error, size_t error_size);
+
+/* Motion search and candidate packets */
+#define GVE_ME_RANGE 8
+#define GVE_PACKET_MAX_BEATS 1174
+
+typedef struct {
+  uint64_t data;
+  uint8_t user;
+  uint8_t last;
+} gve_beat;
+
+typedef struct {
+  int count;
+  gve_beat beat[GVE_PACKET_MAX_BEATS];
+} gve_packet;
+
+typedef struct {
+  int x;
+  int y;
+  int log2size;
+} gve_record_pos;
+
+/* A nonzero vary_seed draws each record's count from 0 to count */
+typedef struct {
+  int range;
+  int count;
+  uint32_t vary_seed;
+} gve_me_config;
+
+typedef struct {
+  int blocks_w;
+  int blocks_h;
+  gve_inter_cands *entry;
+} gve_cand_table;
+
+/* Malformed-packet causes; the last two are the model's own findings */
+enum {
+  GVE_CAND_OK = 0,
+  GVE_CAND_TUSER = 1,
+  GVE_CAND_CTU_ADDR = 2,
+  GVE_CAND_ORDER = 3,
+  GVE_CAND_COUNT = 4,
+  GVE_CAND_MV = 5,
+  GVE_CAND_TLAST_EARLY = 6,
+  GVE_CAND_TLAST_LATE = 7,
+  GVE_CAND_PREDICTION = 8,
+  GVE_CAND_INCOMPLETE = 9
+};
+
+void gve_me_search(const gve_frame *src, const gve_frame *ref, int x0, int y0, int log2size, int range,
+                   gve_inter_cands *cands);
+int gve_packet_records(int width, int height, int ctu_addr, gve_record_pos *records);
+int gve_record_beats(int log2size, int count);
+int gve_me_packet(const gve_frame *src, const gve_frame *ref, int tag, int ctu_addr, const gve_me_config *config,
+                  gve_packet *packet);
+int gve_cand_table_init(gve_cand_table *table, int width, int height);
+void gve_cand_table_free(gve_cand_table *table);
+void gve_cand_table_clear(gve_cand_table *table);
+void gve_cand_table_lookup(void *user, int x0, int y0, int log2size, gve_inter_cands *cands);
+int gve_packet_parse(const gve_packet *packet, int width, int height, int tag, int ctu_addr, const gve_frame *ref,
+                     gve_cand_table *table, int *bad_beat, char *error, size_t error_size);
 
 /* Block coding helpers */
 int64_t gve_code_block(int log2n, int qp, int intra, const uint8_t *src, int src_stride, const uint8_t *pred,

@@ -8,7 +8,7 @@ MODEL_CFLAGS ?= -std=c11 -O2 -Wall -Wextra -Werror -fPIC
 MODEL_PYTHON ?= python3
 MODEL_VERILATOR ?= verilator
 
-MODEL_LIB_NAMES := gve_xfm gve_cabac gve_intra gve_syntax gve_decide gve_encoder gve_decoder gve_frame
+MODEL_LIB_NAMES := gve_xfm gve_cabac gve_intra gve_syntax gve_decide gve_encoder gve_decoder gve_frame gve_packet
 MODEL_HEADERS := $(MODEL_DIR)/gve_model.h $(MODEL_DIR)/gve_internal.h
 MODEL_OBJ_DIR := $(MODEL_BUILD)/obj
 MODEL_OBJS := $(addprefix $(MODEL_OBJ_DIR)/,$(addsuffix .o,$(MODEL_LIB_NAMES)))
