@@ -15,6 +15,7 @@ MODEL_OBJS := $(addprefix $(MODEL_OBJ_DIR)/,$(addsuffix .o,$(MODEL_LIB_NAMES)))
 MODEL_LIB := $(MODEL_BUILD)/libgvemodel.a
 MODEL_CLI := $(MODEL_BUILD)/gve_model
 MODEL_TEST_BIN := $(MODEL_BUILD)/gve_model_test
+MODEL_INTER_TEST_BIN := $(MODEL_BUILD)/gve_inter_test
 MODEL_SHARED := $(MODEL_BUILD)/libgvemodel.so
 MODEL_DPI_SRCS := $(addprefix $(CURDIR)/$(MODEL_DIR)/,$(addsuffix .c,$(MODEL_LIB_NAMES)) gve_dpi.c)
 
@@ -28,6 +29,10 @@ $(MODEL_OBJ_DIR)/gve_model_test.o: $(MODEL_DIR)/test/gve_model_test.c $(MODEL_HE
 	@mkdir -p $(MODEL_OBJ_DIR)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -c $< -o $@
 
+$(MODEL_OBJ_DIR)/gve_inter_test.o: $(MODEL_DIR)/test/gve_inter_test.c $(MODEL_HEADERS)
+	@mkdir -p $(MODEL_OBJ_DIR)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -c $< -o $@
+
 $(MODEL_LIB): $(MODEL_OBJS)
 	rm -f $@
 	ar rcs $@ $^
@@ -36,6 +41,9 @@ $(MODEL_CLI): $(MODEL_OBJ_DIR)/gve_cli.o $(MODEL_LIB)
 	$(MODEL_CC) $^ -lm -o $@
 
 $(MODEL_TEST_BIN): $(MODEL_OBJ_DIR)/gve_model_test.o $(MODEL_LIB)
+	$(MODEL_CC) $^ -lm -o $@
+
+$(MODEL_INTER_TEST_BIN): $(MODEL_OBJ_DIR)/gve_inter_test.o $(MODEL_LIB)
 	$(MODEL_CC) $^ -lm -o $@
 
 $(MODEL_SHARED): $(MODEL_OBJS)
@@ -49,9 +57,9 @@ model:
 	fi
 
 model-test:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MODEL_TEST_BIN) $(MODEL_CLI) $(MODEL_SHARED) \
-	  BUILD=$(BUILD) || { echo "FAIL model-test: build error"; exit 1; }
-	@if $(MODEL_TEST_BIN) && sh $(MODEL_DIR)/test/cli_roundtrip.sh $(MODEL_CLI) $(MODEL_BUILD)/cli \
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MODEL_TEST_BIN) $(MODEL_INTER_TEST_BIN) \
+	  $(MODEL_CLI) $(MODEL_SHARED) BUILD=$(BUILD) || { echo "FAIL model-test: build error"; exit 1; }
+	@if $(MODEL_TEST_BIN) && $(MODEL_INTER_TEST_BIN) && sh $(MODEL_DIR)/test/cli_roundtrip.sh $(MODEL_CLI) $(MODEL_BUILD)/cli \
 	    && $(MODEL_PYTHON) $(MODEL_DIR)/test/intra_check.py $(MODEL_SHARED); then \
 	  echo "PASS model-test"; \
 	else \

@@ -31,6 +31,12 @@ for mode in restricted full exhaustive; do
     -o "$dir/p.bin" -r "$dir/p_rec.yuv" >/dev/null
   "$tool" decode -i "$dir/p.bin" -w 72 -h 40 -o "$dir/p_dec.yuv" >/dev/null
   cmp "$dir/p_rec.yuv" "$dir/p_dec.yuv"
+
+  echo "cli: $mode, P frames with searched candidates"
+  "$tool" encode -i "$dir/clip.yuv" -w 72 -h 40 -q 32 -t P --me search --mode $mode \
+    -o "$dir/s.bin" -r "$dir/s_rec.yuv" >/dev/null
+  "$tool" decode -i "$dir/s.bin" -w 72 -h 40 -o "$dir/s_dec.yuv" >/dev/null
+  cmp "$dir/s_rec.yuv" "$dir/s_dec.yuv"
 done
 
 echo "cli: round trips match"
