@@ -47,6 +47,9 @@ TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_t
 	top_coder_rate top_carry_chain top_reset_mid_read top_reset_mid_write
 TOP_TESTS += top_full_decision top_cycles_qp_sweep top_slow_fetch_preselect top_slice_start_reset \
 	top_bank_snapshot_check
+TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inter_stream_timing \
+	top_inter_regen_quadrant top_cycles_inter top_queued_packet_held top_abort_during_hold \
+	top_reset_mid_packet top_malformed_packet
 MUTANT_TESTS := mutants_units
 TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS) $(MUTANT_TESTS)
 

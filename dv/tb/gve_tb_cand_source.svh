@@ -28,6 +28,9 @@ class gve_tb_cand_packet;
   int ctu_addr;
   gve_tb_beat_t beats[$];
   string label;
+  int headers[$];
+  int hold_beat = -1;
+  int cause = 0;
 
   function void add_beat(bit [63:0] data, bit user);
     gve_tb_beat_t beat;
@@ -87,6 +90,26 @@ class gve_tb_cand_packet;
   function void set_user(int beat_index);
     if (beat_index < beats.size()) beats[beat_index].user = 1;
   endfunction
+
+  function void set_field(int beat_index, int lsb, int width, int value);
+    for (int b = 0; b < width; b++) beats[beat_index].data[lsb+b] = value[b];
+  endfunction
+
+  // Find the record headers and the first chroma beat of a 32x32 record
+  // that has candidates, where the block holds the stream
+  function void index_records();
+    int position = 1;
+    headers.delete();
+    hold_beat = -1;
+    while (position < beats.size()) begin
+      int size_code = int'(beats[position].data[CAND_SIZE_LSB+:2]);
+      int count = int'(beats[position].data[CAND_COUNT_LSB+:2]);
+      headers.push_back(position);
+      if (size_code == 2 && count > 0) hold_beat = position + 1 + 128 * count;
+      if (count > CAND_MAX_COUNT) break;
+      position += 1 + count * (12 << (2 * size_code));
+    end
+  endfunction
 endclass
 
 // Records of one CTU in stream order: per quadrant the 16x16 and its four
@@ -123,16 +146,33 @@ function automatic void gve_tb_cu_list(int width, int height, int ctu_addr,
   end
 endfunction
 
+// Stream timing profiles of the motion-estimation engine
+localparam string CAND_TIMINGS[5] = '{"back_to_back", "random_gaps", "bursts", "late", "throttled"};
+
 class gve_tb_cand_source;
   string name;
   virtual gve_tb_cand_if vif;
   mailbox #(gve_tb_cand_packet) packets;
   gve_tb_rng rng;
+  string timing = "back_to_back";
   int unsigned gap_percent = 0;
   int unsigned gap_max = 4;
+  int unsigned burst_beats = 0;
+  int unsigned burst_gap_min = 0;
+  int unsigned burst_gap_max = 0;
+  int unsigned delay_min = 0;
+  int unsigned delay_max = 0;
   int unsigned beats_sent;
   int unsigned packets_sent;
   bit busy;
+
+  // Stream observations
+  gve_tb_cand_packet current;
+  int current_beat = -1;
+  int unsigned beat_wait;
+  int unsigned held_cycles;
+  int unsigned starved_cycles;
+  int unsigned first_beat_holds;
 
   function new(string name, virtual gve_tb_cand_if vif, int unsigned seed);
     this.name = name;
@@ -152,6 +192,57 @@ class gve_tb_cand_source;
     void'(packets.try_put(packet));
   endfunction
 
+  // Set a timing profile by name
+  function void set_timing(string mode);
+    timing = mode;
+    gap_percent = 0;
+    gap_max = 4;
+    burst_beats = 0;
+    delay_min = 0;
+    delay_max = 0;
+    case (mode)
+      "random_gaps": gap_percent = 30;
+      "bursts": begin
+        burst_beats   = 16;
+        burst_gap_min = 20;
+        burst_gap_max = 60;
+      end
+      "late": begin
+        delay_min = 300;
+        delay_max = 3000;
+      end
+      "throttled": begin
+        gap_percent = 60;
+        gap_max = 8;
+        delay_min = 100;
+        delay_max = 600;
+      end
+      default: timing = "back_to_back";
+    endcase
+    gve_tb_log::info($sformatf("%s: stream timing %s", name, timing));
+  endfunction
+
+  // Draw a timing profile from the seeded generator
+  function string choose_timing();
+    set_timing(CAND_TIMINGS[rng.below(5)]);
+    return timing;
+  endfunction
+
+  // Drop the packets not yet started
+  function void flush();
+    gve_tb_cand_packet packet;
+    while (packets.try_get(packet) != 0);
+  endfunction
+
+  // Count the cycles in which the block was ready and the stream owed it data
+  task monitor();
+    forever begin
+      @(posedge vif.clk);
+      if (vif.tready === 1'b1 && vif.tvalid !== 1'b1 && (busy || packets.num() > 0))
+        starved_cycles++;
+    end
+  endtask
+
   function bit empty();
     return packets.num() == 0 && !busy;
   endfunction
@@ -162,7 +253,14 @@ class gve_tb_cand_source;
     vif.tdata  <= beat.data;
     vif.tuser  <= beat.user;
     vif.tlast  <= beat.last;
-    do @(posedge vif.clk); while (vif.tready !== 1'b1);
+    beat_wait = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.tready === 1'b1) break;
+      beat_wait++;
+      held_cycles++;
+    end
+    if (beat.user && beat_wait > 0) first_beat_holds++;
     beats_sent++;
   endtask
 
@@ -172,18 +270,70 @@ class gve_tb_cand_source;
     forever begin
       packets.get(packet);
       busy = 1;
+      current = packet;
+      if (delay_max > 0) begin
+        idle();
+        repeat (rng.between(delay_min, delay_max)) @(posedge vif.clk);
+      end
       foreach (packet.beats[i]) begin
         if (rng.percent(gap_percent)) begin
           idle();
           repeat (rng.between(1, gap_max)) @(posedge vif.clk);
         end
+        if (burst_beats > 0 && i > 0 && i % burst_beats == 0) begin
+          idle();
+          repeat (rng.between(burst_gap_min, burst_gap_max)) @(posedge vif.clk);
+        end
+        current_beat = i;
         send_beat(packet.beats[i]);
       end
+      current_beat = -1;
       idle();
       packets_sent++;
       busy = 0;
     end
   endtask
+
+  // Build the packet of one CTU from the motion search on the previous
+  // frame's recon, and give the model encoder the candidates of exactly
+  // these beats
+  function gve_tb_cand_packet make_me_packet(int tag, int ctu_addr, gve_tb_frame source,
+                                             gve_tb_frame ref_frame, int count, int vary_seed);
+    gve_tb_cand_packet packet = new();
+    int beats = gve_tb_me_packet(source.handle, ref_frame.handle, tag, ctu_addr, count, vary_seed);
+    int cause;
+    packet.tag = tag;
+    packet.ctu_addr = ctu_addr;
+    packet.label = $sformatf("tag %0d CTU %0d", tag, ctu_addr);
+    if (beats <= 0) begin
+      gve_tb_log::error($sformatf("%s: motion search failed for %s", name, packet.label));
+      return packet;
+    end
+    for (int i = 0; i < beats; i++) begin
+      gve_tb_beat_t beat;
+      int flags = gve_tb_me_beat_flags(i);
+      beat.data = 64'(gve_tb_me_beat_data(i));
+      beat.user = flags[0];
+      beat.last = flags[1];
+      packet.beats.push_back(beat);
+    end
+    packet.index_records();
+
+    gve_tb_feed_clear();
+    foreach (packet.beats[i])
+    gve_tb_feed_beat(longint'(packet.beats[i].data), int'(packet.beats[i].user),
+                     int'(packet.beats[i].last));
+    cause = gve_tb_feed_parse(ref_frame.handle, source.width, source.height, tag, ctu_addr);
+    if (cause != 0)
+      gve_tb_log::error($sformatf(
+                        "%s: packet %s fails the model's check with cause %0d: %s",
+                        name,
+                        packet.label,
+                        cause,
+                        gve_tb_feed_error()
+                        ));
+    return packet;
+  endfunction
 
   // Build the packet of one CTU of a P job, predicting each candidate from the
   // reference frame with motion vectors drawn from the generator

@@ -97,6 +97,33 @@ int gve_tb_inter_sample(int index) { return (index >= 0 && index < 32 * 32) ? in
 static gve_slice_out encoded;
 static int encoded_valid;
 
+/* Decisions of the last encode: CU sizes, inter CUs per size, and 16x16
+   nodes that beat their split, in all quadrants and in quadrants 0 to 2 */
+enum { STAT_CU = 0, STAT_INTER = 3, STAT_WHOLE16 = 6, STAT_WHOLE16_EARLY = 7, STAT_COUNT = 8 };
+static long long encoded_stats[STAT_COUNT];
+
+static void count_nodes(const char *text) {
+  const char *line = text;
+  while (line && *line) {
+    int x;
+    int y;
+    int size;
+    long long split_cost;
+    long long whole_cost;
+    char verdict[8];
+    if (sscanf(line, " node %d %d %d split %lld whole %lld %7s", &x, &y, &size, &split_cost, &whole_cost, verdict) ==
+            6 &&
+        size == 16 && !strcmp(verdict, "whole")) {
+      encoded_stats[STAT_WHOLE16]++;
+      if (((x >> 4) & 1) + 2 * ((y >> 4) & 1) < 3) encoded_stats[STAT_WHOLE16_EARLY]++;
+    }
+    line = strchr(line, '\n');
+    if (line) line++;
+  }
+}
+
+long long gve_tb_encoded_stat(int index) { return (index >= 0 && index < STAT_COUNT) ? encoded_stats[index] : -1; }
+
 int gve_tb_encode(void *src, void *ref, void *recon, int first_ctu, int ctu_count, int frame_type, int qp, int tag,
                   int frame_number, int decision) {
   const gve_frame *source = (const gve_frame *)src;
@@ -117,7 +144,22 @@ int gve_tb_encode(void *src, void *ref, void *recon, int first_ctu, int ctu_coun
   options.decision = decision;
   options.cands = cand_lookup;
   options.cands_user = NULL;
-  if (gve_encode_slice(&job, source, (const gve_frame *)ref, (gve_frame *)recon, &options, &encoded)) return -1;
+  memset(encoded_stats, 0, sizeof(encoded_stats));
+  {
+    char *trace_text = NULL;
+    size_t trace_size = 0;
+    int status;
+    options.trace = open_memstream(&trace_text, &trace_size);
+    status = gve_encode_slice(&job, source, (const gve_frame *)ref, (gve_frame *)recon, &options, &encoded);
+    if (options.trace) fclose(options.trace);
+    if (status == 0 && trace_text) count_nodes(trace_text);
+    free(trace_text);
+    if (status) return -1;
+  }
+  for (int i = 0; i < 3; i++) {
+    encoded_stats[STAT_CU + i] = encoded.cu_sizes[i];
+    encoded_stats[STAT_INTER + i] = encoded.inter_sizes[i];
+  }
   encoded_valid = 1;
   return (int)encoded.length;
 }

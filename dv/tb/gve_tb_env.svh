@@ -43,6 +43,9 @@ class gve_tb_env;
   int first_push_cycle = -1;
   int decision = DECISION_FULL;
   int inter_candidates = 2;
+  int cand_vary_seed = 0;
+  bit defer_packets;
+  longint model_stats[8];
 
   function new(string name, int index, virtual gve_tb_apb_if apb_vif, virtual gve_tb_axi_if axi_vif,
                virtual gve_tb_cand_if cand_vif, gve_tb_axi_mem mem, int unsigned seed,
@@ -72,6 +75,7 @@ class gve_tb_env;
     fork
       port.run();
       cand.run();
+      cand.monitor();
       run_host();
     join_none
   endtask
@@ -226,8 +230,15 @@ class gve_tb_env;
     if (picture.frame_type == FRAME_P) begin
       gve_tb_cand_clear();
       for (int ctu = first_ctu; ctu < first_ctu + ctu_count; ctu++)
-      packets.push_back(cand.make_packet(
-                        job.tag, ctu, picture.ref_picture.model_recon, inter_candidates));
+      packets.push_back(cand.make_me_packet(
+                        job.tag,
+                        ctu,
+                        picture.source,
+                        picture.ref_picture.model_recon,
+                        inter_candidates,
+                        cand_vary_seed
+                        ));
+      job.packets = packets;
     end
 
     // Reference bytes and recon
@@ -249,6 +260,7 @@ class gve_tb_env;
       gve_tb_log::error($sformatf("%s: model cannot encode %s", name, job.label()));
     end else begin
       for (int i = 0; i < length; i++) job.expected.push_back(byte'(gve_tb_encoded_byte(i)));
+      foreach (model_stats[k]) model_stats[k] += gve_tb_encoded_stat(k);
     end
 
     stage(job);
@@ -267,13 +279,41 @@ class gve_tb_env;
                         ));
       return;
     end
-    foreach (packets[i]) cand.send(packets[i]);
+    if (!defer_packets) foreach (packets[i]) cand.send(packets[i]);
     job.push_cycle = gve_tb_cycle();
     if (first_push_cycle < 0) first_push_cycle = job.push_cycle;
     accepted++;
     scoreboard.expect_job(job);
     gve_tb_log::info($sformatf("%s: pushed %s, model %0d bytes", name, job.label(), length));
   endtask
+
+  // Encode a whole picture in the model alone, for a reference that the
+  // block never codes, and take its recon as the decoded picture
+  function void model_only(gve_tb_picture picture, int qp);
+    chandle ref_handle = null;
+    gve_tb_cand_clear();
+    if (picture.frame_type == FRAME_P) begin
+      for (int ctu = 0; ctu < picture.ctu_total(); ctu++)
+      void'(cand.make_me_packet(
+          0, ctu, picture.source, picture.ref_picture.model_recon, inter_candidates, cand_vary_seed
+      ));
+    end
+    if (picture.ref_picture != null) ref_handle = picture.ref_picture.model_recon.handle;
+    if (gve_tb_encode(
+            picture.source.handle,
+            ref_handle,
+            picture.model_recon.handle,
+            0,
+            picture.ctu_total(),
+            picture.frame_type,
+            qp,
+            0,
+            picture.frame_number,
+            decision
+        ) < 0)
+      gve_tb_log::error($sformatf("%s: model cannot encode %s", name, picture.label()));
+    picture.decoded.copy_from(picture.model_recon);
+  endfunction
 
   // Push every slice of one picture, cut into the given CTU counts
   task push_picture(gve_tb_picture picture, int qp, int slice_counts[$] = {});

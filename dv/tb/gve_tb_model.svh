@@ -48,6 +48,36 @@ import "DPI-C" function void gve_tb_inter_block(
   input int mvy
 );
 import "DPI-C" function int gve_tb_inter_sample(input int index);
+import "DPI-C" function int gve_tb_me_packet(
+  input chandle src,
+  input chandle ref_frame,
+  input int tag,
+  input int ctu_addr,
+  input int count,
+  input int vary_seed
+);
+import "DPI-C" function longint gve_tb_me_beat_data(input int index);
+import "DPI-C" function int gve_tb_me_beat_flags(input int index);
+import "DPI-C" function void gve_tb_feed_clear();
+import "DPI-C" function void gve_tb_feed_beat(
+  input longint data,
+  input int user,
+  input int last
+);
+import "DPI-C" function int gve_tb_feed_parse(
+  input chandle ref_frame,
+  input int width,
+  input int height,
+  input int tag,
+  input int ctu_addr
+);
+import "DPI-C" function string gve_tb_feed_error();
+import "DPI-C" function int gve_tb_feed_bad_beat();
+import "DPI-C" function void gve_tb_frame_copy(
+  input chandle dst,
+  input chandle src
+);
+import "DPI-C" function longint gve_tb_encoded_stat(input int index);
 import "DPI-C" function int gve_tb_encode(
   input chandle src,
   input chandle ref_frame,
@@ -72,6 +102,12 @@ import "DPI-C" function string gve_tb_decode_error();
 // Decision modes of the reference encoder
 localparam int DECISION_RESTRICTED = 0;
 localparam int DECISION_FULL = 1;
+
+// Decision counts of the last model encode
+localparam int STAT_CU = 0;
+localparam int STAT_INTER = 3;
+localparam int STAT_WHOLE16 = 6;
+localparam int STAT_WHOLE16_EARLY = 7;
 
 // One 4:2:0 picture held by the model
 class gve_tb_frame;
@@ -109,5 +145,9 @@ class gve_tb_frame;
 
   function void fill(int value);
     gve_tb_frame_fill(handle, value);
+  endfunction
+
+  function void copy_from(gve_tb_frame other);
+    gve_tb_frame_copy(handle, other.handle);
   endfunction
 endclass

@@ -40,6 +40,7 @@ class gve_tb_job;
   job_status_e expected_status;
   byte unsigned expected[$];
   int unsigned push_cycle;
+  gve_tb_cand_packet packets[$];
 
   function string label();
     return $sformatf("tag %0d (%s, QP %0d, CTUs %0d+%0d)", tag, picture.label(), qp, first_ctu,

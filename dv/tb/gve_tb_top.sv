@@ -787,6 +787,7 @@ module gve_tb_top;
 
   `include "gve_tb_tests_periph.svh"
   `include "gve_tb_tests_full.svh"
+  `include "gve_tb_tests_inter.svh"
 
   initial begin
     int unsigned idle_limit;
@@ -849,6 +850,16 @@ module gve_tb_top;
       "top_slow_fetch_preselect": test_slow_fetch_preselect();
       "top_slice_start_reset": test_slice_start_reset();
       "top_bank_snapshot_check": test_bank_snapshot_check();
+      "top_inter_basic": test_inter_basic();
+      "top_inter_decision": test_inter_decision();
+      "top_inter_latency_sweep": test_inter_latency_sweep();
+      "top_inter_stream_timing": test_inter_stream_timing();
+      "top_inter_regen_quadrant": test_inter_regen_quadrant();
+      "top_cycles_inter": test_cycles_inter();
+      "top_queued_packet_held": test_queued_packet_held();
+      "top_abort_during_hold": test_abort_during_hold();
+      "top_reset_mid_packet": test_reset_mid_packet();
+      "top_malformed_packet": test_malformed_packet();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -16,7 +16,7 @@ TB_SOURCES := \
 	$(TB_DIR)/gve_tb_cand_if.sv \
 	$(TB_DIR)/gve_tb_pkg.sv \
 	$(TB_DIR)/gve_tb_top.sv
-TB_C_SOURCES := $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_full_dpi.c
+TB_C_SOURCES := $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_full_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_inter_dpi.c
 TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_C_SOURCES) dv/model/gve_model.h
 
 TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0 \
@@ -29,6 +29,9 @@ TB_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_tr
 	top_coder_rate top_carry_chain top_reset_mid_read top_reset_mid_write
 TB_TESTS += top_full_decision top_cycles_qp_sweep top_slow_fetch_preselect top_slice_start_reset \
 	top_bank_snapshot_check
+TB_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inter_stream_timing \
+	top_inter_regen_quadrant top_cycles_inter top_queued_packet_held top_abort_during_hold \
+	top_reset_mid_packet top_malformed_packet
 TB_TARGETS := $(subst _,-,$(TB_TESTS))
 
 .PHONY: tb-build tb-cases $(TB_TARGETS)

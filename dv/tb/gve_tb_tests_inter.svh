@@ -1,0 +1,544 @@
+// Inter top-level tests
+
+localparam int INTER_CYCLE_LIMIT = 5200;
+localparam string INTER_MEMORY[4] = '{"zero", "random", "write_heavy", "slow_read"};
+
+// Cycles allowed per CTU before the run is cut short, so that a block that
+// keeps moving without finishing still fails in about a minute
+function automatic int unsigned inter_ctu_budget();
+  int unsigned value;
+  if ($value$plusargs("inter_ctu_cycles=%d", value)) return value;
+  return 20_000;
+endfunction
+
+task automatic arm_inter_watchdog(int unsigned ctus);
+  watchdog.total_limit = gve_tb_cycle() + ctus * inter_ctu_budget() + 100_000;
+  gve_tb_log::info($sformatf(
+                   "%s: watchdog at cycle %0d for %0d CTUs, or after %0d cycles without progress",
+                   test_name,
+                   watchdog.total_limit,
+                   ctus,
+                   watchdog.idle_limit
+                   ));
+endtask
+
+// Memory timing profiles, each set from the port's defaults
+function automatic void inter_memory(gve_tb_axi_port port, string profile);
+  port.read_latency_min  = 1;
+  port.read_latency_max  = 1;
+  port.write_latency_min = 1;
+  port.write_latency_max = 1;
+  port.ar_ready_percent  = 100;
+  port.aw_ready_percent  = 100;
+  port.w_ready_percent   = 100;
+  port.r_valid_percent   = 100;
+  port.b_valid_percent   = 100;
+  port.max_reads         = 8;
+  port.max_writes        = 8;
+  case (profile)
+    "random", "write_heavy": set_profile(port, profile);
+    "slow_read": begin
+      port.read_latency_min = 120;
+      port.read_latency_max = 400;
+      port.ar_ready_percent = 40;
+      port.r_valid_percent  = 30;
+      port.max_reads        = 2;
+      gve_tb_log::info($sformatf("%s: memory profile slow_read", port.name));
+    end
+    default: gve_tb_log::info($sformatf("%s: memory profile zero stall", port.name));
+  endcase
+endfunction
+
+// An intra frame and P frames of one clip, each P frame predicted from the
+// frame before it. With model_first set, the model alone codes frame 0.
+function automatic void inter_sequence(gve_tb_env env, string clip, int width, int height,
+                                       int frames, bit model_first, int qp,
+                                       ref gve_tb_picture pictures[$]);
+  pictures.delete();
+  for (int f = 0; f < frames; f++) begin
+    gve_tb_picture picture = env.new_picture(
+        clip, width, height, f, (f == 0) ? FRAME_I : FRAME_P, (f == 0) ? null : pictures[f-1]
+    );
+    pictures.push_back(picture);
+  end
+  if (model_first) env.model_only(pictures[0], qp);
+endfunction
+
+function automatic string inter_stats(gve_tb_env env);
+  return $sformatf(
+      "model CUs 8/16/32 %0d/%0d/%0d, inter %0d/%0d/%0d, 16x16 beat its split %0d times (%0d in quadrants 0 to 2)",
+      env.model_stats[STAT_CU],
+      env.model_stats[STAT_CU+1],
+      env.model_stats[STAT_CU+2],
+      env.model_stats[STAT_INTER],
+      env.model_stats[STAT_INTER+1],
+      env.model_stats[STAT_INTER+2],
+      env.model_stats[STAT_WHOLE16],
+      env.model_stats[STAT_WHOLE16_EARLY]
+  );
+endfunction
+
+function automatic void clear_inter_stats(gve_tb_env env);
+  foreach (env.model_stats[k]) env.model_stats[k] = 0;
+endfunction
+
+// An intra frame and two P frames of scroll at 72x40, back-to-back stream
+task automatic test_inter_basic();
+  gve_tb_env env = envs[0];
+  gve_tb_picture pictures[$];
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  env.cand.set_timing("back_to_back");
+  arm_inter_watchdog(18);
+  inter_sequence(env, "scroll", 72, 40, 3, 0, 27, pictures);
+  foreach (pictures[f]) env.push_picture(pictures[f], 27 + 5 * f);
+  env.drain();
+  env.check_idle();
+  gve_tb_log::info($sformatf("top_inter_basic: %s", inter_stats(env)));
+  if (env.model_stats[STAT_INTER] + env.model_stats[STAT_INTER+1] + env.model_stats[STAT_INTER+2] == 0)
+    gve_tb_log::error("the model coded no inter CU, so the test shows nothing");
+endtask
+
+// P frames of scroll and testsrc2 at every size, mixed with intra jobs in one queue
+task automatic test_inter_decision();
+  gve_tb_env env = envs[0];
+  int sizes[6][2] = '{'{8, 8}, '{32, 64}, '{64, 96}, '{72, 40}, '{200, 120}, '{256, 144}};
+  string inter_clips[2] = '{"scroll", "testsrc2"};
+  string filler_clips[2] = '{"gradient", "noise"};
+  int job_qps[$] = '{22, 37, 27, 32, 30, 25, 35};
+  int pushed = 0;
+  int ctus = 0;
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  void'(env.cand.choose_timing());
+  foreach (sizes[s]) ctus += 6 * ((sizes[s][0] + 31) / 32) * ((sizes[s][1] + 31) / 32);
+  arm_inter_watchdog(ctus);
+
+  foreach (sizes[s]) begin
+    foreach (inter_clips[c]) begin
+      gve_tb_picture pictures[$];
+      gve_tb_picture filler;
+      int counts[$];
+
+      // testsrc2 draws 0 to 2 candidates per record, scroll always sends 2.
+      // The model alone codes the intra frames of the larger pictures.
+      env.cand_vary_seed = (c == 1) ? int'(seed) * 7 + s + 1 : 0;
+      inter_sequence(env, inter_clips[c], sizes[s][0], sizes[s][1], 3, s >= 4, 27, pictures);
+      if (s < 4) env.push_picture(pictures[0], job_qps[pushed++%job_qps.size()]);
+      env.push_picture(pictures[1], job_qps[pushed++%job_qps.size()]);
+      if (s < 4) begin
+        filler = env.new_picture(filler_clips[c], sizes[s][0], sizes[s][1], 1, FRAME_I);
+        env.push_picture(filler, job_qps[pushed++%job_qps.size()]);
+      end
+      mid_row_slices(pictures[2], counts);
+      env.push_picture(pictures[2], job_qps[pushed++%job_qps.size()], counts);
+    end
+    gve_tb_log::info($sformatf("top_inter_decision: %0dx%0d pushed", sizes[s][0], sizes[s][1]));
+  end
+  env.cand_vary_seed = 0;
+  env.drain();
+  env.check_idle();
+  gve_tb_log::info($sformatf(
+                   "top_inter_decision: %0d slices matched the model of %0d checked; %s",
+                   env.scoreboard.slices_matched,
+                   env.scoreboard.records_checked,
+                   inter_stats(
+                       env
+                   )
+                   ));
+endtask
+
+// Every stream timing under every memory profile, on content where 16x16 wins
+task automatic test_inter_latency_sweep();
+  gve_tb_env env = envs[0];
+  gve_tb_picture pictures[$];
+  int round = 0;
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  arm_inter_watchdog($size(CAND_TIMINGS) * $size(INTER_MEMORY) * 4);
+  inter_sequence(env, "scroll", 64, 64, 3, 1, 32, pictures);
+  env.model_only(pictures[1], 32);
+  foreach (CAND_TIMINGS[t]) begin
+    foreach (INTER_MEMORY[m]) begin
+      env.drain();
+      env.cand.set_timing(CAND_TIMINGS[t]);
+      inter_memory(env.port, INTER_MEMORY[m]);
+      env.push_picture(pictures[1+round%2], 27 + 5 * (round % 3));
+      round++;
+    end
+  end
+  env.drain();
+  inter_memory(env.port, "zero");
+  env.check_idle();
+  gve_tb_log::info($sformatf("top_inter_latency_sweep: %0d rounds; %s", round, inter_stats(env)));
+  if (env.model_stats[STAT_WHOLE16] == 0)
+    gve_tb_log::error("16x16 never beat its split in the model, so the case was not reached");
+endtask
+
+// Run one P job of the clip under a stream timing and memory profile
+task automatic inter_timing_round(gve_tb_env env, gve_tb_picture picture, int qp, string timing,
+                                  string memory, output gve_tb_job job);
+  int unsigned starved = env.cand.starved_cycles;
+  env.cand.set_timing(timing);
+  inter_memory(env.port, memory);
+  env.push(picture, 0, picture.ctu_total(), qp, job);
+  env.drain();
+  gve_tb_log::info($sformatf(
+                   "%s: %s with %s stream and %s memory, the block waited %0d cycles on the stream",
+                   test_name,
+                   job.label(),
+                   timing,
+                   memory,
+                   env.cand.starved_cycles - starved
+                   ));
+endtask
+
+// The same P job with a fast and with a throttled stream and memory
+task automatic inter_fast_and_slow(string clip, int width, int height, int qp,
+                                   bit need_early_regen);
+  gve_tb_env env = envs[0];
+  gve_tb_picture pictures[$];
+  gve_tb_job fast;
+  gve_tb_job slow;
+  int differences = 0;
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  inter_sequence(env, clip, width, height, 2, 1, qp, pictures);
+  arm_inter_watchdog(2 * pictures[1].ctu_total());
+  clear_inter_stats(env);
+  inter_timing_round(env, pictures[1], qp, "back_to_back", "zero", fast);
+  inter_timing_round(env, pictures[1], qp, "throttled", "random", slow);
+  inter_memory(env.port, "zero");
+  env.check_idle();
+
+  // The tag in byte 5 is the only byte that may differ
+  if (fast.expected.size() != slow.expected.size()) differences++;
+  else foreach (fast.expected[i]) if (i != 5 && fast.expected[i] != slow.expected[i]) differences++;
+  if (differences > 0)
+    gve_tb_log::error($sformatf("the model coded the same job differently, %0d bytes", differences
+                      ));
+  gve_tb_log::info($sformatf("%s: %s", test_name, inter_stats(env)));
+  if (need_early_regen && env.model_stats[STAT_WHOLE16_EARLY] == 0)
+    gve_tb_log::error(
+        "no 16x16 beat its split in quadrants 0 to 2 in the model, so the case was not reached");
+endtask
+
+task automatic test_inter_stream_timing();
+  inter_fast_and_slow("testsrc2", 200, 120, 32, 0);
+endtask
+
+task automatic test_inter_regen_quadrant();
+  inter_fast_and_slow("scroll", 200, 120, 32, 1);
+endtask
+
+// Cycles per CTU of P frames with two candidates on every CU
+task automatic test_cycles_inter();
+  gve_tb_env env = envs[0];
+  string inter_clips[2] = '{"scroll", "testsrc2"};
+  int unsigned worst = 0;
+  string summary = "";
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  env.cand.set_timing("back_to_back");
+  inter_memory(env.port, "zero");
+  arm_inter_watchdog(2 * 4 * 40);
+  gve_tb_log::info(
+      "top_cycles_inter: decision span as in top_cycles_qp_sweep; pre-selection and buffer port stall counters are not built");
+  foreach (inter_clips[c]) begin
+    gve_tb_picture pictures[$];
+    inter_sequence(env, inter_clips[c], 256, 144, 2, 1, 27, pictures);
+    foreach (qps[q]) begin
+      gve_tb_job   job;
+      int unsigned decision_cycles;
+      env.push(pictures[1], 0, pictures[1].ctu_total(), qps[q], job);
+      env.drain();
+      if (!spans.exists(job.tag) || !spans[job.tag].ended) begin
+        gve_tb_log::error($sformatf("%s QP %0d: no decision span observed", inter_clips[c], qps[q]
+                          ));
+        continue;
+      end
+      decision_cycles = (spans[job.tag].end_cycle - spans[job.tag].start_cycle) / job.ctu_count;
+      if (decision_cycles > worst) worst = decision_cycles;
+      summary = {
+        summary,
+        $sformatf(
+            "\n  %-9s P QP %0d: %5d cycles/CTU in decision, %0d CTUs",
+            inter_clips[c],
+            qps[q],
+            decision_cycles,
+            job.ctu_count
+        )
+      };
+      if (decision_cycles > INTER_CYCLE_LIMIT)
+        gve_tb_log::error($sformatf(
+                          "%s P QP %0d: %0d cycles per CTU, limit %0d",
+                          inter_clips[c],
+                          qps[q],
+                          decision_cycles,
+                          INTER_CYCLE_LIMIT
+                          ));
+    end
+  end
+  env.check_idle();
+  gve_tb_log::info($sformatf("top_cycles_inter: cycles per CTU at 256x144%s", summary));
+  gve_tb_log::info($sformatf("top_cycles_inter: worst %0d, limit %0d", worst, INTER_CYCLE_LIMIT));
+endtask
+
+// A P job's first packet offered while the job is queued
+task automatic test_queued_packet_held();
+  gve_tb_env env = envs[0];
+  gve_tb_picture pictures[$];
+  gve_tb_picture intra;
+  int unsigned beats_before;
+  int unsigned start;
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  env.cand.set_timing("back_to_back");
+  inter_sequence(env, "scroll", 72, 40, 3, 1, 27, pictures);
+  intra = env.new_picture("noise", 96, 64, 0, FRAME_I);
+  arm_inter_watchdog(2 * intra.ctu_total() + 2 * pictures[1].ctu_total());
+
+  // With CTRL.ENABLE clear both jobs stay queued, so the stream must hold
+  env.apb.write(REG_CTRL, 0);
+  env.push_picture(intra, 22);
+  beats_before = env.cand.beats_sent;
+  env.push_picture(pictures[1], 27);
+  start = gve_tb_cycle();
+  while (env.cand.current_beat != 0 && gve_tb_cycle() - start < 1000) @(posedge clk);
+  repeat (3000) @(posedge clk);
+  if (env.cand.current_beat != 0 || env.cand.beats_sent != beats_before)
+    gve_tb_log::error($sformatf(
+                      "the first beat of a queued job's packet was taken: %0d beats, offering beat %0d",
+                      env.cand.beats_sent - beats_before,
+                      env.cand.current_beat
+                      ));
+  else
+    gve_tb_log::info(
+        $sformatf(
+        "phase 1: first beat held for %0d cycles while the job was queued", env.cand.beat_wait));
+  env.apb.write(REG_CTRL, 32'h1 << CTRL_ENABLE_BIT);
+  env.drain();
+
+  // With CTRL.ENABLE set, behind a long intra job
+  env.push_picture(intra, 22);
+  env.push_picture(pictures[2], 32);
+  env.drain();
+  env.check_idle();
+  if (!env.cand.empty()) gve_tb_log::error("packets of the P jobs were left in the stream");
+  gve_tb_log::info(
+      $sformatf(
+      "top_queued_packet_held: %0d first beats waited for the block", env.cand.first_beat_holds));
+endtask
+
+// Abort while the 32x32 chroma is held, then a P job on flat content
+task automatic test_abort_during_hold();
+  gve_tb_env env = envs[0];
+  gve_tb_picture pictures[$];
+  gve_tb_picture flat[$];
+  gve_tb_job jobs[$];
+  int allowed[$];
+  int unsigned start;
+  bit seen = 0;
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  env.cand.set_timing("back_to_back");
+  inter_sequence(env, "scroll", 256, 144, 2, 1, 27, pictures);
+  inter_sequence(env, "flat", 64, 64, 2, 1, 27, flat);
+  arm_inter_watchdog(pictures[1].ctu_total() + flat[1].ctu_total() + 20);
+  env.pause_host();
+  push_round_job(env, pictures[1], 27, jobs);
+
+  // Wait for the stream to sit at the first chroma beat of a 32x32 record
+  start = gve_tb_cycle();
+  while (gve_tb_cycle() - start < 40 * inter_ctu_budget()) begin
+    @(posedge clk);
+    if (env.cand.current != null && env.cand.current_beat >= 0 &&
+        env.cand.current_beat == env.cand.current.hold_beat && env.cand.beat_wait >= 16) begin
+      seen = 1;
+      break;
+    end
+    if (env.scoreboard.records.size() > 0 || env.vif.irq_done === 1'b1) break;
+  end
+  if (!seen) begin
+    gve_tb_log::error("the stream was never held at the first 32x32 chroma beat");
+    return;
+  end
+  gve_tb_log::info($sformatf(
+                   "hold seen at beat %0d of %s, held %0d cycles; abort",
+                   env.cand.current_beat,
+                   env.cand.current.label,
+                   env.cand.beat_wait
+                   ));
+  env.cand.flush();
+  env.apb.write(REG_CTRL, (32'h1 << CTRL_ENABLE_BIT) | (32'h1 << CTRL_ABORT_BIT));
+  allowed.push_back(ALLOW_ABORTED);
+  finish_abort(env, jobs, allowed, 1, 0, 0, 0);
+
+  // The rest of the held packet is still on the stream and must be dropped
+  env.resume_host();
+  env.push_picture(flat[1], 27);
+  env.drain();
+  env.check_idle();
+  gve_tb_log::info("top_abort_during_hold: P job on flat content after the abort checked");
+endtask
+
+// Reset in the middle of a packet, then good jobs
+task automatic test_reset_mid_packet();
+  gve_tb_env env = envs[0];
+  gve_tb_picture pictures[$];
+  gve_tb_picture intra;
+  int unsigned start;
+  int unsigned beats_before;
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  env.cand.set_timing("back_to_back");
+  inter_sequence(env, "scroll", 72, 40, 3, 1, 27, pictures);
+  intra = env.new_picture("testsrc2", 64, 64, 1, FRAME_I);
+  arm_inter_watchdog(3 * pictures[1].ctu_total() + intra.ctu_total());
+  beats_before = env.cand.beats_sent;
+  env.push_picture(pictures[1], 27);
+
+  // Reset once the block has taken part of a record's samples
+  start = gve_tb_cycle();
+  while (env.cand.beats_sent - beats_before < 30 && gve_tb_cycle() - start < 200_000)
+    @(posedge clk);
+  if (env.cand.beats_sent - beats_before < 30) begin
+    gve_tb_log::error($sformatf(
+                      "the block took %0d beats of the first packet, so no reset inside a packet",
+                      env.cand.beats_sent - beats_before
+                      ));
+    return;
+  end
+  gve_tb_log::info(
+      $sformatf(
+      "reset after %0d beats of %s", env.cand.beats_sent - beats_before, env.cand.current.label));
+  env.reset(3);
+  if (env.cand.vif.tvalid !== 1'b1)
+    gve_tb_log::error("no stream beat offered in the first cycle after reset");
+  env.apb.read_check(REG_STATUS, 0, '1, "STATUS in the first cycle after reset");
+  env.apb.read_check(REG_ERR_STATUS, 0, '1, "ERR_STATUS after reset");
+
+  // The job was lost with the reset; P frame 1 counts as coded by the model
+  pictures[1].decoded.copy_from(pictures[1].model_recon);
+  env.configure(32'h0010_0000);
+  env.push_picture(intra, 27);
+  env.push_picture(pictures[2], 32);
+  env.drain();
+  env.check_idle();
+  gve_tb_log::info("top_reset_mid_packet: jobs after the reset checked");
+endtask
+
+// Corrupt packet 1 of a P job with the given cause
+function automatic void corrupt_packet(gve_tb_cand_packet packet, int cause);
+  case (cause)
+    1: packet.set_user(packet.headers[1] + 2);
+    2: packet.set_field(0, CAND_CTU_ADDR_LSB, CTU_FIELD_WIDTH, packet.ctu_addr + 1);
+    3:
+    packet.set_field(packet.headers[2], CAND_X_LSB, 2,
+                     int'(packet.beats[packet.headers[2]].data[CAND_X_LSB+:2]) ^ 1);
+    4: packet.set_field(packet.headers[2], CAND_COUNT_LSB, 2, 3);
+    5: packet.set_field(packet.headers[2], CAND_MV0_X_LSB, CAND_MV_WIDTH, -129);
+    6: packet.cut_short(packet.headers[3] + 3);
+    default: packet.beats[packet.beats.size()-1].last = 0;
+  endcase
+endfunction
+
+// One malformed round; extra sends a copy of the last packet after the job's last
+task automatic malformed_round(gve_tb_env env, gve_tb_picture picture, int cause, bit extra);
+  gve_tb_job jobs[$];
+  int allowed[$];
+  int unsigned start;
+  int model_cause;
+  logic [31:0] error_job;
+  gve_tb_cand_packet bad;
+
+  env.configure(32'h0010_0000);
+  env.pause_host();
+  env.defer_packets = 1;
+  push_round_job(env, picture, 27, jobs);
+  env.defer_packets = 0;
+
+  // Build the bad packet and check its cause with the model's parser
+  bad = new();
+  if (extra) begin
+    bad.beats = jobs[0].packets[jobs[0].packets.size()-1].beats;
+    bad.tag = jobs[0].tag;
+    bad.ctu_addr = jobs[0].packets.size();
+    bad.label = $sformatf("tag %0d after the last packet", bad.tag);
+  end else begin
+    bad.beats = jobs[0].packets[1].beats;
+    bad.tag = jobs[0].tag;
+    bad.ctu_addr = 1;
+    bad.label = $sformatf("tag %0d CTU 1 with cause %0d", bad.tag, cause);
+    bad.index_records();
+    corrupt_packet(bad, cause);
+    gve_tb_feed_clear();
+    foreach (bad.beats[i])
+    gve_tb_feed_beat(longint'(bad.beats[i].data), int'(bad.beats[i].user), int'(bad.beats[i].last));
+    model_cause = gve_tb_feed_parse(picture.ref_picture.model_recon.handle, picture.width,
+                                    picture.height, bad.tag, 1);
+    if (model_cause != cause)
+      gve_tb_log::error($sformatf(
+                        "the model's parser finds cause %0d in %s: %s",
+                        model_cause,
+                        bad.label,
+                        gve_tb_feed_error()
+                        ));
+  end
+  for (int i = 0; i < jobs[0].packets.size(); i++) begin
+    if (!extra && i == 1) env.cand.send(bad);
+    else env.cand.send(jobs[0].packets[i]);
+  end
+  if (extra) env.cand.send(bad);
+
+  // Wait for the error interrupt
+  start = gve_tb_cycle();
+  while (env.vif.irq_error !== 1'b1 && gve_tb_cycle() - start < 8 * inter_ctu_budget())
+    @(posedge clk);
+  if (env.vif.irq_error !== 1'b1) begin
+    gve_tb_log::error($sformatf("no error interrupt for %s", bad.label));
+    return;
+  end
+  gve_tb_log::info($sformatf("error interrupt for %s", bad.label));
+  env.cand.flush();
+  allowed.push_back(1 << JOB_MALFORMED);
+  error_job = (jobs[0].tag << ERR_JOB_TAG_LSB) | (32'(JOB_MALFORMED) << ERR_JOB_CODE_LSB) |
+      (32'(cause) << ERR_JOB_CAUSE_LSB);
+  finish_abort(env, jobs, allowed, 1, 32'h1 << ERR_CAND_MALFORMED_BIT, error_job, 0);
+endtask
+
+// Stray packets, each malformed cause, then a good job
+task automatic test_malformed_packet();
+  gve_tb_env env = envs[0];
+  gve_tb_picture pictures[$];
+  gve_tb_picture intra;
+  gve_tb_job job;
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  env.cand.set_timing("random_gaps");
+  inter_sequence(env, "scroll", 72, 40, 3, 1, 27, pictures);
+  env.model_only(pictures[1], 27);
+  intra = env.new_picture("flat", 64, 64, 0, FRAME_I);
+  arm_inter_watchdog(12 * pictures[1].ctu_total() + intra.ctu_total());
+
+  // A packet for an I job and one for a tag no job has are dropped
+  env.push(intra, 0, intra.ctu_total(), 27, job);
+  env.cand.send(env.cand.make_me_packet(job.tag, 0, intra.source, intra.source, 2, 0));
+  env.cand.send(env.cand.make_me_packet(job.tag ^ 128, 1, intra.source, intra.source, 1, 0));
+  gve_tb_cand_clear();
+  env.drain();
+  env.push_picture(pictures[2], 32);
+  env.drain();
+  env.check_idle();
+  gve_tb_log::info("stray packets dropped without an error");
+
+  for (int cause = 1; cause <= 7; cause++) malformed_round(env, pictures[2], cause, 0);
+  malformed_round(env, pictures[2], 2, 1);
+
+  // The parser must find the next first beat
+  env.resume_host();
+  env.push_picture(pictures[2], 37);
+  env.drain();
+  env.check_idle();
+  gve_tb_log::info("top_malformed_packet: good job after the malformed packets checked");
+endtask
