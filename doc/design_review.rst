@@ -26,7 +26,8 @@ Findings
      - high
      - Split-path luma enters the pipe in coding order. A quadrant or CTU boundary is crossed only after the
        node has been decided and its regeneration jobs issued.
-     - not landed yet: ``top_inter_latency_sweep``
+     - ``top_inter_latency_sweep``, landed, fails: P slices differ from the model because ``gve_dec`` has
+       no inter path. None of its 20 timing rounds stalled
    * - Predictor of an early inter candidate
      - CU 2 is still in the pipe when the inter candidates of CU 3 arrive and are costed. Their MVD cost
        then rests on a predictor that depends on the outcome of CU 2, which is not known yet. Whether CU 3 picks
@@ -34,7 +35,8 @@ Findings
      - high
      - Each CU decision hands the following CU's neighbor-dependent fields from ``gve_dec`` to ``gve_rate``,
        which applies them to the candidates it is holding.
-     - not landed yet: ``top_inter_stream_timing``
+     - ``top_inter_stream_timing``, landed, fails: with no inter path both runs give the same slice, which
+       differs from the model's
    * - Look-ahead across a quadrant
      - The inter candidates that open quadrant 1 go into the pipe while quadrant 0's last CU is running. They
        are costed against the working bank, and a 16x16 regeneration of quadrant 0 restores that bank
@@ -43,7 +45,8 @@ Findings
      - high
      - The pipe never looks ahead across a quadrant or CTU boundary. Cost-only 16x16 and 32x32 jobs are the
        only filler while a boundary is pending.
-     - not landed yet: ``top_inter_regen_quadrant``
+     - ``top_inter_regen_quadrant``, landed, fails: no inter path, and the throttled run stops on the
+       assertion of ``gve_fetch_cand_buf`` on a write to a released table
    * - Job parameters across jobs
      - Job A (intra, QP 22) covers CTUs up to 59, job B (inter, QP 37) starts at 60, and job C follows. With
        CTU 59 in the coder, CTU 60 in decision and C in fetch, the packer takes the QP of B's header from C.
@@ -56,8 +59,10 @@ Findings
        ``top_abort_mid_frame``, ``top_axi_error_read`` and ``top_axi_error_write`` check one record per
        pushed job after an abort or an AXI error with two jobs in flight. All pass on I frames.
        ``top_full_decision`` runs such a queue with the full decision, bit-exact (it fails only on the recon
-       burst length of an 8x8 picture, a known issue). Not
-       landed yet: other frame types in the same run
+       burst length of an 8x8 picture, a known issue).
+       ``top_inter_decision`` mixes P frames into such a queue, landed, fails: P slices differ from the
+       model because ``gve_dec`` has no inter path, and a P job whose records carry 0 to 2 candidates
+       stalls
    * - Recon plane overwritten
      - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
        its first quadrant lands in the single recon plane over data that was not yet written out. Memory
@@ -73,7 +78,10 @@ Findings
      - medium
      - The first beat of a packet carries ``i_cand_tuser``. A parser coming out of a flush, a reset or a bad
        packet skips beats up to the next marked one and checks its tag before accepting the packet.
-     - not landed yet: ``top_abort_during_hold``, ``top_reset_mid_packet``, ``top_malformed_packet``
+     - ``top_abort_during_hold``, ``top_reset_mid_packet`` and ``top_malformed_packet``, landed. The parser
+       finds each malformed cause and restarts after a reset and after each malformed packet. All three fail
+       on P slices without inter CUs, and the stream is never held at the 32x32 chroma, so the abort during
+       the hold is not reached
    * - Chroma lost in a snapshot
      - The quadrant bank for quadrant 1 is copied while the chroma replay of quadrant 0's last CU is still
        pending. When a 16x16 regeneration in quadrant 1 later restores the working bank from that copy, those
@@ -96,7 +104,8 @@ Findings
      - medium
      - The candidate buffer is managed as 48 blocks of 64 bytes through a free list, and a candidate's
        blocks return to the list as soon as nothing can read them.
-     - not landed yet: ``top_cycles_inter``
+     - ``top_cycles_inter``, landed, fails: P slices differ from the model, so its figures (worst 5,128
+       cycles per CTU) do not yet include inter candidates
    * - Replay load
      - Dense residuals make a CTU replay as many as 6,771 context bins. A single lane at one bin per cycle,
        doing luma and then chroma, lengthens each 8x8 step until the worst chain is about 5,580 cycles, above
@@ -121,14 +130,14 @@ Findings
      - low
      - A parent tries planar, DC and its children's best modes only (6 at most), and the core alternates
        between two CUs.
-     - not landed yet: ``top_cycles_inter``
+     - ``top_cycles_inter``, landed without the pre-selection counter, fails as above
    * - Buffer read ports
      - Two readers take 8 samples per cycle each from the source buffer, and the candidate buffer has a
        writer and two readers. Neither rate fits a single-port macro that moves one 8-byte word per cycle.
      - medium
      - The RAM table states each buffer's peak accesses per cycle, and each buffer is organized to reach
        them.
-     - not landed yet: ``top_cycles_inter``
+     - ``top_cycles_inter``, landed without the buffer port stall counters, fails as above
 
 Second reading
 --------------
@@ -152,7 +161,8 @@ fixes.
      - high
      - A first beat whose tag belongs to an allocated entry whose fetch has not started is held with
        ``o_cand_tready`` low. Only packets whose tag matches no allocated entry are discarded.
-     - not built yet: ``top_queued_packet_held``
+     - ``top_queued_packet_held``, landed. The first beat is held while the job is queued, and the test
+       fails on P slices without inter CUs
    * - Reset during AXI traffic
      - A reset arrives during a source read. Beats of the old burst return after reset and are taken as the
        next job's source. A reset during a write burst leaves the burst without its last beats, and the

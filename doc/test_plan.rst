@@ -23,10 +23,24 @@ The model has three parts, built from one C11 source tree with gcc 12:
 * The decoder reads the format as the format specification defines it and shares no code with the encoder's
   decision logic. It rebuilds the picture from a slice's bytes.
 * The exhaustive-search mode of the encoder tries all 35 intra modes at every CU size (and every inter
-  candidate that the candidate hook gives it) and every split. It decides bottom-up with the same cost J,
+  candidate of the CU's packet record) and every split. It decides bottom-up with the same cost J,
   context banks and split comparison as the full decision, but ranks each candidate by its whole CU cost,
   chroma included, because the chroma follows the luma mode. Its cost is the baseline of the
   rate-distortion target.
+
+A motion search stands in for the motion-estimation engine. For each CU that lies wholly inside the picture
+it tries every full-pel vector within plus or minus 8 samples against the previous frame's reconstruction and
+keeps the two with the lowest luma SAD, taking the shorter vector and then the earlier position in raster
+order on a tie. It builds each CTU's packet in the layout of the interface specification, with predictions
+made by the format specification's inter prediction. The encoder takes its inter candidates only from these
+packets, through a parser that checks the layout, each malformed cause and every prediction sample.
+
+``make test-model`` runs the model's self-tests. The inter part (``gve_inter_test``) checks the inter
+prediction against the format's formulas written out apart from the model, the motion search against a
+plain scan of the window, the beats and flags of every packet at the six test sizes with 0, 1 and 2
+candidates, and the parser's cause for each malformed case. It then codes an intra frame and two P frames
+at each test size through packets, encoder and decoder, with the full decision and the exhaustive search,
+and the decoder must rebuild the encoder's reconstruction exactly.
 
 A command-line front end runs all three on YUV files, so you can reproduce any test result outside the
 simulator. The DPI wrapper exposes the same entry points to the testbench: encode a job, decode a slice, and
@@ -109,17 +123,22 @@ model.
        interconnect in its section Reset. A test can have the port stop after a chosen beat of a
        multi-beat read or write burst and hold the rest of the burst until the test resets the instance.
    * - Candidate-stream source
-     - Stands in for the motion-estimation engine. It gets each CTU's candidates from the reference model
-       (motion search against the model's own reconstruction of the previous frame) and sends them as
-       packets. Its timing profiles are back-to-back, random gaps, long holds and early delivery of packets
-       for jobs that are still queued. It can also corrupt a packet or cut it short.
+     - Stands in for the motion-estimation engine. It gets each CTU's packet from the reference model's
+       motion search against the model's reconstruction of the previous frame, and the model encoder
+       takes its candidates from the same beats. Its timing profiles are back-to-back, random gaps,
+       bursts of 16 beats, late packets (300 to 3,000 idle cycles before each) and throttled, drawn from
+       the seed or set by the test. A packet is offered as soon as its job is pushed, so packets of queued
+       jobs arrive early. The source can corrupt a packet with each malformed cause, send packets for I
+       jobs and unknown tags, and count the cycles in which the block waited on the stream.
    * - Host ring model
      - Reads the ring for each instance and moves the host read pointer, at full speed, at a throttled rate
        or not at all.
    * - Cycle watchdog
      - Fails the run when no CTU is committed and no completion record appears for ten times the
        5,200-cycle budget plus the memory model's largest latency. It is paused while the host ring model
-       holds the read pointer on purpose.
+       holds the read pointer on purpose. The inter tests also stop the run at 20,000 cycles per CTU of the
+       test plus 100,000 (``+inter_ctu_cycles`` changes the figure), so a block that keeps moving without
+       finishing fails too.
 
 The RTL is built with ``--x-assign unique --x-initial unique`` and assertions enabled. Every run starts
 from a random initial state (``+verilator+rand+reset+2``) with a fixed seed that the test prints.
@@ -202,6 +221,12 @@ and fails when the mean exceeds 1.04. The check runs the reference model only. T
 model's full-decision J only where the block is bit-exact with the model, which ``top_full_decision``
 checks. Its encodes take more than two minutes in all, about half a minute on four cores, so it runs
 outside ``make test``.
+
+The check then encodes the same clips as an intra frame followed by two P frames, each P frame with two
+candidates per CU from the model's motion search against that encode's own reconstruction of the frame
+before. The ratio of the P slices alone is printed per clip and QP, and its mean on a line of its own with
+the same limit. The P encodes add about as much encoder time again as the intra encodes, and ``make
+rd-check`` prints the sum.
 
 Unit testbenches
 ----------------
@@ -286,8 +311,16 @@ whether a test has landed.
      - landed, fails only on the recon bursts of an 8x8 picture, which span four rows (a known issue);
        every slice is bit-exact
    * - ``top_inter_basic``
-     - An intra frame followed by inter frames, two candidates per CU, back-to-back stream.
-     - planned
+     - An intra frame of scroll at 72x40 followed by two P frames, two candidates per CU, back-to-back
+       stream. The bytes equal the model's and decode to the recon.
+     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
+   * - ``top_inter_decision``
+     - P frames of scroll and testsrc2 at 8x8, 32x64, 64x96, 72x40, 200x120 and 256x144, the second one
+       cut into slices that start mid-row, mixed with intra jobs in one queue of changing QP. testsrc2 sends
+       0 to 2 candidates per record, drawn from the seed. The stream timing is drawn from the seed. The bytes
+       equal the model's and the C decoder rebuilds the recon in memory.
+     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path, and a P job
+       whose records carry 0 to 2 candidates stalls
    * - ``top_partial_ctu``
      - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
        the picture, unavailable samples past the edge.
@@ -347,11 +380,16 @@ whether a test has landed.
        second job's slice.
      - landed, passes
    * - ``top_abort_during_hold``
-     - An abort while the 32x32 chroma is held at the stream, then a new job on flat content.
-     - planned
+     - An abort while the stream has waited 16 cycles at the first chroma beat of a 32x32 record, then a P
+       job on flat content. The rest of the held packet stays on the stream and must be dropped.
+     - landed, fails: the stream is never held at the 32x32 chroma, so the abort is not reached
    * - ``top_malformed_packet``
-     - A malformed packet, then a good job. The parser resynchronizes on the next first beat.
-     - planned
+     - A packet with the tag of an I job and one with an unknown tag are dropped without an error. Then
+       packet 1 of a P job carries each of the seven malformed causes in turn, and one round sends a packet
+       after the job's last. Each round checks ``ERR_STATUS``, ``ERR_JOB`` with the cause, the
+       ``MALFORMED`` record and the interrupts, and the model's parser must find the same cause in the
+       corrupted packet. A good job follows, so the parser resynchronizes on the next first beat.
+     - landed, fails: every cause is found as specified, but P slices differ from the model
    * - ``top_reset_first_cycle``
      - Registers read in the first cycle after reset ends, after several resets, then a job encodes
        bit-exactly.
@@ -361,8 +399,10 @@ whether a test has landed.
        bit-exactly.
      - landed, passes
    * - ``top_reset_mid_packet``
-     - A reset in the middle of a stream packet, then a good job.
-     - planned
+     - A reset after the block has taken 30 beats of a packet. The rest of the packet is offered in the
+       first cycle after the reset, when ``STATUS`` is read as well. An intra job and a P job follow and
+       must match the model.
+     - landed, fails: the P job after the reset differs from the model
    * - ``top_reset_mid_apb``
      - A reset during an APB access and an APB access in the first cycle after reset.
      - planned
@@ -388,16 +428,20 @@ whether a test has landed.
      - Random clips, sizes, QPs, slices and memory and stream profiles on fixed seeds.
      - planned
    * - ``top_inter_latency_sweep``
-     - Inter frames where 16x16 wins in some quadrants, under every stream timing and memory latency
-       profile, with the watchdog armed.
-     - planned
+     - P frames of scroll at 64x64, where 16x16 wins in some quadrants, under each of the five stream
+       timings and four memory profiles (zero stall, random, write heavy, slow reads), with the watchdog
+       armed. The test fails if 16x16 never beats its split in the model.
+     - landed, fails: P slices differ from the model, no stall seen
    * - ``top_inter_stream_timing``
-     - The same inter job with a fast and with a throttled stream and memory. Both runs give the model's
-       bytes.
-     - planned
+     - The same P job of testsrc2 at 200x120 with a back-to-back stream and zero-stall memory, then with a
+       throttled stream and random memory. Both runs give the model's bytes. The test prints the cycles
+       the block waited on the stream in each run.
+     - landed, fails: P slices differ from the model
    * - ``top_inter_regen_quadrant``
-     - As ``top_inter_stream_timing`` on content where 16x16 wins after a chain of 8x8 decisions.
-     - planned
+     - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
+       quadrants 0 to 2. The test fails if the model shows no such node.
+     - landed, fails: P slices differ from the model, and the throttled run stops on an assertion of
+       ``gve_fetch_cand_buf``
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. Inter content
@@ -409,9 +453,10 @@ whether a test has landed.
        never seen.
      - landed, passes
    * - ``top_queued_packet_held``
-     - An intra job runs while an inter job is queued, and the stream offers the inter job's first packet
-       early. The stream is held at that beat, no packet is lost, and the inter job matches the model.
-     - planned
+     - With ``CTRL.ENABLE`` at 0 an intra job and a P job are queued, and the P job's first beat must
+       wait 3,000 cycles untaken. Then the jobs run, and a second round queues a P job behind a running
+       intra job. No packet is lost, and the P jobs match the model.
+     - landed, fails: the first beat is held, but P slices differ from the model
    * - ``top_slice_start_reset``
      - Back-to-back slices of one to four CTUs on noise at QP 22, so that a slice's first CTU starts
        decision while replays of the previous slice still run. The bytes equal the model's, and the test
@@ -429,9 +474,11 @@ whether a test has landed.
        Replay and chain stall counters are not built.
      - landed, fails: the worst figure is 10,077 (noise, QP 22)
    * - ``top_cycles_inter``
-     - Cycles per CTU on inter content with two candidates on every CU, with the pre-selection counter and
-       a stall counter for each buffer port.
-     - planned
+     - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
+       22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
+       counter and the stall counters of the buffer ports are not built.
+     - landed, fails: P slices differ from the model. Without inter costs the worst figure is 5,128
+       (testsrc2, QP 22)
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04.
      - landed, fails: the full decision of the format specification is above the limit on the model
