@@ -315,6 +315,15 @@ void gve_sink_update(gve_sink *sink, gve_context *bank) {
   sink->rate = 0;
 }
 
+void gve_sink_trace(gve_sink *sink, gve_bin_fn trace, void *user) {
+  sink->kind = GVE_SINK_TRACE;
+  sink->enc = NULL;
+  sink->ctx = NULL;
+  sink->rate = 0;
+  sink->trace = trace;
+  sink->trace_user = user;
+}
+
 void gve_put_bin(gve_sink *sink, int ctx, int bin) {
   switch (sink->kind) {
     case GVE_SINK_CODE:
@@ -326,6 +335,9 @@ void gve_put_bin(gve_sink *sink, int ctx, int bin) {
       sink->rate += gve_cost_tab(prob >> 8);
       break;
     }
+    case GVE_SINK_TRACE:
+      sink->trace(sink->trace_user, GVE_BIN_CONTEXT, ctx, bin != 0);
+      break;
     default:
       gve_ctx_update(&sink->ctx[ctx], bin != 0);
       break;
@@ -337,6 +349,8 @@ void gve_put_bypass(gve_sink *sink, int bin) {
     gve_enc_bypass(sink->enc, bin);
   } else if (sink->kind == GVE_SINK_COST) {
     sink->rate += 32;
+  } else if (sink->kind == GVE_SINK_TRACE) {
+    sink->trace(sink->trace_user, GVE_BIN_BYPASS, -1, bin != 0);
   }
 }
 
@@ -346,4 +360,5 @@ void gve_put_bypass_bits(gve_sink *sink, unsigned value, int count) {
 
 void gve_put_term(gve_sink *sink, int bin) {
   if (sink->kind == GVE_SINK_CODE) gve_enc_term(sink->enc, bin);
+  else if (sink->kind == GVE_SINK_TRACE) sink->trace(sink->trace_user, GVE_BIN_TERM, -1, bin != 0);
 }

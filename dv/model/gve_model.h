@@ -141,18 +141,25 @@ int gve_dec_term(gve_cabac_dec *dec);
 size_t gve_dec_payload_bytes(const gve_cabac_dec *dec);
 
 /* Bin sinks */
-enum { GVE_SINK_CODE = 0, GVE_SINK_COST = 1, GVE_SINK_UPDATE = 2 };
+enum { GVE_SINK_CODE = 0, GVE_SINK_COST = 1, GVE_SINK_UPDATE = 2, GVE_SINK_TRACE = 3 };
+enum { GVE_BIN_CONTEXT = 0, GVE_BIN_BYPASS = 1, GVE_BIN_TERM = 2 };
+
+/* Receives every bin of a trace sink in coding order; ctx is -1 for bypass and terminating bins */
+typedef void (*gve_bin_fn)(void *user, int kind, int ctx, int bin);
 
 typedef struct {
   int kind;
   gve_cabac_enc *enc;
   gve_context *ctx;
   int64_t rate;
+  gve_bin_fn trace;
+  void *trace_user;
 } gve_sink;
 
 void gve_sink_code(gve_sink *sink, gve_cabac_enc *enc);
 void gve_sink_cost(gve_sink *sink, gve_context *bank);
 void gve_sink_update(gve_sink *sink, gve_context *bank);
+void gve_sink_trace(gve_sink *sink, gve_bin_fn trace, void *user);
 void gve_put_bin(gve_sink *sink, int ctx, int bin);
 void gve_put_bypass(gve_sink *sink, int bin);
 void gve_put_bypass_bits(gve_sink *sink, unsigned value, int count);
