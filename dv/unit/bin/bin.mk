@@ -9,7 +9,6 @@ BIN_RTL := \
 	rtl/common/gve_fifo.sv \
 	rtl/common/gve_skid.sv \
 	rtl/bin/gve_bin_pkg.sv \
-	rtl/bin/gve_bin_resid.sv \
 	rtl/bin/gve_bin_group.sv \
 	rtl/bin/gve_bin.sv
 
