@@ -206,7 +206,7 @@ outside ``make test``.
 Unit testbenches
 ----------------
 
-Only the three hardest units have testbenches of their own. The other units are tested at the top level.
+The units below have testbenches of their own. The other units are tested at the top level.
 
 * ``gve_xfm``: random residual blocks of every size and QP, compared with the model's transform and quantizer,
   with random backpressure at its output. Back-to-back 8x8, 16x16 and 32x32 blocks of random residuals must
@@ -219,6 +219,28 @@ Only the three hardest units have testbenches of their own. The other units are 
   cycle.
 * ``gve_cabac``: random mixes of context and bypass bins, runs of one context, and packer backpressure.
   The bytes must equal the model's coder, and one context bin per cycle must be sustained.
+* ``gve_bin``: CU records and level groups in the syntax FIFO's read-side format, from a source that
+  withholds beats at random, into a bin sink with random backpressure. The testbench draws random coding
+  trees, modes, motion vectors and levels, derives each record's split context increments, MPM fields and
+  motion vector differences from the model's neighbour state, and takes the expected bins from the model's
+  own binarization of the same CUs through a trace sink. Every bin is compared in order (context index
+  and value, bypass values, terminating bins), with the CTU tag and ``ctx_reset`` of each beat. A bin
+  beat must stay unchanged until it is taken. Without backpressure the testbench requires a bin beat in
+  every cycle while bins are still expected, and it reports the bins per cycle. A flush and a reset in
+  the middle of a slice must leave no bin behind, and the next slice must follow from the first cycle.
+  The run fails if any of its coverage items (CU sizes, MPM cases, split increments, motion vector
+  difference classes, residual sizes and densities, slice ends) or any of the 93 contexts is never hit.
+* ``gve_regs``: every register and field of the register map against a model written from the interface
+  specification, through an APB4 driver that varies the address bits 1:0, ``PPROT`` and the idle gaps and
+  also runs back-to-back transfers. It checks reset values, read-only and reserved bits, partial strobes,
+  unmapped offsets, refused ring writes, each push check alone and in mixes, the eight-entry queue, start
+  order, the completion FIFO in push order with a record that waits for a pop, the interrupt outputs in
+  every cycle, host and error aborts with their status codes and priority, an abort request and an error
+  at one edge, a push at the edge where an error starts an abort, a reset in mid-traffic, an access in
+  the first cycle after reset and an access whose access phase is under way in the last reset cycle.
+  The internal ports have no cycle-exact specification, so the model waits eight cycles after a
+  completion report and after the flush of an abort before it compares the records, and it stands in for
+  the fetch unit and packer as units that report idle some random cycles after ``o_stop``.
 
 Transform check against SciPy
 -----------------------------
@@ -454,6 +476,14 @@ whether a test has landed.
        prediction. Random CU sizes, positions, modes, chroma jobs and inter jobs run under random stalls
        on every port, and a CU is revisited after a job of another CTU. A second phase without stalls
        checks that the three 8x8 candidates of a CU are 8 cycles apart.
+     - landed, passes
+   * - ``unit_bin``
+     - The ``gve_bin`` testbench against the model's binarization, with its bins per cycle without
+       backpressure.
+     - landed, passes
+   * - ``unit_regs``
+     - The ``gve_regs`` testbench against a model of the register map, the job queue and the abort
+       sequence.
      - landed, passes
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.

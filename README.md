@@ -95,6 +95,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU, whole slice, same runs | none | testsrc2 5,226 to 5,011, gradient 5,508 to 5,315, noise 10,194 to 6,754, scroll 5,019 to 4,777 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
+| Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.60 bins and 0.41 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
@@ -152,6 +153,14 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 - `o_syntax_ready` of `gve_bin` and `o_cand_tready` of the candidate parser depend combinationally on
   their consumers' ready. The rate estimator's replay lanes still use the binarizer's older residual
   engine (`gve_bin_resid`), so the residual bin order is written twice.
+- `gve_bin` holds `o_syntax_ready` high in reset cycles. No beat offered then reaches the next slice in
+  `make test-unit_bin`, and the syntax FIFO offers nothing in reset, but the unit's own port does not
+  refuse transfers while it is in reset. `gve_regs` drives `o_ring_size` to zero for one cycle after each
+  write of `RING_BASE` or `RING_SIZE`, while the register reads back the new value at once.
+- The ports between `gve_regs` and the other units (start, done, idle, stop and flush) have no cycle-level
+  specification. `make test-unit_regs` therefore compares the completion records, the entries and the
+  interrupts eight cycles after a completion report and after the flush of an abort, not in the cycles in
+  between, and it reports every job done in push order with status `OK`.
 - The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
 - `gve_dec_tree.sv` has about 615 lines of logic, a little over the size at which a module is split.
   Regeneration costs are not compared with the costs of the first run.
