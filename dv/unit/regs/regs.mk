@@ -24,4 +24,6 @@ $(REGS_BUILD)/sim: $(REGS_RTL) $(REGS_TB) $(MACRO_LIST)
 
 unit-regs: $(REGS_BUILD)/sim
 	@echo "unit-regs: running (seed $(REGS_SEED))"
-	@$(REGS_BUILD)/sim +seed=$(REGS_SEED) +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2
+	@$(REGS_BUILD)/sim +seed=$(REGS_SEED) +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2 \
+		| tee $(REGS_BUILD)/run.log
+	@grep -q "^PASS tb_gve_regs" $(REGS_BUILD)/run.log
