@@ -234,10 +234,12 @@ The units below have testbenches of their own. The other units are tested at the
   specification, through an APB4 driver that varies the address bits 1:0, ``PPROT`` and the idle gaps and
   also runs back-to-back transfers. It checks reset values, read-only and reserved bits, partial strobes,
   unmapped offsets, refused ring writes, each push check alone and in mixes, the eight-entry queue, start
-  order, the completion FIFO in push order with a record that waits for a pop, the interrupt outputs in
-  every cycle, host and error aborts with their status codes and priority, an abort request and an error
-  at one edge, a push at the edge where an error starts an abort, a reset in mid-traffic, an access in
-  the first cycle after reset and an access whose access phase is under way in the last reset cycle.
+  order, the completion FIFO in push order with a record that waits for a pop, the interrupt outputs,
+  host and error aborts with their status codes and the priority of errors at one edge, errors and
+  abort requests during an abort, an abort whose records wait for a pop, an abort request and an error at
+  one edge, a push at the edge where an error starts an abort, resets in mid-traffic, while the units
+  drain and while abort records wait, an access in the first cycle after each reset and an access whose
+  access phase is under way in the last reset cycle.
   The internal ports have no cycle-exact specification, so the model waits eight cycles after a
   completion report and after the flush of an abort before it compares the records, and it stands in for
   the fetch unit and packer as units that report idle some random cycles after ``o_stop``.

@@ -1151,6 +1151,11 @@ module tb_gve_regs #(
         error_inputs(1'b0, 1'b0, 1'b1, 0, 0, entry_of($urandom_range(0, started - 1)));
         tick();
       end
+      4: begin
+        // A read error and a malformed packet in one cycle; the read error is chosen
+        error_inputs(1'b1, 1'b0, 1'b1, entry_of(0), 0, entry_of(started - 1));
+        tick();
+      end
       default: begin
         // Three errors in one cycle, on different jobs; the write error is chosen
         error_inputs(1'b1, 1'b1, 1'b1, entry_of(0), entry_of(started - 1), entry_of(
@@ -1357,7 +1362,8 @@ module tb_gve_regs #(
     abort_round("read error", 2, 1, 1);
     abort_round("write error", 3, 2, 2);
     abort_round("malformed packet", 1, 4, 3);
-    abort_round("three errors at once", 3, 0, 4);
+    abort_round("read error and malformed packet at once", 2, 1, 4);
+    abort_round("three errors at once", 3, 0, 5);
     abort_round("host abort with a full queue", 4, 4, 0);
 
     // Abort with no job allocated
@@ -1452,6 +1458,48 @@ module tb_gve_regs #(
     read_reg(REG_STATUS);
     read_all();
     $display("tb_gve_regs: reset with jobs, records and errors");
+
+    // Resets in the middle of an abort: while the units drain, and while
+    // records wait for room in the completion FIFO
+    for (int round = 0; round < 2; round++) begin
+      start_ready_percent = 100;
+      write_reg(REG_RING_SIZE, 32'h0001_0000);
+      write_reg(REG_INT_ENABLE, 32'h3);
+      write_reg(REG_CTRL, 32'h1);
+      if (round == 1) begin
+        repeat (CPL_DEPTH) push_valid();
+        wait_started(CPL_DEPTH, 200);
+        repeat (CPL_DEPTH) complete_oldest();
+      end
+      repeat (2) push_valid();
+      wait_started(2, 200);
+      start_ready_percent = 0;
+      push_valid();
+      fetch_idle_delay = (round == 0) ? 100 : 2;
+      pack_idle_delay  = (round == 0) ? 100 : 2;
+      abort_by_host(1'b1);
+      wait_stop(20);
+      if (round == 1) begin
+        finish_abort(200);
+        read_reg(REG_STATUS);
+      end else begin
+        idle(10);
+        read_reg(REG_STATUS);
+      end
+      next_rst_n = 1'b0;
+      idle(2);
+      stop_seen = 1'b0;
+      flush_seen = 1'b0;
+      idle_seen = 1'b0;
+      fetch_idle_delay = 0;
+      pack_idle_delay = 0;
+      next_rst_n = 1'b1;
+      tick();
+      read_reg(REG_STATUS);
+      if (stop) fail("o_stop high after a reset in the middle of an abort");
+      read_all();
+    end
+    $display("tb_gve_regs: resets while the units drain and while abort records wait");
 
     // An access whose access phase is under way in the last reset cycle
     next_rst_n = 1'b0;
