@@ -15,7 +15,8 @@ module tb_gve_bin #(
     input int ctu_count,
     input int frame_type,
     input int job,
-    input int density
+    input int density,
+    input int large_cus
   );
   import "DPI-C" function int tb_bin_bin_count();
   import "DPI-C" function void tb_bin_beat(
@@ -126,6 +127,7 @@ module tb_gve_bin #(
   logic source_junk = 1'b0;
   logic sink_hold = 1'b0;
   int stimulus_seed = 0;
+  int run_seed = SEED;
   int slices_run = 0;
   int ready_in_reset = 0;
 
@@ -395,7 +397,8 @@ module tb_gve_bin #(
 
   // Generate one slice with the model and queue its beats and bins
   task automatic load_slice(input string name, input int width, input int height, input int first,
-                            input int count, input int frame_type, input int density);
+                            input int count, input int frame_type, input int density,
+                            input logic large_cus = 1'b0);
     int beats;
     int total;
     int job;
@@ -405,8 +408,17 @@ module tb_gve_bin #(
 
     job = $urandom_range(0, 7);
     stimulus_seed++;
-    beats = tb_bin_slice(SEED * 1000 + stimulus_seed, width, height, first, count, frame_type, job,
-                         density);
+    beats = tb_bin_slice(
+        run_seed * 1000 + stimulus_seed,
+        width,
+        height,
+        first,
+        count,
+        frame_type,
+        job,
+        density,
+        int'(large_cus)
+    );
     if (beats <= 0) begin
       fail($sformatf("%s: the stimulus generator refused %0dx%0d", name, width, height));
       return;
@@ -441,8 +453,9 @@ module tb_gve_bin #(
   endtask
 
   task automatic run_slice(input string name, input int width, input int height, input int first,
-                           input int count, input int frame_type, input int density);
-    load_slice(name, width, height, first, count, frame_type, density);
+                           input int count, input int frame_type, input int density,
+                           input logic large_cus = 1'b0);
+    load_slice(name, width, height, first, count, frame_type, density, large_cus);
     drain();
   endtask
 
@@ -513,6 +526,7 @@ module tb_gve_bin #(
     seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    run_seed = seed;
     $display("tb_gve_bin: seed %0d", seed);
 
     repeat (4) @(negedge clk);
@@ -533,6 +547,8 @@ module tb_gve_bin #(
     run_slice("narrow picture", 32, 96, 1, 2, FRAME_P, DENSITY_MIXED);
     run_slice("sparse inter", 128, 64, 0, 8, FRAME_P, DENSITY_SPARSE);
     run_slice("dense intra", 64, 32, 0, 2, FRAME_I, DENSITY_DENSE);
+    run_slice("large intra CUs", 128, 96, 0, 12, FRAME_I, DENSITY_MIXED, 1'b1);
+    run_slice("large inter CUs", 128, 64, 0, 8, FRAME_P, DENSITY_MIXED, 1'b1);
 
     // Back-to-back slices, loaded together so that slice edges meet in flight
     load_slice("back-to-back 1", 64, 64, 2, 2, FRAME_I, DENSITY_SPARSE);

@@ -197,7 +197,7 @@ static int draw(int range) {
   rng ^= rng << 13;
   rng ^= rng >> 17;
   rng ^= rng << 5;
-  return (int)(rng % (uint32_t)range);
+  return (int)(((uint64_t)rng * (uint32_t)range) >> 32);
 }
 
 static int percent(int chance) { return draw(100) < chance; }
@@ -562,9 +562,9 @@ static void add_node(tb_slice *slice, int x0, int y0, int log2size) {
   }
 }
 
-/* Make one slice of random CUs. Returns the number of syntax beats. */
+/* Make one slice of random CUs, mostly unsplit when large_cus is set. Returns the number of syntax beats. */
 int tb_bin_slice(int seed, int width, int height, int first_ctu, int ctu_count, int frame_type, int job,
-                 int density) {
+                 int density, int large_cus) {
   tb_slice slice;
   gve_sink sink;
 
@@ -578,8 +578,8 @@ int tb_bin_slice(int seed, int width, int height, int first_ctu, int ctu_count, 
   slice.job = job;
   slice.density = density;
   slice.inter_percent = 30 + draw(50);
-  slice.split_percent[0] = 50 + draw(40);
-  slice.split_percent[1] = 30 + draw(60);
+  slice.split_percent[0] = large_cus ? 10 : 50 + draw(40);
+  slice.split_percent[1] = large_cus ? 25 : 30 + draw(60);
   gve_sink_trace(&sink, trace_bin, NULL);
 
   for (int i = 0; i < ctu_count; i++) {
