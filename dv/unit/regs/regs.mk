@@ -13,7 +13,7 @@ REGS_RTL := \
 
 REGS_TB := dv/unit/regs/tb_gve_regs.sv
 
-.PHONY: unit-regs
+.PHONY: unit-regs unit-regs-push-range
 
 $(REGS_BUILD)/sim: $(REGS_RTL) $(REGS_TB) $(MACRO_LIST)
 	@mkdir -p $(REGS_BUILD)
@@ -27,3 +27,9 @@ unit-regs: $(REGS_BUILD)/sim
 	@$(REGS_BUILD)/sim +seed=$(REGS_SEED) +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2 \
 		| tee $(REGS_BUILD)/run.log
 	@grep -q "^PASS tb_gve_regs" $(REGS_BUILD)/run.log
+
+unit-regs-push-range: $(REGS_BUILD)/sim
+	@echo "unit-regs-push-range: running (seed $(REGS_SEED))"
+	@$(REGS_BUILD)/sim +seed=$(REGS_SEED) +oversize +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2 \
+		| tee $(REGS_BUILD)/run_push_range.log
+	@grep -q "^PASS tb_gve_regs" $(REGS_BUILD)/run_push_range.log

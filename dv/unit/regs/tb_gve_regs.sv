@@ -156,6 +156,7 @@ module tb_gve_regs #(
   record_t cpl[$];
 
   // Testbench state
+  logic trace = 1'b0;
   int errors = 0;
   longint unsigned cycle = 0;
   logic in_reset = 1'b1;
@@ -410,6 +411,7 @@ module tb_gve_regs #(
     job.offset = 0;
     jobs.push_back(job);
     entry_pending = 1'b1;
+    if (trace) $display("trace cycle %0d: push of tag %0d", cycle, job.desc.tag);
     pushes_accepted++;
     return 1'b0;
   endfunction
@@ -423,6 +425,7 @@ module tb_gve_regs #(
       record.length = (jobs[0].status == JOB_OK) ? jobs[0].length : 0;
       record.offset = (jobs[0].status == JOB_OK) ? jobs[0].offset : 0;
       cpl.push_back(record);
+      if (trace) $display("trace cycle %0d: record of tag %0d", cycle, record.tag);
       void'(jobs.pop_front());
       model_int_status[INT_DONE_BIT] = 1'b1;
     end
@@ -567,6 +570,7 @@ module tb_gve_regs #(
   logic [3:0] req_strobes;
   logic err_at_access = 1'b0;
   logic records_due = 1'b0;
+  logic records_popped = 1'b0;
   logic [REG_WIDTH-1:0] drive_addr;
   logic drive_write;
   logic [REG_WIDTH-1:0] drive_data;
@@ -724,12 +728,9 @@ module tb_gve_regs #(
       if (!rst_n) begin
         model_reset();
         records_due = 1'b0;
+        records_popped = 1'b0;
       end else begin
         aborting_before = model_aborting;
-        if (records_due) begin
-          records_due = 1'b0;
-          model_write_records();
-        end
         offset = reg_offset_t'(drive_addr) & ~reg_offset_t'(3);
         case (phase)
           PHASE_ACCESS: begin
@@ -743,7 +744,7 @@ module tb_gve_regs #(
               if (offset == REG_CPL_OFFSET && cpl.size() != 0) begin
                 void'(cpl.pop_front());
                 records_checked++;
-                records_due = 1'b1;
+                records_popped = 1'b1;
               end
             end
           end
@@ -771,9 +772,18 @@ module tb_gve_regs #(
         endcase
         if (start_now && start_index >= 0) begin
           jobs[start_index].started = 1'b1;
+          if (trace) $display("trace cycle %0d: start of entry %0d", cycle, start_job);
           starts++;
         end
+
+        // A record freed by a pop at the previous edge is written at this one
+        if (records_due) begin
+          records_due = 1'b0;
+          model_write_records();
+        end
         model_errors(err_read_valid, err_write_valid, err_stream_valid, aborting_before);
+        records_due = records_popped;
+        records_popped = 1'b0;
       end
 
       // Phase of the next cycle
@@ -810,6 +820,8 @@ module tb_gve_regs #(
         foreach (jobs[i]) begin
           if (jobs[i].entry < 0) begin
             jobs[i].entry = found;
+            if (trace)
+              $display("trace cycle %0d: tag %0d in entry %0d", cycle, jobs[i].desc.tag, found);
             if (job_table[found] != jobs[i].desc) begin
               fail($sformatf(
                    "entry %0d holds %p, expected %p", found, job_table[found], jobs[i].desc));
@@ -1073,13 +1085,13 @@ module tb_gve_regs #(
     case (check)
       CHECK_WIDTH_BIT: begin
         width = ($urandom_range(0, 1) == 0) ? 8 * $urandom_range(1, 200) + $urandom_range(1, 7) :
-            8 * $urandom_range(241, 511);
+            8 * $urandom_range(241, 255);
         write_reg(REG_JOB_PICTURE, (staged(REG_JOB_PICTURE) & 32'h0FFF_0000) | 32'(width));
       end
       CHECK_HEIGHT_BIT: begin
         write_reg(REG_JOB_PICTURE, (staged(REG_JOB_PICTURE
                   ) & 32'h0000_0FFF) | {4'd0, 12'(($urandom_range(0, 1) == 1) ? 8 * $urandom_range(
-                  136, 511) : 4), 16'd0});
+                  136, 255) : 4), 16'd0});
       end
       CHECK_COUNT_BIT: write_reg(REG_JOB_SLICE, staged(REG_JOB_SLICE) & 32'h0000_FFFF);
       CHECK_RANGE_BIT: begin
@@ -1188,6 +1200,31 @@ module tb_gve_regs #(
              started, queued, records_checked);
   endtask
 
+  // Pushes whose WIDTH or HEIGHT is above 2047, which the RANGE check must take as written
+  task automatic oversize_pushes();
+    int cases[4][4] = '{
+        '{2056, 64, 0, 10},
+        '{64, 2056, 0, 10},
+        '{4088, 1080, 0, 100},
+        '{64, 4088, 0, 10}
+    };
+    write_reg(REG_RING_SIZE, 32'h0001_0000);
+    foreach (cases[i]) begin
+      stage_valid_job(unused_tag());
+      for (int plane = 0; plane < 6; plane++) begin
+        write_reg(reg_offset_t'(int'(REG_JOB_SRC_Y_STRIDE) + 8 * plane), 32'h0000_2000);
+      end
+      write_reg(REG_JOB_PICTURE, {4'd0, 12'(cases[i][1]), 4'd0, 12'(cases[i][0])});
+      write_reg(REG_JOB_SLICE, {16'(cases[i][3]), 16'(cases[i][2])});
+      push_job();
+      read_reg(REG_ERR_PUSH);
+      $display(
+          "tb_gve_regs: WIDTH %0d, HEIGHT %0d, FIRST %0d, COUNT %0d: ERR_PUSH 0x%03h, expected 0x%03h",
+          cases[i][0], cases[i][1], cases[i][2], cases[i][3], last_rdata, model_err_push);
+      clear_status();
+    end
+  endtask
+
   // Random mix of register traffic, pushes, completions and pops
   task automatic random_traffic(input int operations);
     reg_offset_t offset;
@@ -1231,6 +1268,7 @@ module tb_gve_regs #(
     seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    trace = $test$plusargs("trace");
     $display("tb_gve_regs: seed %0d", seed);
     for (int i = 0; i < PUSH_CHECK_WIDTH; i++) push_check_hits[i] = 0;
     for (int i = 0; i < 3; i++) next_err_entry[i] = 0;
@@ -1254,6 +1292,14 @@ module tb_gve_regs #(
       write_reg(UNMAPPED_OFFSETS[i], $urandom);
     end
     $display("tb_gve_regs: reset values and unmapped offsets, %0d accesses", accesses);
+
+    // The oversize case runs alone, as its own test
+    if ($test$plusargs("oversize")) begin
+      oversize_pushes();
+      if (errors == 0) $display("PASS tb_gve_regs oversize pushes");
+      else $display("FAIL tb_gve_regs oversize pushes: %0d errors", errors);
+      $finish;
+    end
 
     // Read and write behavior of every register
     for (int round = 0; round < 3; round++) begin
