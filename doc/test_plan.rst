@@ -240,6 +240,8 @@ The units below have testbenches of their own. The other units are tested at the
   one edge, a push at the edge where an error starts an abort, resets in mid-traffic, while the units
   drain and while abort records wait, an access in the first cycle after each reset and an access whose
   access phase is under way in the last reset cycle.
+  Widths and heights above 2040 are left to ``unit_regs_push_range``, which pushes jobs with WIDTH or
+  HEIGHT of 2056 and 4088 and checks that the RANGE check uses the values as written.
   The internal ports have no cycle-exact specification, so the model waits eight cycles after a
   completion report and after the flush of an abort before it compares the records, and it stands in for
   the fetch unit and packer as units that report idle some random cycles after ``o_stop``.
@@ -487,6 +489,10 @@ whether a test has landed.
      - The ``gve_regs`` testbench against a model of the register map, the job queue and the abort
        sequence.
      - landed, passes
+   * - ``unit_regs_push_range``
+     - Pushes with WIDTH or HEIGHT of 2056 and 4088, refused by their size check, must not also fail the
+       RANGE check.
+     - landed, fails: with WIDTH or HEIGHT 4088 the RANGE bit is set as well (a known issue)
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes

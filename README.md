@@ -95,7 +95,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU, whole slice, same runs | none | testsrc2 5,226 to 5,011, gradient 5,508 to 5,315, noise 10,194 to 6,754, scroll 5,019 to 4,777 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
-| Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.60 bins and 0.41 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
+| Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
@@ -157,6 +157,10 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   `make test-unit_bin`, and the syntax FIFO offers nothing in reset, but the unit's own port does not
   refuse transfers while it is in reset. `gve_regs` drives `o_ring_size` to zero for one cycle after each
   write of `RING_BASE` or `RING_SIZE`, while the register reads back the new value at once.
+- A push with `WIDTH` 4088, `HEIGHT` 1080, `FIRST` 0 and `COUNT` 100 sets `ERR_PUSH` to 0x009 (`WIDTH` and
+  `RANGE`), against 0x001, and `HEIGHT` 4088 with `WIDTH` 64 also fails `RANGE`. The interface
+  specification evaluates every check on the staging values as written, which gives 128 CTU columns or
+  rows here (`make test-unit_regs_push_range`). The push is refused either way.
 - The ports between `gve_regs` and the other units (start, done, idle, stop and flush) have no cycle-level
   specification. `make test-unit_regs` therefore compares the completion records, the entries and the
   interrupts eight cycles after a completion report and after the flush of an abort, not in the cycles in
