@@ -146,8 +146,8 @@ module tb_gve_regs #(
   logic [REG_WIDTH-1:0] model_staging[STAGING_REGS];
   logic model_aborting;
 
-  // The size output may read zero in the cycle after a ring write, which the
-  // packer can take as its signal to clear its pointers; only the register is specified
+  // The size output reads zero in the cycle after a ring write. Only the
+  // register is specified, so that cycle is not compared.
   logic ring_written = 1'b0;
   logic model_abort_flushed;
   int model_error_entry;
