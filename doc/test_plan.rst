@@ -538,7 +538,7 @@ whether a test has landed.
    * - ``unit_regs_push_range``
      - Pushes with WIDTH or HEIGHT of 2056 and 4088, refused by their size check, must not also fail the
        RANGE check.
-     - landed, fails: with WIDTH or HEIGHT 4088 the RANGE bit is set as well (a known issue)
+     - landed, passes
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes

@@ -189,8 +189,9 @@ module gve_regs
   // access edges are three cycles apart, so the checks are registered once to keep the multiply
   // and the compares out of the push path.
   always_comb begin
-    ctu_columns = CTU_COLUMNS_WIDTH'((width_r + CTU_ROUND) >> gve_pkg::CTU_LOG2);
-    ctu_rows = CTU_COLUMNS_WIDTH'((height_r + CTU_ROUND) >> gve_pkg::CTU_LOG2);
+    // Widen before rounding up, so a field near its maximum does not wrap
+    ctu_columns = CTU_COLUMNS_WIDTH'(({1'b0, width_r} + {1'b0, CTU_ROUND}) >> gve_pkg::CTU_LOG2);
+    ctu_rows = CTU_COLUMNS_WIDTH'(({1'b0, height_r} + {1'b0, CTU_ROUND}) >> gve_pkg::CTU_LOG2);
     ctu_total = ctu_columns * ctu_rows;
     slice_end = SLICE_END_WIDTH'(first_r) + SLICE_END_WIDTH'(count_r);
     chroma_width = width_r >> 1;

@@ -154,10 +154,6 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   `make test-unit_bin`, and the syntax FIFO offers nothing in reset, but the unit's own port does not
   refuse transfers while it is in reset. `gve_regs` drives `o_ring_size` to zero for one cycle after each
   write of `RING_BASE` or `RING_SIZE`, while the register reads back the new value at once.
-- A push with `WIDTH` 4088, `HEIGHT` 1080, `FIRST` 0 and `COUNT` 100 sets `ERR_PUSH` to 0x009 (`WIDTH` and
-  `RANGE`), against 0x001, and `HEIGHT` 4088 with `WIDTH` 64 also fails `RANGE`. The interface
-  specification evaluates every check on the staging values as written, which gives 128 CTU columns or
-  rows here (`make test-unit_regs_push_range`). The push is refused either way.
 - The ports between `gve_regs` and the other units (start, done, idle, stop and flush) have no cycle-level
   specification. `make test-unit_regs` therefore compares the completion records, the entries and the
   interrupts eight cycles after a completion report and after the flush of an abort, not in the cycles in
