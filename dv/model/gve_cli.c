@@ -11,6 +11,7 @@ static void usage(void) {
           "usage: gve_model encode -i in.yuv -w W -h H -q QP [-t I|P] [--first N --count N]\n"
           "                        [--slice-ctus N] [--mode restricted|full|exhaustive] [--tag N]\n"
           "                        [--me none|zero] [--ref prev.yuv] [--trace decisions.txt]\n"
+          "                        [--variant keep16=3,rank32=1,...] [--stats 0|1]\n"
           "                        -o out.bin [-r recon.yuv]\n"
           "       gve_model decode -i out.bin -w W -h H -o recon.yuv [--ref prev.yuv]\n");
 }
@@ -58,6 +59,7 @@ static int encode(int argc, char **argv) {
   int count = -1;
   int slice_ctus = 0;
   int tag = 0;
+  int stats = 0;
   gve_enc_options opt;
   uint8_t *yuv;
   size_t yuv_size;
@@ -106,6 +108,13 @@ static int encode(int argc, char **argv) {
       trace_path = value;
     } else if (!strcmp(arg, "--tag")) {
       tag = atoi(value);
+    } else if (!strcmp(arg, "--variant")) {
+      if (gve_variant_parse(&opt.variant, value)) {
+        fprintf(stderr, "gve_model: bad variant %s\n", value);
+        return 2;
+      }
+    } else if (!strcmp(arg, "--stats")) {
+      stats = atoi(value);
     } else if (!strcmp(arg, "--me")) {
       opt.cands = !strcmp(value, "zero") ? zero_candidate : NULL;
     } else if (!strcmp(arg, "--mode")) {
@@ -194,6 +203,12 @@ static int encode(int argc, char **argv) {
              (long long)out.cu_sizes[0], (long long)out.cu_sizes[1], (long long)out.cu_sizes[2],
              (long long)out.inter_cus, out.range_min, out.range_max, (long long)out.ssd,
              (long long)gve_slice_cost(qp, out.ssd, out.length));
+      if (stats) {
+        printf("decision: presel blocks %lld, luma jobs %lld/%lld/%lld, chroma jobs %lld/%lld/%lld (8/16/32)\n",
+               (long long)out.presel_blocks, (long long)out.luma_jobs[0], (long long)out.luma_jobs[1],
+               (long long)out.luma_jobs[2], (long long)out.chroma_jobs[0], (long long)out.chroma_jobs[1],
+               (long long)out.chroma_jobs[2]);
+      }
       if (out.cost_violations || out.bank_mismatches || out.range_min < 256 || out.range_max > 510) {
         fprintf(stderr, "gve_model: invariant broken (%lld cost, %lld bank)\n", (long long)out.cost_violations,
                 (long long)out.bank_mismatches);

@@ -9,9 +9,49 @@
 
 typedef struct {
   int count;
+  int angular;
   int mode[MAX_LIST];
   int64_t cost[MAX_LIST];
 } presel_list;
+
+/* Decision variants */
+
+void gve_variant_default(gve_decision_variant *variant) {
+  memset(variant, 0, sizeof(*variant));
+  variant->keep[0] = 3;
+  variant->keep[1] = 2;
+  variant->keep[2] = 2;
+  variant->children[1] = 1;
+  variant->children[2] = 1;
+}
+
+int gve_variant_parse(gve_decision_variant *variant, const char *text) {
+  static const char *const names[] = {"keep", "children", "angular", "axes", "rank"};
+  const char *cursor = text;
+
+  while (*cursor) {
+    char key[16];
+    int size;
+    int value;
+    int used = 0;
+    int field = -1;
+    int *fields[5];
+    if (sscanf(cursor, "%15[a-z]%d=%d%n", key, &size, &value, &used) != 3 || used == 0) return -1;
+    fields[0] = variant->keep;
+    fields[1] = variant->children;
+    fields[2] = variant->child_angular;
+    fields[3] = variant->axes;
+    fields[4] = variant->whole_rank;
+    for (int i = 0; i < 5; i++) {
+      if (!strcmp(key, names[i])) field = i;
+    }
+    if (field < 0 || (size != 8 && size != 16 && size != 32) || value < 0 || value > MAX_LIST) return -1;
+    fields[field][size == 8 ? 0 : size == 16 ? 1 : 2] = value;
+    cursor += used;
+    if (*cursor == ',') cursor++;
+  }
+  return 0;
+}
 
 static void zorder_position(int z, int *bx, int *by) {
   *bx = (z & 1) | (((z >> 2) & 1) << 1);
@@ -195,6 +235,7 @@ static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, i
     }
   }
   if (step == 2) satd *= 4;
+  encoder->presel_blocks += n == 8 ? 1 : 4;
   return 16 * satd + (int64_t)gve_lambda_s(encoder->job.qp) * (mode < 2 ? 2 : 6);
 }
 
@@ -234,7 +275,7 @@ static int best_angular(const presel_list *list) {
     if (list->mode[i] < 2) continue;
     if (best < 0 || presel_better(list->cost[i], list->mode[i], list->cost[best], list->mode[best])) best = i;
   }
-  return list->mode[best];
+  return best < 0 ? -1 : list->mode[best];
 }
 
 static void presel_8(gve_encoder *encoder, int x0, int y0, presel_list *list) {
@@ -253,19 +294,35 @@ static void presel_8(gve_encoder *encoder, int x0, int y0, presel_list *list) {
   if (a - 1 >= 2) presel_add(encoder, list, x0, y0, 3, a - 1);
   if (a + 1 <= 34) presel_add(encoder, list, x0, y0, 3, a + 1);
 
+  list->angular = best_angular(list);
   presel_rank(list);
   trace_presel(encoder, x0, y0, 3, list);
-  if (list->count > 3) list->count = 3;
+  if (list->count > encoder->opt.variant.keep[0]) list->count = encoder->opt.variant.keep[0];
 }
 
-static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, const int *best, presel_list *list) {
+/* A 16x16 or 32x32 list from planar, DC and the modes of the four children */
+static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, const presel_list *children,
+                         presel_list *list) {
+  const gve_decision_variant *variant = &encoder->opt.variant;
+  int level = log2size - 3;
+
   list->count = 0;
   presel_add(encoder, list, x0, y0, log2size, GVE_MODE_PLANAR);
   presel_add(encoder, list, x0, y0, log2size, GVE_MODE_DC);
-  for (int i = 0; i < 4; i++) presel_add(encoder, list, x0, y0, log2size, best[i]);
+  for (int i = 0; i < 4; i++) {
+    for (int rank = 0; rank < variant->children[level] && rank < children[i].count; rank++) {
+      presel_add(encoder, list, x0, y0, log2size, children[i].mode[rank]);
+    }
+    if (variant->child_angular[level]) presel_add(encoder, list, x0, y0, log2size, children[i].angular);
+  }
+  if (variant->axes[level]) {
+    presel_add(encoder, list, x0, y0, log2size, GVE_MODE_HOR);
+    presel_add(encoder, list, x0, y0, log2size, GVE_MODE_VER);
+  }
+  list->angular = best_angular(list);
   presel_rank(list);
   trace_presel(encoder, x0, y0, log2size, list);
-  if (list->count > 2) list->count = 2;
+  if (list->count > variant->keep[level]) list->count = variant->keep[level];
 }
 
 /* Quadtree decision */
@@ -276,7 +333,8 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
   gve_cu_result trial;
   int64_t costs[MAX_LIST + GVE_MAX_INTER_CAND];
   int evaluated = 0;
-  int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE;
+  int level = log2size - 3;
+  int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE || encoder->opt.variant.whole_rank[level];
 
   memset(&cands, 0, sizeof(cands));
   if (encoder->job.frame_type == GVE_FRAME_P && encoder->opt.cands) {
@@ -284,9 +342,10 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
     if (cands.count > GVE_MAX_INTER_CAND) cands.count = GVE_MAX_INTER_CAND;
   }
 
-  /* Cost every luma candidate, earlier wins on a tie. The exhaustive search
-     ranks each candidate by its whole CU cost, chroma included, because the
-     chroma follows the luma mode and can outweigh a small luma gain. */
+  /* Cost every luma candidate, earlier wins on a tie. The exhaustive search,
+     and a variant that asks for it, ranks each candidate by its whole CU cost,
+     chroma included, because the chroma follows the luma mode and can outweigh
+     a small luma gain. */
   for (int i = 0; i < intra->count + cands.count; i++) {
     gve_cu_result *target = evaluated == 0 ? winner : &trial;
     if (i < intra->count) {
@@ -295,7 +354,11 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
       int c = i - intra->count;
       eval_luma(encoder, target, bank, x0, y0, log2size, 1, 0, cands.mvx[c], cands.mvy[c]);
     }
-    if (whole) eval_chroma(encoder, target, bank);
+    encoder->luma_jobs[level]++;
+    if (whole) {
+      eval_chroma(encoder, target, bank);
+      encoder->chroma_jobs[level]++;
+    }
     costs[evaluated++] = target->cost;
     trace_candidate(encoder, target);
     if (target == &trial && trial.cost < winner->cost) *winner = trial;
@@ -304,7 +367,10 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
   for (int i = 0; i < evaluated; i++) {
     if (winner->cost > costs[i]) encoder->cost_violations++;
   }
-  if (!whole) eval_chroma(encoder, winner, bank);
+  if (!whole) {
+    eval_chroma(encoder, winner, bank);
+    encoder->chroma_jobs[level]++;
+  }
   trace_winner(encoder, winner);
 }
 
@@ -330,6 +396,7 @@ static void update_cu(gve_encoder *encoder, gve_context *bank, const gve_cu *cu)
 /* Every intra mode in mode order, so a tie goes to the lower mode */
 static void all_modes(presel_list *list) {
   list->count = MAX_LIST;
+  list->angular = -1;
   for (int mode = 0; mode < MAX_LIST; mode++) {
     list->mode[mode] = mode;
     list->cost[mode] = 0;
@@ -346,7 +413,6 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
   presel_list list8[16];
   presel_list list16[4];
   int coded16[4];
-  int best16[4] = {0, 0, 0, 0};
   int64_t quad_cost[4] = {0, 0, 0, 0};
   static gve_cu_result result;
   static gve_cu_result alternative;
@@ -357,6 +423,7 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     int by;
     zorder_position(z, &bx, &by);
     list8[z].count = 0;
+    list8[z].angular = -1;
     if (!inside(encoder, cx + bx * 8, cy + by * 8)) continue;
     if (exhaustive) {
       all_modes(&list8[z]);
@@ -367,17 +434,15 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
   for (int q = 0; q < 4; q++) {
     int x1 = cx + (q & 1) * 16;
     int y1 = cy + (q >> 1) * 16;
-    int best[4];
     coded16[q] = inside(encoder, x1, y1) && gve_split_coded(&encoder->state, x1, y1, 4);
     list16[q].count = 0;
+    list16[q].angular = -1;
     if (!coded16[q]) continue;
     if (exhaustive) {
       all_modes(&list16[q]);
       continue;
     }
-    for (int i = 0; i < 4; i++) best[i] = list8[q * 4 + i].mode[0];
-    presel_large(encoder, x1, y1, 4, best, &list16[q]);
-    best16[q] = list16[q].mode[0];
+    presel_large(encoder, x1, y1, 4, &list8[q * 4], &list16[q]);
   }
 
   /* Follow the split path through the quadrants */
@@ -441,7 +506,7 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     if (exhaustive) {
       all_modes(&list32);
     } else {
-      presel_large(encoder, cx, cy, 5, best16, &list32);
+      presel_large(encoder, cx, cy, 5, list16, &list32);
     }
     decide_cu(encoder, ctu_bank, cx, cy, 5, &list32, &alternative);
     whole_cost = alternative.cost + split_flag_cost(encoder, ctu_bank, cx, cy, 0, 0);

@@ -8,6 +8,7 @@
 void gve_enc_options_default(gve_enc_options *opt) {
   memset(opt, 0, sizeof(*opt));
   opt->decision = GVE_DECIDE_RESTRICTED;
+  gve_variant_default(&opt->variant);
 }
 
 void gve_write_header(const gve_job *job, uint8_t *header) {
@@ -194,6 +195,11 @@ int gve_encode_slice(const gve_job *job, const gve_frame *src, const gve_frame *
   out->inter_cus = encoder->inter_cus;
   out->ssd = gve_slice_ssd(job, src, recon);
   out->decision_cost = encoder->decision_cost;
+  out->presel_blocks = encoder->presel_blocks;
+  for (int i = 0; i < 3; i++) {
+    out->luma_jobs[i] = encoder->luma_jobs[i];
+    out->chroma_jobs[i] = encoder->chroma_jobs[i];
+  }
 
   gve_enc_free(&cabac);
   gve_pic_state_free(&encoder->state);

@@ -34,6 +34,9 @@ struct gve_encoder {
   int64_t cu_sizes[3];
   int64_t inter_cus;
   int64_t decision_cost;
+  int64_t presel_blocks;
+  int64_t luma_jobs[3];
+  int64_t chroma_jobs[3];
 };
 
 typedef struct gve_encoder gve_encoder;

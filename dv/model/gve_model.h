@@ -261,8 +261,21 @@ typedef void (*gve_cand_fn)(void *user, int x0, int y0, int log2size, gve_inter_
 /* Called at every CTU start with the coder's contexts, which equal the CTU bank */
 typedef void (*gve_ctu_fn)(void *user, int ctu_addr, const gve_context *contexts);
 
+/* Candidate lists of the full decision, indexed by CU size (8x8, 16x16, 32x32) */
+typedef struct {
+  int keep[3];          /* pre-selected modes kept */
+  int children[3];      /* kept modes taken from each child's list */
+  int child_angular[3]; /* each child's best angular mode as well */
+  int axes[3];          /* modes 10 and 26 as well */
+  int whole_rank[3];    /* rank the candidates by luma plus chroma cost */
+} gve_decision_variant;
+
+void gve_variant_default(gve_decision_variant *variant);
+int gve_variant_parse(gve_decision_variant *variant, const char *text);
+
 typedef struct {
   int decision;
+  gve_decision_variant variant;
   gve_cand_fn cands;
   void *cands_user;
   gve_ctu_fn ctu_start;
@@ -284,6 +297,9 @@ typedef struct {
   int64_t inter_cus;
   int64_t ssd;
   int64_t decision_cost;
+  int64_t presel_blocks;
+  int64_t luma_jobs[3];
+  int64_t chroma_jobs[3];
 } gve_slice_out;
 
 void gve_enc_options_default(gve_enc_options *opt);

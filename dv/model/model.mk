@@ -80,8 +80,9 @@ xfm-scipy-check:
 	  echo "FAIL xfm-scipy-check"; exit 1; \
 	fi
 
-# Full decision against the exhaustive search on the 256x144 clips, outside make test
+# Full decision against the exhaustive search on the 256x144 clips, outside make test.
+# RD_ARGS passes variants or a hold-out size, for example RD_ARGS="--size 200x120 --hold-out"
 rd-check:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MODEL_CLI) tb-cases BUILD=$(BUILD) \
 	  || { echo "FAIL rd-check: build error"; exit 1; }
-	@$(MODEL_PYTHON) $(MODEL_DIR)/rd_check.py --tool $(MODEL_CLI) --cases $(BUILD)/cases
+	@$(MODEL_PYTHON) $(MODEL_DIR)/rd_check.py --tool $(MODEL_CLI) --cases $(BUILD)/cases $(RD_ARGS)

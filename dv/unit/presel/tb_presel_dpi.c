@@ -84,11 +84,11 @@ void tb_presel_model(int cx, int cy, int qp, int *modes) {
   presel_list list8[16];
   presel_list list16[4];
   presel_list list32;
-  int best16[4] = {0, 0, 0, 0};
   int x0 = cx * 32;
   int y0 = cy * 32;
 
   memset(&encoder, 0, sizeof(encoder));
+  gve_variant_default(&encoder.opt.variant);
   encoder.job.width = width;
   encoder.job.height = height;
   encoder.job.first_ctu = first;
@@ -105,6 +105,7 @@ void tb_presel_model(int cx, int cy, int qp, int *modes) {
     int by;
     zorder_position(z, &bx, &by);
     list8[z].count = 0;
+    list8[z].angular = -1;
     if (!inside(&encoder, x0 + bx * 8, y0 + by * 8)) continue;
     presel_8(&encoder, x0 + bx * 8, y0 + by * 8, &list8[z]);
     for (int k = 0; k < list8[z].count; k++) modes[z * 3 + k] = list8[z].mode[k];
@@ -112,15 +113,14 @@ void tb_presel_model(int cx, int cy, int qp, int *modes) {
   for (int q = 0; q < 4; q++) {
     int x1 = x0 + (q & 1) * 16;
     int y1 = y0 + (q >> 1) * 16;
-    int best[4];
+    list16[q].count = 0;
+    list16[q].angular = -1;
     if (!(inside(&encoder, x1, y1) && gve_split_coded(&encoder.state, x1, y1, 4))) continue;
-    for (int i = 0; i < 4; i++) best[i] = list8[q * 4 + i].mode[0];
-    presel_large(&encoder, x1, y1, 4, best, &list16[q]);
-    best16[q] = list16[q].mode[0];
+    presel_large(&encoder, x1, y1, 4, &list8[q * 4], &list16[q]);
     for (int k = 0; k < list16[q].count; k++) modes[(16 + q) * 3 + k] = list16[q].mode[k];
   }
   if (gve_split_coded(&encoder.state, x0, y0, 5)) {
-    presel_large(&encoder, x0, y0, 5, best16, &list32);
+    presel_large(&encoder, x0, y0, 5, list16, &list32);
     for (int k = 0; k < list32.count; k++) modes[20 * 3 + k] = list32.mode[k];
   }
 }
