@@ -145,7 +145,8 @@ module gve_intra_presel
   logic [1:0][3:0] slot_first_r;
   logic [1:0] slot_list_ready_r;
   logic [1:0][PRESEL_LIST-1:0] slot_list_valid_r;
-  intra_mode_t [1:0][PRESEL_LIST-1:0] slot_list_r;
+  intra_mode_t [1:0][1:0] slot_pair_r;
+  intra_mode_t [1:0][PRESEL_LIST-1:0] slot_list;
   logic [1:0][PENDING_W-1:0] slot_pending_r;
   intra_mode_t [1:0][PRESEL_KEEP-1:0] keep_mode_r;
   presel_cost_t [1:0][PRESEL_KEEP-1:0] keep_cost_r;
@@ -723,6 +724,37 @@ module gve_intra_presel
     end
   end
 
+  // Mode list of each slot. A larger CU reads its list from its children's
+  // kept modes, which stay unchanged until the CTU is handed over, so only the
+  // refinement pair of an 8x8 CU is held in registers.
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      presel_cu_t cu;
+      cu = slot_cu_r[slot];
+      slot_list[slot] = '0;
+      if (cu < presel_cu_t'(PRESEL_CU_16)) begin
+        slot_list[slot][0] = slot_pair_r[slot][0];
+        slot_list[slot][1] = slot_pair_r[slot][1];
+      end else begin
+        slot_list[slot][0] = MODE_W'(MODE_PLANAR);
+        slot_list[slot][1] = MODE_W'(MODE_DC);
+        for (int child = 0; child < 4; child++) begin
+          for (int rank = 0; rank < PRESEL_CHILD; rank++) begin
+            if (cu >= presel_cu_t'(PRESEL_CU_32)) begin
+              slot_list[slot][2+child*PRESEL_CHILD+rank] = work_r.modes_16[child][rank];
+            end else begin
+              slot_list[slot][2+child*PRESEL_CHILD+rank] = work_r.modes_8[{
+                cu[1:0], 2'(child)
+              }][rank];
+            end
+          end
+        end
+        slot_list[slot][PRESEL_LIST-2] = MODE_W'(MODE_HOR);
+        slot_list[slot][PRESEL_LIST-1] = MODE_W'(MODE_VER);
+      end
+    end
+  end
+
   // Choose the next mode: stay on the current slot while it can issue
   always_comb begin
     logic slot;
@@ -734,7 +766,7 @@ module gve_intra_presel
     end
     pick_issue = issuable[slot];
     issue_slot = slot;
-    issue_mode = slot_list_r[slot][0];
+    issue_mode = slot_list[slot][0];
     issue_list_clear = '0;
     if (slot_round_r[slot] == 2'd0 && cu_size(slot_cu_r[slot]) == CU_8) begin
       issue_mode = (slot_first_r[slot] == 4'd0) ? MODE_W'(MODE_PLANAR) :
@@ -747,7 +779,7 @@ module gve_intra_presel
         if (slot_list_valid_r[slot][entry]) begin
           if (!found) begin
             found = 1'b1;
-            issue_mode = slot_list_r[slot][entry];
+            issue_mode = slot_list[slot][entry];
             issue_list_clear[entry] = 1'b1;
           end else begin
             issue_round_last = 1'b0;
@@ -897,47 +929,41 @@ module gve_intra_presel
           end
           if (prepare[slot]) begin
             logic [PRESEL_CU_W-1:0] cu;
-            intra_mode_t [PRESEL_LIST-1:0] list;
             logic [PRESEL_LIST-1:0] valid;
             intra_mode_t best;
             cu = slot_cu_r[slot];
             best = angular_mode_r[slot];
-            list = '0;
             valid = '0;
             slot_list_ready_r[slot] <= 1'b1;
             if (cu < presel_cu_t'(PRESEL_CU_16)) begin
               slot_round_r[slot] <= slot_round_r[slot] + 1'b1;
               if (slot_round_r[slot] == 2'd0) begin
-                list[0]  = best - MODE_W'(2);
-                list[1]  = best + MODE_W'(2);
+                slot_pair_r[slot][0] <= best - MODE_W'(2);
+                slot_pair_r[slot][1] <= best + MODE_W'(2);
                 valid[0] = (best >= MODE_W'(4));
                 valid[1] = (best <= MODE_W'(32));
               end else begin
-                list[0]  = best - MODE_W'(1);
-                list[1]  = best + MODE_W'(1);
+                slot_pair_r[slot][0] <= best - MODE_W'(1);
+                slot_pair_r[slot][1] <= best + MODE_W'(1);
                 valid[0] = (best >= MODE_W'(3));
                 valid[1] = (best <= MODE_W'(33));
               end
             end else begin
-              list[0] = MODE_W'(MODE_PLANAR);
-              list[1] = MODE_W'(MODE_DC);
-              for (int child = 0; child < 4; child++) begin
-                if (cu >= presel_cu_t'(PRESEL_CU_32)) begin
-                  list[2+child] = work_r.modes_16[child][0];
-                end else begin
-                  list[2+child] = work_r.modes_8[{cu[1:0], 2'(child)}][0];
-                end
-              end
               for (int entry = 0; entry < PRESEL_LIST; entry++) begin
                 valid[entry] = 1'b1;
                 for (int earlier = 0; earlier < entry; earlier++) begin
-                  if (list[earlier] == list[entry]) begin
+                  if (slot_list[slot][earlier] == slot_list[slot][entry]) begin
                     valid[entry] = 1'b0;
                   end
                 end
               end
+
+              // Modes 10 and 26 are searched at 32x32 only
+              if (cu < presel_cu_t'(PRESEL_CU_32)) begin
+                valid[PRESEL_LIST-2] = 1'b0;
+                valid[PRESEL_LIST-1] = 1'b0;
+              end
             end
-            slot_list_r[slot] <= list;
             slot_list_valid_r[slot] <= valid;
           end
         end

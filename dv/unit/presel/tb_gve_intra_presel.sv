@@ -294,7 +294,13 @@ module tb_gve_intra_presel;
       add_mode(cu, 0);
       add_mode(cu, 1);
       for (int child = 0; child < 4; child++) begin
-        add_mode(cu, (cu < 20) ? keep_mode[(cu-16)*4+child][0] : keep_mode[16+child][0]);
+        for (int k = 0; k < 2; k++) begin
+          add_mode(cu, (cu < 20) ? keep_mode[(cu-16)*4+child][k] : keep_mode[16+child][k]);
+        end
+      end
+      if (cu == 20) begin
+        add_mode(cu, 10);
+        add_mode(cu, 26);
       end
       rank(cu);
     end
@@ -509,7 +515,7 @@ module tb_gve_intra_presel;
         end
         continue;
       end
-      keep = (cu < 16) ? 3 : 2;
+      keep = (cu < 16 || cu == 20) ? 3 : 2;
       if (seen[cu] != expect_count[cu]) begin
         $display("ERROR CTU (%0d,%0d) CU %0d: %0d modes evaluated, expected %0d", cx, cy, cu,
                  seen[cu], expect_count[cu]);
@@ -669,7 +675,7 @@ module tb_gve_intra_presel;
 
     $display("presel: %0d mode results and %0d CTUs checked, %0d errors", checked_results,
              checked_ctus, errors);
-    $display("presel: cycles per CTU without stalls %0.1f (budget 2880)", fast_mean);
+    $display("presel: cycles per CTU without stalls %0.1f (budget 3584)", fast_mean);
     if (errors == 0 && checked_ctus > 0) $display("PASS presel");
     else $display("FAIL presel");
     $finish;
