@@ -80,7 +80,7 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make elab` | Yosys `read_slang` of `gve_top`, fails on latches, combinational loops, undriven or multiply driven nets |
 | `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests and the mutants of the units that have their own testbench |
 | `make test-<name>` | one test, for example `make test-top_full_decision` |
-| `make rd-check` | the rate-distortion target on the reference model, outside `make test` |
+| `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants or a hold-out size |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
 | `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
 
@@ -93,7 +93,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | --- | --- | --- | --- |
 | Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,374 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,419 to 5,173, gradient 5,657 to 5,466, noise 10,374 to 6,962, scroll 5,248 to 4,987 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, whole slice, same runs | none | testsrc2 5,507 to 5,260, gradient 5,751 to 5,553, noise 10,502 to 7,063, scroll 5,317 to 5,057 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,585 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
