@@ -651,8 +651,8 @@ The luma cost of a candidate counts ``cu_inter_flag`` (in P frames), the
 intra mode or motion vector syntax, ``cbf_luma`` and the luma residual with its
 luma distortion. The chroma cost of a CU counts ``cbf_cb``, ``cbf_cr`` and the
 chroma residuals with the Cb and Cr distortion. The cost of a CU is its
-winner's luma cost plus the chroma cost of the winner's mode. Split flags are costed at their
-nodes.
+winner's luma cost plus the chroma cost of the winner's mode. Split flags are
+costed at their nodes.
 
 Context banks
 ~~~~~~~~~~~~~
