@@ -91,23 +91,19 @@ it may receive none.
    * - CU
      - Intra candidates
      - Inter candidates
-     - Chroma jobs
-     - Winner
+     - Chroma of the luma winner
    * - 8x8
      - 3
      - 0 to 2
-     - 4x4, of the luma winner
-     - lowest luma cost
+     - 4x4
    * - 16x16
      - 2
      - 0 to 2
-     - 8x8, of the luma winner
-     - lowest luma cost
+     - 8x8
    * - 32x32
-     - 3
+     - 2
      - 0 to 2
-     - 16x16, of every candidate
-     - lowest luma plus chroma cost
+     - 16x16
 
 Each candidate is sent by ``gve_dec`` into the RDO pipe as a job, and jobs never overtake one another in the
 pipe. The predicted block is produced by the intra forward core, or read from the candidate buffer for an
@@ -157,10 +153,6 @@ a 32x32 candidate only needs recon from outside the CTU. After the fourth 8x8 de
 16x16 candidate. If the 16x16 candidate is cheaper, it is regenerated. The same test at 32x32 closes the CTU,
 after which the CTU is committed.
 
-A 32x32 candidate is issued as two cost-only jobs, its luma and then its chroma, and ``gve_dec`` ranks it
-once the chroma cost is back. Since results return in issue order, one register holds the luma cost of the
-candidate whose chroma is on its way. The 32x32 decision waits for the chroma cost of the last candidate.
-
 Whenever several jobs have their inputs ready, the scheduler takes the first one in this list:
 
 #. chroma of a CU already decided
@@ -168,7 +160,7 @@ Whenever several jobs have their inputs ready, the scheduler takes the first one
 #. a candidate of the 8x8 CU now in decision
 #. an inter candidate of the 8x8 CU after it
 #. a 16x16 candidate of the quadrant now in decision
-#. a 32x32 candidate or its chroma
+#. a 32x32 candidate
 
 The pipe is in order, so a job stuck in it blocks every job behind it. Two rules prevent a cycle of such
 waits. If you change the scheduler, keep both.
@@ -241,10 +233,10 @@ lambda, is added. The search per CU size is:
 
 * 8x8: planar, DC and one angular mode in four, then refinement steps of two and one around the best angle.
   That is 15 modes, and the best 3 are kept.
-* 16x16: planar, DC and the two best modes of each of the four 8x8 children (10 modes at most). The best 2
-  are kept.
-* 32x32: planar, DC, the two kept modes of each 16x16 child, and modes 10 and 26 (12 modes at most),
-  evaluated on a grid subsampled 2:1. The best 3 are kept.
+* 16x16: planar, DC and the best mode of each of the four 8x8 children (6 modes at most). The best 2 are
+  kept.
+* 32x32: as for 16x16 with the best modes of the 16x16 children, evaluated on a grid subsampled 2:1. The
+  best 2 are kept.
 
 Two CUs are interleaved on the core, so a refinement round that waits for its SATD does not leave the core
 idle.
@@ -270,10 +262,7 @@ Line 0 holds the 129 references of any CU and line 1 those of an 8x8 CU, each wi
 value, so two 8x8 CUs are in flight at a time. A line is loaded as soon as the last beat of its previous CU
 has read it, and the results of that CU may still be on their way. Modes are issued one 8x8 block at a time.
 The core stays on one CU while it has modes to issue in its current round and otherwise turns to the other
-CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order. A 16x16 or 32x32 CU
-reads its mode list from its children's kept modes in the working ``presel_t``, which do not change until
-the CTU is handed over, so the core keeps only a mask of the modes still to issue and, for an 8x8 CU, the
-two modes of its refinement round.
+CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order.
 
 Every source read of pre-selection is a request for one of four beat layouts, which the pre-selection read
 port of ``gve_fetch`` serves at one beat per cycle:
@@ -304,11 +293,9 @@ sample that the store returns for a CU at the CTU's left edge with its saved cor
 
 The flip-flop storage of pre-selection is the two reference lines with their smoothed copies (2,592 bits),
 the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
-``presel_t`` (two times 382 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
-12-bit mask of the modes still to issue and the two modes of an 8x8 refinement round.
+``presel_t`` (two times 376 bits), and an 8-beat prediction queue.
 
-``make test-unit_presel`` measures the core at 3,240 cycles per CTU with a source port that never stalls,
-against a CTU period of 5,229 cycles at 1080p30.
+``make test-unit_presel`` measures the core at 2,830 cycles per CTU with a source port that never stalls.
 
 Rate estimator
 --------------
@@ -665,23 +652,23 @@ both passes at 8 samples per cycle.
      - Work per CTU
      - Cycles
    * - Forward transform, luma candidates
-     - 80 of 8x8, 16 of 16x16, 5 of 32x32
-     - 3,264
-   * - Forward transform, chroma
-     - winners of 20 CUs, every 32x32 candidate
-     - 896
+     - 80 of 8x8, 16 of 16x16, 4 of 32x32
+     - 3,072
+   * - Forward transform, chroma of winners
+     - 21 CUs
+     - 384
    * - Forward transform, regenerations
      - up to four 16x16 and one 32x32
      - 704
    * - Inverse transform
      - same jobs as forward
-     - 4,864
+     - 4,160
    * - Pre-selection core
-     - 15, 10 and 12 modes per CU
-     - 3,584
+     - 15, 6 and 6 modes per CU
+     - 2,880
    * - Forward core, reconstruction core
      - intra candidates, chroma, regenerations
-     - 1,728 each
+     - 1,472 each
    * - Luma replay lane
      - context bins of all luma records written
      - 4,000 dense, much less at QP 22 to 37

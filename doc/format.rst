@@ -651,8 +651,8 @@ The luma cost of a candidate counts ``cu_inter_flag`` (in P frames), the
 intra mode or motion vector syntax, ``cbf_luma`` and the luma residual with its
 luma distortion. The chroma cost of a CU counts ``cbf_cb``, ``cbf_cr`` and the
 chroma residuals with the Cb and Cr distortion. The cost of a CU is its
-winner's luma cost plus the chroma cost of the winner's mode. Split flags are
-costed at their nodes.
+luma winner's cost plus its chroma cost. Split flags are costed at their
+nodes.
 
 Context banks
 ~~~~~~~~~~~~~
@@ -699,13 +699,13 @@ then by mode number.
   angular mode so far, ``a - 2`` and ``a + 2`` are evaluated, then with the new
   best angular mode ``a'``, ``a' - 1`` and ``a' + 1``. Modes outside 2 to 34 or
   already evaluated are skipped. The three best modes are kept.
-- 16x16: planar, DC and the first two kept modes of each of the four 8x8 CUs'
+- 16x16: planar, DC and the first kept mode of each of the four 8x8 CUs'
   pre-selection (not their decided modes), without repeats. The two best are
   kept.
-- 32x32: planar, DC, the two kept modes of each of the four 16x16 CUs'
-  pre-selection, and modes 10 and 26, without repeats. Only the prediction and
-  source samples at even ``x`` and even ``y`` enter the SATD (a 16x16 SATD
-  multiplied by 4). The three best are kept.
+- 32x32: planar, DC and the first kept mode of each of the four 16x16 CUs'
+  pre-selection, without repeats. Only the prediction and source samples at
+  even ``x`` and even ``y`` enter the SATD (a 16x16 SATD multiplied by 4). The
+  two best are kept.
 
 Pre-selection runs only for CUs that are coded as candidates: a 16x16 or
 32x32 node that is split implicitly has no candidates of its own.
@@ -714,11 +714,8 @@ Candidates and decision
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A CU's luma candidates are its kept intra modes in rank order, then its inter
-candidates in stream order. In an 8x8 or 16x16 CU the candidate with the lowest
-luma cost wins, and on equal cost the earlier one. The winner's chroma is then
-costed. In a 32x32 CU the chroma of every candidate is costed, and the
-candidate with the lowest sum of luma and chroma cost wins, on equal cost the
-earlier one.
+candidates in stream order. The candidate with the lowest luma cost wins, and
+on equal cost the earlier one. The winner's chroma is then costed.
 
 Within a quadrant the four 8x8 CUs are decided in z-order, each against the
 reconstruction of the CUs before it. At the end of a quadrant that lies wholly

@@ -20,11 +20,9 @@ void gve_variant_default(gve_decision_variant *variant) {
   memset(variant, 0, sizeof(*variant));
   variant->keep[0] = 3;
   variant->keep[1] = 2;
-  variant->keep[2] = 3;
+  variant->keep[2] = 2;
   variant->children[1] = 2;
   variant->children[2] = 2;
-  variant->axes[2] = 1;
-  variant->whole_rank[2] = 1;
 }
 
 int gve_variant_parse(gve_decision_variant *variant, const char *text) {

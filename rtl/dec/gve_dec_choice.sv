@@ -41,7 +41,7 @@ module gve_dec_choice
     output logic                                  o_best16_index,
     output logic                                  o_best16_cbf,
     output logic         [       1:0]             o_chroma16_cbf,
-    output logic         [       1:0]             o_best32_index,
+    output logic                                  o_best32_index,
     output logic                                  o_best32_cbf,
     output logic         [       1:0]             o_chroma32_cbf,
     // Chroma jobs of the winners
@@ -49,9 +49,11 @@ module gve_dec_choice
     input  logic         [       1:0]             i_quad,
     input  logic         [       2:0][MODE_W-1:0] i_modes8,
     input  logic         [       1:0][MODE_W-1:0] i_modes16,
+    input  logic         [       1:0][MODE_W-1:0] i_modes32,
     input  logic         [       2:0][SLOT_W-1:0] i_cand_slot,
     input  seq_t                                  i_cu_seq,
     input  seq_t                                  i_quad_seq,
+    input  seq_t                                  i_ctu_seq,
     output logic                                  o_chroma_valid,
     input  logic                                  i_chroma_pop,
     output job_request_t                          o_chroma,
@@ -102,12 +104,11 @@ module gve_dec_choice
   logic [COST_W-1:0] chroma16_cost_r;
   logic [1:0] chroma16_cbf_r;
   logic done16_r;
-  logic [COST_W-1:0] luma32_cost_r;
-  logic luma32_cbf_r;
   logic [COST_W-1:0] best32_cost_r;
-  logic [1:0] best32_index_r;
+  logic best32_index_r;
   logic best32_cbf_r;
   logic [COST_W-1:0] flag32_cost_r;
+  logic [COST_W-1:0] chroma32_cost_r;
   logic [1:0] chroma32_cbf_r;
   logic done32_r;
 
@@ -118,19 +119,14 @@ module gve_dec_choice
   logic [2:0] done8_r;
   logic [COST_W-1:0] ctu_split_r;
 
-  // Winner of the result at the head, the earlier on equal cost. A 32x32
-  // candidate is ranked when its chroma cost arrives, by luma plus chroma.
+  // Winner of the result at the head, the earlier on equal cost
   logic better;
-  logic [COST_W-1:0] candidate_cost;
-  logic candidate_cbf;
   logic [COST_W-1:0] winner_cost;
   logic [1:0] winner_index;
   logic winner_cbf;
 
   always_comb begin
     better = (i_result.index == 2'd0);
-    candidate_cost = cost;
-    candidate_cbf = cost_cbf;
     winner_cost = best8_cost_r;
     winner_index = best8_index_r;
     winner_cbf = best8_cbf_r;
@@ -140,20 +136,18 @@ module gve_dec_choice
         winner_index = {1'b0, best16_index_r};
         winner_cbf   = best16_cbf_r;
       end
-      RESULT_CHROMA_32: begin
-        candidate_cost = luma32_cost_r + cost;
-        candidate_cbf = luma32_cbf_r;
-        winner_cost = best32_cost_r;
-        winner_index = best32_index_r;
-        winner_cbf = best32_cbf_r;
+      RESULT_LUMA_32: begin
+        winner_cost  = best32_cost_r;
+        winner_index = {1'b0, best32_index_r};
+        winner_cbf   = best32_cbf_r;
       end
       default: ;
     endcase
-    if (candidate_cost < winner_cost) better = 1'b1;
+    if (cost < winner_cost) better = 1'b1;
     if (better) begin
-      winner_cost  = candidate_cost;
+      winner_cost  = cost;
       winner_index = i_result.index;
-      winner_cbf   = candidate_cbf;
+      winner_cbf   = cost_cbf;
     end
   end
 
@@ -189,7 +183,7 @@ module gve_dec_choice
   logic [2:0] chroma_count;
 
   always_comb begin
-    chroma_push = o_decide8 || (take_luma16 && i_result.index == 2'd1);
+    chroma_push = o_decide8 || ((take_luma16 || take_luma32) && i_result.index == 2'd1);
     chroma_in = '0;
     chroma_in.chroma = 1'b1;
     chroma_in.run = RUN_COST;
@@ -202,13 +196,19 @@ module gve_dec_choice
       chroma_in.slot = i_cand_slot[winner_index];
       chroma_in.bank = BANK_WORK;
       chroma_in.seq  = i_cu_seq;
-    end else begin
+    end else if (i_result.kind == RESULT_LUMA_16) begin
       chroma_in.kind = RESULT_CHROMA_16;
       chroma_in.size = CU_16;
       chroma_in.zidx = {i_quad, 2'b00};
       chroma_in.mode = i_modes16[winner_index[0]];
       chroma_in.bank = BANK_QUAD;
       chroma_in.seq  = i_quad_seq;
+    end else begin
+      chroma_in.kind = RESULT_CHROMA_32;
+      chroma_in.size = CU_32;
+      chroma_in.mode = i_modes32[winner_index[0]];
+      chroma_in.bank = BANK_CTU;
+      chroma_in.seq  = i_ctu_seq;
     end
   end
 
@@ -239,7 +239,7 @@ module gve_dec_choice
   assign o_quad_ready = (done8_r == i_quad_cus) && !pend_valid_r && (!i_quad_coded || done16_r);
   assign o_quad_regen = i_quad_coded && !(quad_split < quad_whole);
   assign ctu_split = ctu_split_r + flag32_cost_r;
-  assign ctu_whole = best32_cost_r;
+  assign ctu_whole = best32_cost_r + chroma32_cost_r;
   assign o_ctu_ready = done32_r;
   assign o_ctu_regen = !(ctu_split < ctu_whole);
 
@@ -264,7 +264,7 @@ module gve_dec_choice
       end
       if (i_ctu_start) done32_r <= 1'b0;
       if (take_chroma16) done16_r <= 1'b1;
-      if (take_chroma32 && i_result.index == 2'(PRESEL_32 - 1)) done32_r <= 1'b1;
+      if (take_chroma32) done32_r <= 1'b1;
       if (o_decide8) pend_valid_r <= 1'b1;
       else if (o_chroma8) pend_valid_r <= 1'b0;
       if (o_chroma8) done8_r <= done8_r + 3'd1;
@@ -290,15 +290,14 @@ module gve_dec_choice
       chroma16_cbf_r  <= {cost_cbf, cost_cbf_cr};
     end
     if (take_luma32) begin
-      luma32_cost_r <= cost;
-      luma32_cbf_r  <= cost_cbf;
+      best32_cost_r  <= winner_cost;
+      best32_index_r <= winner_index[0];
+      best32_cbf_r   <= winner_cbf;
       if (i_result.index == 2'd0) flag32_cost_r <= split_cost;
     end
     if (take_chroma32) begin
-      best32_cost_r  <= winner_cost;
-      best32_index_r <= winner_index;
-      best32_cbf_r   <= winner_cbf;
-      if (better) chroma32_cbf_r <= {cost_cbf, cost_cbf_cr};
+      chroma32_cost_r <= cost;
+      chroma32_cbf_r  <= {cost_cbf, cost_cbf_cr};
     end
     if (i_quad_start) sum8_r <= '0;
     if (o_chroma8) sum8_r <= sum8_r + pend_cost_r + cost;
@@ -313,7 +312,7 @@ module gve_dec_choice
 `ifndef SYNTHESIS
   a_chosen_cost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (take_luma8 || take_luma16 || take_chroma32) |-> winner_cost <= candidate_cost &&
+      (take_luma8 || take_luma16 || take_luma32) |-> winner_cost <= cost &&
       (i_result.index == 2'd0 || winner_cost <= (i_result.kind == RESULT_LUMA_8 ? best8_cost_r :
       i_result.kind == RESULT_LUMA_16 ? best16_cost_r : best32_cost_r)))
   else $error("chosen cost above an evaluated candidate");

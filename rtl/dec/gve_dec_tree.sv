@@ -199,7 +199,7 @@ module gve_dec_tree
   logic best16_index;
   logic best16_cbf;
   logic [1:0] chroma16_cbf;
-  logic [1:0] best32_index;
+  logic best32_index;
   logic best32_cbf;
   logic [1:0] chroma32_cbf;
   logic quad_ready;
@@ -211,8 +211,7 @@ module gve_dec_tree
   result_tag_t result;
   logic [2:0][SLOT_W-1:0] cand_slot_r;
   logic [1:0] issued16_r;
-  logic [2:0] issued32_r;
-  logic [1:0] cand32;
+  logic [1:0] issued32_r;
   logic active16_r;
   logic active32_r;
 
@@ -322,23 +321,17 @@ module gve_dec_tree
     req[REQ_CAND_16].split_coded = 1'b1;
     req[REQ_CAND_16].split_inc = quad_split_inc;
 
-    // Each 32x32 candidate is followed by its chroma, since the candidates are
-    // ranked by luma plus chroma cost
-    cand32 = issued32_r[2:1];
-    req_valid[REQ_CAND_32] = active32_r && (issued32_r != 3'(2 * PRESEL_32)) && mpm_ready;
-    req[REQ_CAND_32].kind = issued32_r[0] ? RESULT_CHROMA_32 : RESULT_LUMA_32;
-    req[REQ_CAND_32].index = cand32;
+    req_valid[REQ_CAND_32] = active32_r && (issued32_r != 2'd2) && mpm_ready;
+    req[REQ_CAND_32].kind = RESULT_LUMA_32;
+    req[REQ_CAND_32].index = issued32_r;
     req[REQ_CAND_32].size = CU_32;
-    req[REQ_CAND_32].chroma = issued32_r[0];
-    req[REQ_CAND_32].mode = i_presel.modes_32[cand32];
+    req[REQ_CAND_32].mode = i_presel.modes_32[issued32_r[0]];
+    req[REQ_CAND_32].mpm = mpm_code(ctu_mpm, i_presel.modes_32[issued32_r[0]]);
     req[REQ_CAND_32].run = RUN_COST;
     req[REQ_CAND_32].bank = BANK_CTU;
     req[REQ_CAND_32].seq = ctu_seq_r;
-    if (!issued32_r[0]) begin
-      req[REQ_CAND_32].mpm = mpm_code(ctu_mpm, i_presel.modes_32[cand32]);
-      req[REQ_CAND_32].split_coded = 1'b1;
-      req[REQ_CAND_32].split_inc = ctu_split_inc;
-    end
+    req[REQ_CAND_32].split_coded = 1'b1;
+    req[REQ_CAND_32].split_inc = ctu_split_inc;
   end
 
   assign chroma_pop = req_take[REQ_CHROMA];
@@ -424,9 +417,11 @@ module gve_dec_tree
       .i_quad        (quad_r),
       .i_modes8      (i_presel.modes_8[zidx_r]),
       .i_modes16     (i_presel.modes_16[quad_r]),
+      .i_modes32     (i_presel.modes_32),
       .i_cand_slot   (cand_slot_r),
       .i_cu_seq      (cu_seq_r),
       .i_quad_seq    (quad_seq_r),
+      .i_ctu_seq     (ctu_seq_r),
       .o_chroma_valid(chroma_valid),
       .i_chroma_pop  (chroma_pop),
       .o_chroma      (chroma_head),
@@ -634,7 +629,7 @@ module gve_dec_tree
       end
       if (state_r == ST_CTU_WAIT) active32_r <= 1'b0;
       if (req_take[REQ_CAND_16]) issued16_r <= issued16_r + 2'd1;
-      if (req_take[REQ_CAND_32]) issued32_r <= issued32_r + 3'd1;
+      if (req_take[REQ_CAND_32]) issued32_r <= issued32_r + 2'd1;
 
       // Records in coding order
       if (decide8 || regen_start) alloc_seq_r <= alloc_seq_r + 1'b1;

@@ -749,8 +749,6 @@ module gve_intra_presel
             end
           end
         end
-        slot_list[slot][PRESEL_LIST-2] = MODE_W'(MODE_HOR);
-        slot_list[slot][PRESEL_LIST-1] = MODE_W'(MODE_VER);
       end
     end
   end
@@ -956,12 +954,6 @@ module gve_intra_presel
                     valid[entry] = 1'b0;
                   end
                 end
-              end
-
-              // Modes 10 and 26 are searched at 32x32 only
-              if (cu < presel_cu_t'(PRESEL_CU_32)) begin
-                valid[PRESEL_LIST-2] = 1'b0;
-                valid[PRESEL_LIST-1] = 1'b0;
               end
             end
             slot_list_valid_r[slot] <= valid;

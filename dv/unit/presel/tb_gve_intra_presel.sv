@@ -298,10 +298,6 @@ module tb_gve_intra_presel;
           add_mode(cu, (cu < 20) ? keep_mode[(cu-16)*4+child][k] : keep_mode[16+child][k]);
         end
       end
-      if (cu == 20) begin
-        add_mode(cu, 10);
-        add_mode(cu, 26);
-      end
       rank(cu);
     end
   endfunction
@@ -515,7 +511,7 @@ module tb_gve_intra_presel;
         end
         continue;
       end
-      keep = (cu < 16 || cu == 20) ? 3 : 2;
+      keep = (cu < 16) ? 3 : 2;
       if (seen[cu] != expect_count[cu]) begin
         $display("ERROR CTU (%0d,%0d) CU %0d: %0d modes evaluated, expected %0d", cx, cy, cu,
                  seen[cu], expect_count[cu]);
@@ -675,7 +671,7 @@ module tb_gve_intra_presel;
 
     $display("presel: %0d mode results and %0d CTUs checked, %0d errors", checked_results,
              checked_ctus, errors);
-    $display("presel: cycles per CTU without stalls %0.1f (budget 3584)", fast_mean);
+    $display("presel: cycles per CTU without stalls %0.1f (budget 3520)", fast_mean);
     if (errors == 0 && checked_ctus > 0) $display("PASS presel");
     else $display("FAIL presel");
     $finish;

@@ -38,9 +38,9 @@ memory. The bitstream format is the project's own and is given in the format spe
   CTU carries its job index through the pipeline, so jobs with different parameters follow each other
   without a gap.
 - The full intra decision of the format specification. A pre-selection core ranks intra modes by 8x8
-  Hadamard SATD one CTU ahead of decision. Decision costs three intra candidates per 8x8 CU, two per
-  16x16 CU and three per 32x32 CU, whose candidates are ranked by luma plus chroma cost, compares each
-  node with its split bottom-up, and regenerates a 16x16 or 32x32 winner. Candidates are costed against CTU, quadrant and working context banks. The bitstream equals the
+  Hadamard SATD one CTU ahead of decision. Decision costs three intra candidates per 8x8 CU and two per
+  16x16 and 32x32 CU, compares each node with its split bottom-up, and regenerates a 16x16 or 32x32
+  winner. Candidates are costed against CTU, quadrant and working context banks. The bitstream equals the
   reference encoder's byte for byte, and the C decoder rebuilds exactly the reconstruction that the block
   writes to memory, on ffmpeg clips with partial CTUs at the right and bottom edges and slices that start
   in the middle of a CTU row. `VERSION` reads 1.1.
@@ -80,7 +80,7 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make elab` | Yosys `read_slang` of `gve_top`, fails on latches, combinational loops, undriven or multiply driven nets |
 | `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests and the mutants of the units that have their own testbench |
 | `make test-<name>` | one test, for example `make test-top_full_decision` |
-| `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants or a hold-out size |
+| `make rd-check` | the rate-distortion target on the reference model, outside `make test` |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
 | `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
 
@@ -91,16 +91,16 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,374 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,419 to 5,173, gradient 5,657 to 5,466, noise 10,374 to 6,962, scroll 5,248 to 4,987 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, whole slice, same runs | none | testsrc2 5,507 to 5,260, gradient 5,751 to 5,553, noise 10,502 to 7,063, scroll 5,317 to 5,057 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,585 | `make test-top_intra_dc8` |
+| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,077 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,150 to 4,935, gradient 5,426 to 5,238, noise 10,077 to 6,664, scroll 4,951 to 4,709 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, whole slice, same runs | none | testsrc2 5,226 to 5,011, gradient 5,508 to 5,315, noise 10,194 to 6,754, scroll 5,019 to 4,777 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
-| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | 1.0383 (worst gradient at QP 37, 1.140), per clip and QP in the verification plan | `make rd-check` |
+| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | 1.088, missed (worst gradient at QP 37, 1.476) | `make rd-check` |
 | SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, earlier release, see below | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 70,258 um2, 489,394 cells, 60,088 flip-flops, earlier release | `make synth` |
 
@@ -115,38 +115,27 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 
 ## Known issues
 
-- The cycle target is missed. On noise the decision takes 6,962 to 10,374 cycles per CTU, on gradient
-  5,466 to 5,657, on testsrc2 5,173 to 5,419 and on scroll 4,987 to 5,248, so only testsrc2 at QP 37 and
-  scroll at QP 27 to 37 stay within 5,200 (`make test-top_cycles_qp_sweep`). The third 32x32 candidate and
-  the chroma job of every 32x32 candidate, which the rate-distortion target needs, added 230 to 300 cycles
-  per CTU, because their cost-only jobs hold the in-order pipe ahead of split-path jobs. Each 8x8
+- The cycle target is missed. On noise the decision takes 6,664 to 10,077 cycles per CTU and on gradient
+  5,238 to 5,426, while testsrc2 and scroll stay within 5,200 (`make test-top_cycles_qp_sweep`). Each 8x8
   CU takes about 300 cycles: about 175 from the issue of a luma candidate to its cost, the three costs
   about 50 cycles apart, then about 88 cycles for the chroma job, because the CU's commit waits for the
   chroma cost and `gve_nbr` holds every reference fetch while a commit is queued. A 16x16 regeneration
   adds about 600 cycles, and a 32x32 cost-only job holds the pipe for about 200. `gve_rate` takes about 37
   cycles from the last levels of an 8x8 block to its rate, and its luma replay about 65 cycles per record.
-- The rate-distortion target is met with little margin (`make rd-check`, mean 1.0383 at 256x144, gradient
-  at QP 37 still 1.140). The same clips at 200x120 give 1.0450 (`make rd-check RD_ARGS="--size 200x120
-  --hold-out"`). Keeping three 16x16 candidates as well and ranking them by luma plus chroma cost gives
-  1.0328 and 1.0390, for four more 16x16 luma jobs and eight more 16x16 chroma jobs per CTU. The
-  verification plan, section Rate-distortion check, lists the variants measured.
-- The requirements have pre-selection keep two candidates at 32x32 and let chroma enter the
-  rate-distortion loop only for the chosen mode. To reach the rate-distortion target, the decision keeps
-  three 32x32 candidates and costs the chroma of each of them. This departure needs the customer's
-  agreement.
-- The format ranks every 32x32 candidate, inter candidates included, by luma plus chroma cost, while the
-  candidate stream keeps only the chroma of the 32x32 luma winner (interface specification, section Flow
-  control). Before inter candidates are built in `gve_dec`, either `gve_fetch` must keep the chroma of
-  every 32x32 inter candidate or the rule for inter candidates must change.
+- The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.088). The
+  format specification ranks a CU's candidates by luma cost alone and offers 16x16 and 32x32 CUs only
+  planar, DC and the children's best modes. A model experiment (not committed) reached 1.033 by ranking
+  16x16 and 32x32 candidates by luma plus chroma cost, taking the children's two best modes, adding modes
+  10 and 26 at 32x32 and keeping three candidates at both sizes, at a cost of about 700 pre-selection
+  cycles and 1,800 transform cycles per CTU.
 - On an 8x8 picture the packer writes 4-beat recon bursts that span four picture rows, against the
   interface specification's one or two bursts per CTU row segment. The bytes are right
   (`make test-top_full_decision` fails only on this).
 - Inter candidates are not built, so `gve_dec` costs intra candidates only. `gve_dec` has no port for a
   CU's candidate count and motion vectors from `gve_fetch`. P jobs with candidate packets are not tested
   and may stall, because `gve_fetch` frees candidate blocks by following inter jobs.
-- Area. The pre-selection core holds 7,222 flip-flops and 14,967 um2 of cells (`make synth
-  SYN_TOP=gve_intra_presel`; two reference lines with smoothed copies, 64 SATD accumulators, two
-  `presel_t` registers), and `make synth SYN_TOP=gve_intra` gives 13,701
+- Area. The pre-selection core holds about 6,600 flip-flops (two reference lines with smoothed copies,
+  64 SATD accumulators, two `presel_t` registers), and `make synth SYN_TOP=gve_intra` gives 13,701
   flip-flops and 30,027 um2 for the intra unit. The smoothed line that each prediction core keeps added
   about 2,100 flip-flops. Storage beyond the microarchitecture's list was found, and not yet removed, in
   `gve_dec` (level slots of 5,208 bits against 3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops),
