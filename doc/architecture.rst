@@ -233,9 +233,9 @@ lambda, is added. The search per CU size is:
 
 * 8x8: planar, DC and one angular mode in four, then refinement steps of two and one around the best angle.
   That is 15 modes, and the best 3 are kept.
-* 16x16: planar, DC and the best mode of each of the four 8x8 children (6 modes at most). The best 2 are
-  kept.
-* 32x32: as for 16x16 with the best modes of the 16x16 children, evaluated on a grid subsampled 2:1. The
+* 16x16: planar, DC and the two best modes of each of the four 8x8 children (10 modes at most). The best 2
+  are kept.
+* 32x32: as for 16x16 with the two kept modes of each 16x16 child, evaluated on a grid subsampled 2:1. The
   best 2 are kept.
 
 Two CUs are interleaved on the core, so a refinement round that waits for its SATD does not leave the core
@@ -262,7 +262,10 @@ Line 0 holds the 129 references of any CU and line 1 those of an 8x8 CU, each wi
 value, so two 8x8 CUs are in flight at a time. A line is loaded as soon as the last beat of its previous CU
 has read it, and the results of that CU may still be on their way. Modes are issued one 8x8 block at a time.
 The core stays on one CU while it has modes to issue in its current round and otherwise turns to the other
-CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order.
+CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order. A 16x16 or 32x32 CU
+reads its mode list from its children's kept modes in the working ``presel_t``, which do not change until
+the CTU is handed over, so the core keeps only a mask of the modes still to issue and, for an 8x8 CU, the
+two modes of its refinement round.
 
 Every source read of pre-selection is a request for one of four beat layouts, which the pre-selection read
 port of ``gve_fetch`` serves at one beat per cycle:
@@ -293,9 +296,10 @@ sample that the store returns for a CU at the CTU's left edge with its saved cor
 
 The flip-flop storage of pre-selection is the two reference lines with their smoothed copies (2,592 bits),
 the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
-``presel_t`` (two times 376 bits), and an 8-beat prediction queue.
+``presel_t`` (two times 376 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
+10-bit mask of the modes still to issue and the two modes of an 8x8 refinement round.
 
-``make test-unit_presel`` measures the core at 2,830 cycles per CTU with a source port that never stalls.
+``make test-unit_presel`` measures the core at 3,152 cycles per CTU with a source port that never stalls.
 
 Rate estimator
 --------------
@@ -664,8 +668,8 @@ both passes at 8 samples per cycle.
      - same jobs as forward
      - 4,160
    * - Pre-selection core
-     - 15, 6 and 6 modes per CU
-     - 2,880
+     - 15, 10 and 10 modes per CU
+     - 3,520
    * - Forward core, reconstruction core
      - intra candidates, chroma, regenerations
      - 1,472 each

@@ -119,8 +119,8 @@ Findings
        Together with the idle cycles of the 8x8 refinement rounds, pre-selection takes about 4,990 cycles
        per CTU.
      - low
-     - A parent tries planar, DC and its children's best modes only (6 at most), and the core alternates
-       between two CUs.
+     - A parent tries planar, DC and its children's two best modes only (10 at most), and the core
+       alternates between two CUs.
      - not landed yet: ``top_cycles_inter``
    * - Buffer read ports
      - Two readers take 8 samples per cycle each from the source buffer, and the candidate buffer has a

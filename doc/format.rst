@@ -699,10 +699,10 @@ then by mode number.
   angular mode so far, ``a - 2`` and ``a + 2`` are evaluated, then with the new
   best angular mode ``a'``, ``a' - 1`` and ``a' + 1``. Modes outside 2 to 34 or
   already evaluated are skipped. The three best modes are kept.
-- 16x16: planar, DC and the first kept mode of each of the four 8x8 CUs'
-  pre-selection (not their decided modes), without repeats. The two best are
-  kept.
-- 32x32: planar, DC and the first kept mode of each of the four 16x16 CUs'
+- 16x16: planar, DC and the first two kept modes of each of the four 8x8
+  CUs' pre-selection (not their decided modes), without repeats. The two best
+  are kept.
+- 32x32: planar, DC and the two kept modes of each of the four 16x16 CUs'
   pre-selection, without repeats. Only the prediction and source samples at
   even ``x`` and even ``y`` enter the SATD (a 16x16 SATD multiplied by 4). The
   two best are kept.

@@ -204,13 +204,14 @@ checks. Its encodes take more than two minutes in all, about half a minute on fo
 outside ``make test``.
 
 The exhaustive search runs once per clip and QP, and each full-decision variant is then compared with it.
-``make rd-check RD_ARGS="--variant keep16=3,rank16=1"`` compares the default decision with a variant of the
+``make rd-check RD_ARGS="--variant children16=3"`` compares the default decision with a variant of the
 reference model's candidate lists, and ``RD_ARGS="--size 200x120 --hold-out"`` measures the clips at
 another size without judging the target. A variant names, per CU size, the modes kept (``keep``), the
 modes taken from each child's list (``children``), each child's best angular mode (``angular``), modes 10
-and 26 (``axes``) and ranking by luma plus chroma cost (``rank``). For each variant the check also prints,
-per CTU, the 8x8 SATD blocks of pre-selection (eight core cycles each), the luma and chroma cost jobs, and
-the forward transform cycles of those jobs without regenerations.
+and 26 (``axes``) and ranking by luma plus chroma cost (``rank``). Fields that a variant does not name keep
+their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,children32=2``. For each variant the check
+also prints, per CTU, the 8x8 SATD blocks of pre-selection (eight core cycles each), the luma and chroma
+cost jobs, and the forward transform cycles of those jobs without regenerations.
 
 The full decision of the format specification gives these ratios at 256x144 (``make rd-check``):
 
@@ -223,15 +224,15 @@ The full decision of the format specification gives these ratios at 256x144 (``m
      - QP 32
      - QP 37
    * - testsrc2
-     - 1.0382
-     - 1.0419
-     - 1.0591
-     - 1.0418
+     - 1.0440
+     - 1.0477
+     - 1.0692
+     - 1.0554
    * - gradient
-     - 1.0362
-     - 1.0465
-     - 1.0319
-     - 1.1399
+     - 1.0890
+     - 1.1691
+     - 1.2396
+     - 1.2481
    * - noise
      - 1.0097
      - 1.0037
@@ -243,16 +244,18 @@ The full decision of the format specification gives these ratios at 256x144 (``m
      - 1.0486
      - 1.0351
 
-The mean is 1.0383. At 200x120, which is not the target's size, the mean is 1.0450
-(``make rd-check RD_ARGS="--size 200x120 --hold-out"``), so the margin under the limit is small.
+The mean is 1.0713, above the limit of 1.04, and most of the excess is on gradient. At 200x120, which is not
+the target's size, the mean is 1.0596 (``make rd-check RD_ARGS="--size 200x120 --hold-out"``).
 
 The variants below were measured with the same target. Pre-selection blocks and cost jobs are per CTU,
-averaged over the clips at 256x144, where the bottom CTU row is partial. The first row is the decision of
-the previous release, and the row in bold is the current decision.
+averaged over the clips at 256x144, where the bottom CTU row is partial. The row in bold is the current
+decision. The requirements allow at most 2 kept candidates at 16x16 and 32x32 and chroma costed for the
+chosen mode only, and the last column names the rule that a variant breaks. Every variant that reaches
+1.04 keeps 3 candidates at 32x32 and costs the chroma of every 32x32 candidate.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 10 10 14 13 13
+   :widths: 34 9 9 10 9 9 20
 
    * - Variant
      - Mean ratio
@@ -260,72 +263,105 @@ the previous release, and the row in bold is the current decision.
      - SATD blocks
      - Luma jobs
      - Chroma jobs
-   * - ``keep32=2,children16=1,children32=1`` (previous release)
+     - Outside the requirements
+   * - ``children16=1,children32=1`` (previous release)
      - 1.0884
      - 1.0811
      - 254.7
      - 52.00
      - 18.80
-   * - ``children16=2,children32=2``
-     - 1.0713
      -
-     - 278.2
+   * - **children16=2,children32=2**
+     - **1.0713**
+     - **1.0596**
+     - **278.2**
+     - **52.00**
+     - **18.80**
+     -
+   * - ``children16=3``
+     - 1.0709
+     -
+     - 304.6
      - 52.00
      - 18.80
-   * - ``children16=2,children32=2,axes16=1,axes32=1``
+     -
+   * - ``angular16=1,angular32=1``
+     - 1.0715
+     -
+     - 293.8
+     - 52.00
+     - 18.80
+     -
+   * - ``children16=3,angular32=1``
+     - 1.0708
+     -
+     - 307.3
+     - 52.00
+     - 18.80
+     -
+   * - ``axes16=1,axes32=1``
      - 1.0724
      -
      - 309.2
      - 52.00
      - 18.80
-   * - ``children16=2,children32=2,axes16=1,axes32=1,rank16=1,rank32=1``
+     -
+   * - ``axes16=1,axes32=1,rank16=1,rank32=1``
      - 1.0610
      -
      - 309.2
      - 52.00
      - 23.20
-   * - ``rank8=1,rank16=1,rank32=1``
+     - chroma of every 16x16 and 32x32 candidate
+   * - ``children16=1,children32=1,rank8=1,rank16=1,rank32=1``
      - 1.0696
      -
      - 254.7
      - 52.00
      - 52.00
-   * - ``keep32=3,rank32=1``
+     - chroma of every candidate
+   * - ``children16=1,children32=1,keep32=3,rank32=1``
      - 1.0670
      -
      - 254.7
      - 52.50
      - 20.10
-   * - ``keep32=3,rank32=1,children16=2,children32=2``
+     - 3 kept at 32x32, chroma of every 32x32 candidate
+   * - ``keep32=3,rank32=1``
      - 1.0595
      -
      - 278.0
      - 52.67
      - 20.27
-   * - **keep32=3,rank32=1,children16=2,children32=2,axes32=1**
-     - **1.0383**
-     - **1.0450**
-     - **283.4**
-     - **52.80**
-     - **20.40**
+     - 3 kept at 32x32, chroma of every 32x32 candidate
+   * - ``keep32=3,rank32=1,axes32=1``
+     - 1.0383
+     - 1.0450
+     - 283.4
+     - 52.80
+     - 20.40
+     - 3 kept at 32x32, chroma of every 32x32 candidate
    * - the same with ``axes16=1``
      - 1.0375
      - 1.0444
      - 309.0
      - 52.80
      - 20.40
+     - 3 kept at 32x32, chroma of every 32x32 candidate
    * - the same with ``rank16=1``
      - 1.0351
      - 1.0416
      - 283.4
      - 52.80
      - 24.00
+     - 3 kept at 32x32, chroma of every 16x16 and 32x32 candidate
    * - the same with ``keep16=3,rank16=1``
      - 1.0328
      - 1.0390
      - 283.4
      - 55.59
      - 26.79
+     - 3 kept at 16x16 and 32x32, chroma of every 16x16 and 32x32 candidate
 
 Unit testbenches
 ----------------
@@ -551,14 +587,14 @@ whether a test has landed.
        span from the start of decision of a slice's first CTU to the commit of its last, over the CTU
        count, printed beside the whole slice from push to record. The limit is 5,200 for each clip and QP.
        Replay and chain stall counters are not built.
-     - landed, fails: the worst figure is 10,374 (noise, QP 22)
+     - landed, fails: the worst figure is 10,077 (noise, QP 22)
    * - ``top_cycles_inter``
      - Cycles per CTU on inter content with two candidates on every CU, with the pre-selection counter and
        a stall counter for each buffer port.
      - planned
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04.
-     - landed, passes on the model with a mean ratio of 1.0383
+     - landed, fails: the mean ratio on the model is 1.0713, above the limit
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
      - landed, passes

@@ -80,7 +80,7 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make elab` | Yosys `read_slang` of `gve_top`, fails on latches, combinational loops, undriven or multiply driven nets |
 | `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests and the mutants of the units that have their own testbench |
 | `make test-<name>` | one test, for example `make test-top_full_decision` |
-| `make rd-check` | the rate-distortion target on the reference model, outside `make test` |
+| `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants or a hold-out size |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
 | `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
 
@@ -100,7 +100,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
-| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | 1.088, missed (worst gradient at QP 37, 1.476) | `make rd-check` |
+| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | 1.0713, missed (worst gradient at QP 37, 1.248), per clip and QP in the verification plan | `make rd-check` |
 | SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, earlier release, see below | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 70,258 um2, 489,394 cells, 60,088 flip-flops, earlier release | `make synth` |
 
@@ -122,12 +122,13 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   chroma cost and `gve_nbr` holds every reference fetch while a commit is queued. A 16x16 regeneration
   adds about 600 cycles, and a 32x32 cost-only job holds the pipe for about 200. `gve_rate` takes about 37
   cycles from the last levels of an 8x8 block to its rate, and its luma replay about 65 cycles per record.
-- The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.088). The
-  format specification ranks a CU's candidates by luma cost alone and offers 16x16 and 32x32 CUs only
-  planar, DC and the children's best modes. A model experiment (not committed) reached 1.033 by ranking
-  16x16 and 32x32 candidates by luma plus chroma cost, taking the children's two best modes, adding modes
-  10 and 26 at 32x32 and keeping three candidates at both sizes, at a cost of about 700 pre-selection
-  cycles and 1,800 transform cycles per CTU.
+- The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.0713, worst
+  gradient at QP 37 with 1.248). The decision keeps 2 candidates at 16x16 and 32x32, offers each of them
+  planar, DC and the two best modes of each child, ranks candidates by luma cost alone and costs chroma
+  for the luma winner only, as the requirements ask. The variants that reach 1.04 in the verification
+  plan, section Rate-distortion check, all keep 3 candidates at 32x32 and cost the chroma of every 32x32
+  candidate, which the requirements do not allow. Within them, the best variant measured is the current
+  decision (each child's three modes at 16x16 gives 1.0709 for 26 more SATD blocks per CTU).
 - On an 8x8 picture the packer writes 4-beat recon bursts that span four picture rows, against the
   interface specification's one or two bursts per CTU row segment. The bytes are right
   (`make test-top_full_decision` fails only on this).
