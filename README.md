@@ -123,12 +123,12 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   adds about 600 cycles, and a 32x32 cost-only job holds the pipe for about 200. `gve_rate` takes about 37
   cycles from the last levels of an 8x8 block to its rate, and its luma replay about 65 cycles per record.
 - The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.0713, worst
-  gradient at QP 37 with 1.248). The decision keeps 2 candidates at 16x16 and 32x32, offers each of them
+  gradient at QP 37 with 1.248). The decision keeps 2 candidates at 16x16 and 32x32, offers these CUs
   planar, DC and the two best modes of each child, ranks candidates by luma cost alone and costs chroma
   for the luma winner only, as the requirements ask. The variants that reach 1.04 in the verification
   plan, section Rate-distortion check, all keep 3 candidates at 32x32 and cost the chroma of every 32x32
-  candidate, which the requirements do not allow. Within them, the best variant measured is the current
-  decision (each child's three modes at 16x16 gives 1.0709 for 26 more SATD blocks per CTU).
+  candidate, which the requirements do not allow. Within the requirements, taking each 8x8 child's three modes at
+  16x16 gives 1.0709, too small a gain for 26 more SATD blocks per CTU and a longer 16x16 list.
 - On an 8x8 picture the packer writes 4-beat recon bursts that span four picture rows, against the
   interface specification's one or two bursts per CTU row segment. The bytes are right
   (`make test-top_full_decision` fails only on this).
