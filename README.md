@@ -127,8 +127,8 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   planar, DC and the two best modes of each child, ranks candidates by luma cost alone and costs chroma
   for the luma winner only, as the requirements ask. The variants that reach 1.04 in the verification
   plan, section Rate-distortion check, all keep 3 candidates at 32x32 and cost the chroma of every 32x32
-  candidate, which the requirements do not allow. Within the requirements, taking each 8x8 child's three modes at
-  16x16 gives 1.0709, too small a gain for 26 more SATD blocks per CTU and a longer 16x16 list.
+  candidate, which the requirements do not allow. Within the requirements, taking each 8x8 child's three
+  modes at 16x16 gives 1.0709, too small a gain for 26 more SATD blocks per CTU and a longer 16x16 list.
 - On an 8x8 picture the packer writes 4-beat recon bursts that span four picture rows, against the
   interface specification's one or two bursts per CTU row segment. The bytes are right
   (`make test-top_full_decision` fails only on this).
