@@ -587,7 +587,7 @@ whether a test has landed.
        span from the start of decision of a slice's first CTU to the commit of its last, over the CTU
        count, printed beside the whole slice from push to record. The limit is 5,200 for each clip and QP.
        Replay and chain stall counters are not built.
-     - landed, fails: the worst figure is 10,077 (noise, QP 22)
+     - landed, fails: the worst figure is 10,075 (noise, QP 22)
    * - ``top_cycles_inter``
      - Cycles per CTU on inter content with two candidates on every CU, with the pre-selection counter and
        a stall counter for each buffer port.

@@ -91,8 +91,8 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,077 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,150 to 4,935, gradient 5,426 to 5,238, noise 10,077 to 6,664, scroll 4,951 to 4,709 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, whole slice, same runs | none | testsrc2 5,226 to 5,011, gradient 5,508 to 5,315, noise 10,194 to 6,754, scroll 5,019 to 4,777 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,075 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,116 to 4,885, gradient 5,436 to 5,152, noise 10,075 to 6,667, scroll 4,956 to 4,715 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, whole slice, same runs | none | testsrc2 5,203 to 4,972, gradient 5,529 to 5,237, noise 10,203 to 6,767, scroll 5,024 to 4,783 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
@@ -115,13 +115,14 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 
 ## Known issues
 
-- The cycle target is missed. On noise the decision takes 6,664 to 10,077 cycles per CTU and on gradient
-  5,238 to 5,426, while testsrc2 and scroll stay within 5,200 (`make test-top_cycles_qp_sweep`). Each 8x8
-  CU takes about 300 cycles: about 175 from the issue of a luma candidate to its cost, the three costs
-  about 50 cycles apart, then about 88 cycles for the chroma job, because the CU's commit waits for the
-  chroma cost and `gve_nbr` holds every reference fetch while a commit is queued. A 16x16 regeneration
-  adds about 600 cycles, and a 32x32 cost-only job holds the pipe for about 200. `gve_rate` takes about 37
-  cycles from the last levels of an 8x8 block to its rate, and its luma replay about 65 cycles per record.
+- The cycle target is missed. On noise the decision takes 6,667 to 10,075 cycles per CTU and on gradient
+  at QP 22 and 27 5,436 and 5,240, while the other runs stay within 5,200 (`make
+  test-top_cycles_qp_sweep`). Each 8x8 CU takes about 300 cycles: about 175 from the issue of a luma
+  candidate to its cost, the three costs about 50 cycles apart, then about 88 cycles for the chroma job,
+  because the CU's commit waits for the chroma cost and `gve_nbr` holds every reference fetch while a
+  commit is queued. A 16x16 regeneration adds about 600 cycles, and a 32x32 cost-only job holds the pipe
+  for about 200. `gve_rate` takes about 37 cycles from the last levels of an 8x8 block to its rate, and
+  its luma replay about 65 cycles per record.
 - The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.0713, worst
   gradient at QP 37 with 1.248). The decision keeps 2 candidates at 16x16 and 32x32, offers these CUs
   planar, DC and the two best modes of each child, ranks candidates by luma cost alone and costs chroma
