@@ -115,14 +115,14 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 
 ## Known issues
 
-- The cycle target is missed. On noise the decision takes 6,667 to 10,075 cycles per CTU and on gradient
-  at QP 22 and 27 5,436 and 5,240, while the other runs stay within 5,200 (`make
-  test-top_cycles_qp_sweep`). Each 8x8 CU takes about 300 cycles: about 175 from the issue of a luma
-  candidate to its cost, the three costs about 50 cycles apart, then about 88 cycles for the chroma job,
-  because the CU's commit waits for the chroma cost and `gve_nbr` holds every reference fetch while a
-  commit is queued. A 16x16 regeneration adds about 600 cycles, and a 32x32 cost-only job holds the pipe
-  for about 200. `gve_rate` takes about 37 cycles from the last levels of an 8x8 block to its rate, and
-  its luma replay about 65 cycles per record.
+- The cycle target is missed (`make test-top_cycles_qp_sweep`). On noise the decision takes 6,667 to
+  10,075 cycles per CTU and on gradient 5,436 and 5,240 at QP 22 and 27, while the other runs stay within
+  5,200. Each 8x8 CU takes about 300 cycles: about 175 from the issue of a luma candidate to its cost, the
+  three costs about 50 cycles apart, then about 88 cycles for the chroma job, because the CU's commit
+  waits for the chroma cost and `gve_nbr` holds every reference fetch while a commit is queued. A 16x16
+  regeneration adds about 600 cycles, and a 32x32 cost-only job holds the pipe for about 200. `gve_rate`
+  takes about 37 cycles from the last levels of an 8x8 block to its rate, and its luma replay about 65
+  cycles per record.
 - The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.0713, worst
   gradient at QP 37 with 1.248). The decision keeps 2 candidates at 16x16 and 32x32, offers these CUs
   planar, DC and the two best modes of each child, ranks candidates by luma cost alone and costs chroma
