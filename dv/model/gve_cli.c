@@ -11,7 +11,8 @@ static void usage(void) {
           "usage: gve_model encode -i in.yuv -w W -h H -q QP [-t I|P] [--first N --count N]\n"
           "                        [--slice-ctus N] [--mode restricted|full|exhaustive] [--tag N]\n"
           "                        [--me none|zero|search] [--me-count N] [--ref prev.yuv]\n"
-          "                        [--trace decisions.txt]\n"
+          "                        [--trace decisions.txt] [--variant keep16=3,rank32=1,...]\n"
+          "                        [--stats 0|1]\n"
           "                        -o out.bin [-r recon.yuv]\n"
           "       gve_model decode -i out.bin -w W -h H -o recon.yuv [--ref prev.yuv]\n");
 }
@@ -80,6 +81,7 @@ static int encode(int argc, char **argv) {
   int search = 0;
   int me_count = GVE_MAX_INTER_CAND;
   gve_cand_table table;
+  int stats = 0;
   gve_enc_options opt;
   uint8_t *yuv;
   size_t yuv_size;
@@ -128,6 +130,13 @@ static int encode(int argc, char **argv) {
       trace_path = value;
     } else if (!strcmp(arg, "--tag")) {
       tag = atoi(value);
+    } else if (!strcmp(arg, "--variant")) {
+      if (gve_variant_parse(&opt.variant, value)) {
+        fprintf(stderr, "gve_model: bad variant %s\n", value);
+        return 2;
+      }
+    } else if (!strcmp(arg, "--stats")) {
+      stats = atoi(value);
     } else if (!strcmp(arg, "--me")) {
       search = !strcmp(value, "search");
       opt.cands = !strcmp(value, "zero") ? zero_candidate : NULL;
@@ -229,6 +238,12 @@ static int encode(int argc, char **argv) {
              (long long)out.cu_sizes[0], (long long)out.cu_sizes[1], (long long)out.cu_sizes[2],
              (long long)out.inter_cus, out.range_min, out.range_max, (long long)out.ssd,
              (long long)gve_slice_cost(qp, out.ssd, out.length));
+      if (stats) {
+        printf("decision: presel blocks %lld, luma jobs %lld/%lld/%lld, chroma jobs %lld/%lld/%lld (8/16/32)\n",
+               (long long)out.presel_blocks, (long long)out.luma_jobs[0], (long long)out.luma_jobs[1],
+               (long long)out.luma_jobs[2], (long long)out.chroma_jobs[0], (long long)out.chroma_jobs[1],
+               (long long)out.chroma_jobs[2]);
+      }
       if (out.cost_violations || out.bank_mismatches || out.range_min < 256 || out.range_max > 510) {
         fprintf(stderr, "gve_model: invariant broken (%lld cost, %lld bank)\n", (long long)out.cost_violations,
                 (long long)out.bank_mismatches);

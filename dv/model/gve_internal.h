@@ -35,6 +35,9 @@ struct gve_encoder {
   int64_t inter_cus;
   int64_t inter_sizes[3];
   int64_t decision_cost;
+  int64_t presel_blocks;
+  int64_t luma_jobs[3];
+  int64_t chroma_jobs[3];
 };
 
 typedef struct gve_encoder gve_encoder;

@@ -294,7 +294,9 @@ module tb_gve_intra_presel;
       add_mode(cu, 0);
       add_mode(cu, 1);
       for (int child = 0; child < 4; child++) begin
-        add_mode(cu, (cu < 20) ? keep_mode[(cu-16)*4+child][0] : keep_mode[16+child][0]);
+        for (int k = 0; k < 2; k++) begin
+          add_mode(cu, (cu < 20) ? keep_mode[(cu-16)*4+child][k] : keep_mode[16+child][k]);
+        end
       end
       rank(cu);
     end
@@ -669,7 +671,7 @@ module tb_gve_intra_presel;
 
     $display("presel: %0d mode results and %0d CTUs checked, %0d errors", checked_results,
              checked_ctus, errors);
-    $display("presel: cycles per CTU without stalls %0.1f (budget 2880)", fast_mean);
+    $display("presel: cycles per CTU without stalls %0.1f (budget 3520)", fast_mean);
     if (errors == 0 && checked_ctus > 0) $display("PASS presel");
     else $display("FAIL presel");
     $finish;

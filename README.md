@@ -80,7 +80,7 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make elab` | Yosys `read_slang` of `gve_top`, fails on latches, combinational loops, undriven or multiply driven nets |
 | `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests and the mutants of the units that have their own testbench |
 | `make test-<name>` | one test, for example `make test-top_full_decision` |
-| `make rd-check` | the rate-distortion target on the reference model, outside `make test` |
+| `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants or a hold-out size |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
 | `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
 
@@ -91,9 +91,9 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,077 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,150 to 4,935, gradient 5,426 to 5,238, noise 10,077 to 6,664, scroll 4,951 to 4,709 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, whole slice, same runs | none | testsrc2 5,226 to 5,011, gradient 5,508 to 5,315, noise 10,194 to 6,754, scroll 5,019 to 4,777 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
+| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,075 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,116 to 4,885, gradient 5,436 to 5,152, noise 10,075 to 6,667, scroll 4,956 to 4,715 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, whole slice, same runs | none | testsrc2 5,203 to 4,972, gradient 5,529 to 5,237, noise 10,203 to 6,767, scroll 5,024 to 4,783 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,334 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
@@ -101,7 +101,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
-| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | 1.088, missed (worst gradient at QP 37, 1.476) | `make rd-check` |
+| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | 1.0713, missed (worst gradient at QP 37, 1.248), per clip and QP in the verification plan | `make rd-check` |
 | SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, earlier release, see below | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 70,258 um2, 489,394 cells, 60,088 flip-flops, earlier release | `make synth` |
 
@@ -116,30 +116,33 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 
 ## Known issues
 
-- The cycle target is missed. On noise the decision takes 6,664 to 10,077 cycles per CTU and on gradient
-  5,238 to 5,426, while testsrc2 and scroll stay within 5,200 (`make test-top_cycles_qp_sweep`). Each 8x8
-  CU takes about 300 cycles: about 175 from the issue of a luma candidate to its cost, the three costs
-  about 50 cycles apart, then about 88 cycles for the chroma job, because the CU's commit waits for the
-  chroma cost and `gve_nbr` holds every reference fetch while a commit is queued. A 16x16 regeneration
-  adds about 600 cycles, and a 32x32 cost-only job holds the pipe for about 200. `gve_rate` takes about 37
-  cycles from the last levels of an 8x8 block to its rate, and its luma replay about 65 cycles per record.
-- The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.088). The
-  format specification ranks a CU's candidates by luma cost alone and offers 16x16 and 32x32 CUs only
-  planar, DC and the children's best modes. A model experiment (not committed) reached 1.033 by ranking
-  16x16 and 32x32 candidates by luma plus chroma cost, taking the children's two best modes, adding modes
-  10 and 26 at 32x32 and keeping three candidates at both sizes, at a cost of about 700 pre-selection
-  cycles and 1,800 transform cycles per CTU.
+- The cycle target is missed (`make test-top_cycles_qp_sweep`). On noise the decision takes 6,667 to
+  10,075 cycles per CTU and on gradient 5,436 and 5,240 at QP 22 and 27, while the other runs stay within
+  5,200. Each 8x8 CU takes about 300 cycles: about 175 from the issue of a luma candidate to its cost, the
+  three costs about 50 cycles apart, then about 88 cycles for the chroma job, because the CU's commit
+  waits for the chroma cost and `gve_nbr` holds every reference fetch while a commit is queued. A 16x16
+  regeneration adds about 600 cycles, and a 32x32 cost-only job holds the pipe for about 200. `gve_rate`
+  takes about 37 cycles from the last levels of an 8x8 block to its rate, and its luma replay about 65
+  cycles per record.
+- The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.0713, worst
+  gradient at QP 37 with 1.248). The decision keeps 2 candidates at 16x16 and 32x32, offers these CUs
+  planar, DC and the two best modes of each child, ranks candidates by luma cost alone and costs chroma
+  for the luma winner only, as the requirements ask. The variants that reach 1.04 in the verification
+  plan, section Rate-distortion check, all keep 3 candidates at 32x32 and cost the chroma of every 32x32
+  candidate, which the requirements do not allow. Within the requirements, taking each 8x8 child's three
+  modes at 16x16 gives 1.0709, too small a gain for 26 more SATD blocks per CTU and a longer 16x16 list.
 - Inter candidates are not built, so `gve_dec` costs intra candidates only. `gve_dec` has no port for a
   CU's candidate count and motion vectors from `gve_fetch`. P jobs with candidate packets are not tested
   and may stall, because `gve_fetch` frees candidate blocks by following inter jobs.
-- Area. The pre-selection core holds about 6,600 flip-flops (two reference lines with smoothed copies,
-  64 SATD accumulators, two `presel_t` registers), and `make synth SYN_TOP=gve_intra` gives 13,701
-  flip-flops and 30,027 um2 for the intra unit. The smoothed line that each prediction core keeps added
-  about 2,100 flip-flops. Storage beyond the microarchitecture's list was found, and not yet removed, in
-  `gve_dec` (level slots of 5,208 bits against 3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops),
-  `gve_inv` (a second 16x16 level store of 3,072 bits), `gve_xfm` (3,840 bits of scan buffers against 3
-  Kbit), `gve_nbr` (2,048 bits of column copies also held in the recon plane) and `gve_fetch` (three
-  1,280-bit prefetch rings on the source read ports).
+- Area. The pre-selection core holds 7,206 flip-flops and 15,020 um2 of cells (`make synth
+  SYN_TOP=gve_intra_presel`; two reference lines with smoothed copies, 64 SATD accumulators, two
+  `presel_t` registers), and `make synth SYN_TOP=gve_intra` gives 13,701 flip-flops and 30,027 um2 for the
+  intra unit. The smoothed line that each prediction core keeps added about 2,100 flip-flops. Storage
+  beyond the microarchitecture's list was found, and not yet removed, in `gve_dec` (level slots of 5,208
+  bits against 3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops), `gve_inv` (a second 16x16
+  level store of 3,072 bits), `gve_xfm` (3,840 bits of scan buffers against 3 Kbit), `gve_nbr` (2,048 bits
+  of column copies also held in the recon plane) and `gve_fetch` (three 1,280-bit prefetch rings on the
+  source read ports).
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
   about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 64.02 and
   191.93 cycles, and `gve_inv` loses cycles when its recon output stalls.
