@@ -99,10 +99,13 @@ def report(variant, frame_type, results, cases, size):
     luma = counts[1:4]
     chroma = counts[4:7]
     transform = sum(n * c for n, c in zip(luma, LUMA_CYCLES)) + sum(n * c for n, c in zip(chroma, CHROMA_CYCLES))
-    print(f"rd-check: per CTU, {counts[0] / ctus:.1f} pre-selection 8x8 SATD blocks "
-          f"({8 * counts[0] / ctus:.0f} core cycles), "
-          f"{sum(luma) / ctus:.2f} luma and {sum(chroma) / ctus:.2f} chroma cost jobs, "
-          f"{transform / ctus:.0f} forward transform cycles without regeneration")
+    if frame_type == "I":
+        print(f"rd-check: per CTU, {counts[0] / ctus:.1f} pre-selection 8x8 SATD blocks "
+              f"({8 * counts[0] / ctus:.0f} core cycles), "
+              f"{sum(luma) / ctus:.2f} luma and {sum(chroma) / ctus:.2f} chroma cost jobs, "
+              f"{transform / ctus:.0f} forward transform cycles without regeneration")
+    else:
+        print("rd-check: no job counts per CTU, because the counts of a P encode include its intra frame")
     print(f"rd-check: {frame_type} frames: mean ratio {mean:.4f} over {len(ratios)} clip and QP pairs at {size[0]}x{size[1]}, "
           f"worst {max(ratios):.4f}, limit {LIMIT}")
     return mean

@@ -101,7 +101,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
-| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | 1.0713, missed (worst gradient at QP 37, 1.248), per clip and QP in the verification plan | `make rd-check` |
+| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | I frames 1.0713, missed (worst gradient at QP 37, 1.248); P frames with the model's motion search 1.0763, missed (worst gradient at QP 32, 1.260); per clip and QP in the verification plan | `make rd-check` |
 | SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, earlier release, see below | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 70,258 um2, 489,394 cells, 60,088 flip-flops, earlier release | `make synth` |
 
