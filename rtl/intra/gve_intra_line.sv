@@ -46,13 +46,6 @@ module gve_intra_line
     ST_FETCH
   } state_e;
 
-  // CU whose references the line holds
-  typedef struct packed {
-    ctu_tag_t          ctu;
-    cu_size_e          size;
-    logic [ZIDX_W-1:0] zidx;
-  } line_key_t;
-
   state_e state_r;
   state_e state_nxt;
   logic hand_r;
@@ -61,7 +54,6 @@ module gve_intra_line
   logic cr_pending_nxt;
   logic kept_r;
   logic kept_nxt;
-  line_key_t key_r;
   logic [CHUNK_W-1:0] walk_r;
   logic [CHUNK_W-1:0] walk_nxt;
   pix_t carry_r;
@@ -91,7 +83,6 @@ module gve_intra_line
   pix_t left_first_r;
   pix_t top_first_r;
 
-  line_key_t job_key;
   logic job_reuse;
   logic job_fetch;
   logic [3:0] job_side_beats;
@@ -125,11 +116,9 @@ module gve_intra_line
 
   // Decide what the job at the head needs
   always_comb begin
-    job_key.ctu = i_job.ctu;
-    job_key.size = i_job.size;
-    job_key.zidx = i_job.zidx;
     job_side_beats = i_job.chroma ? 4'd1 << i_job.size : 4'd2 << i_job.size;
-    job_reuse = i_job.intra && !i_job.chroma && kept_r && (job_key == key_r);
+    job_reuse = i_job.intra && !i_job.chroma && kept_r && (i_job.ctu == req_r.ctu)
+        && (i_job.size == req_r.size) && (i_job.zidx == req_r.zidx);
     job_fetch = i_job.intra && !job_reuse;
 
     // Ask early only when the whole reply fits in the queues in front of the
@@ -269,7 +258,7 @@ module gve_intra_line
       ST_IDLE: begin
         if (!hand_r && i_job_valid && !i_job.intra) begin
           o_job_pop = 1'b1;
-          if (i_job.ctu != key_r.ctu) begin
+          if (i_job.ctu != req_r.ctu) begin
             kept_nxt = 1'b0;
           end
         end else if (job_take && job_reuse) begin
@@ -352,7 +341,6 @@ module gve_intra_line
       req_r.size <= i_job.size;
       req_r.zidx <= i_job.zidx;
       req_r.comp <= !i_job.chroma ? COMP_Y : cr_pending_r ? COMP_CR : COMP_CB;
-      key_r <= job_key;
       line_log2_size_r <= 3'(i_job.size) + (i_job.chroma ? 3'd2 : 3'd3);
       side_beats_r <= job_side_beats;
       luma_line_r <= !i_job.chroma;
