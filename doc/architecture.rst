@@ -218,6 +218,13 @@ the plain or the smoothed copy, as its mode requires, and the next block enters 
 row of the previous one, so the 8x8 candidates of a CU follow one another at 8 cycles each. A job of another
 CTU drops the kept line, and every fetch replaces it.
 
+The predictor has three stages. The first computes the angular steps of a beat, the second projects them
+onto the line and reads the samples, and the third weights them into the output register. The stages move
+together whenever that register is free, so a stalled consumer holds the pipeline instead of filling a
+queue. The line is free for the next fetch as soon as the second stage has read the samples of a block's
+last beat. Apart from the line, a core holds its job queue, the skid buffer of the reference beats, the
+predictor's stage registers and the output register.
+
 The request for the next block goes out while the current block is still being predicted, provided that
 the whole reply fits in the 6 beats held by the neighbor store's output queue and the core's skid buffer.
 That covers 8x8 luma and chroma blocks up to 8x8. A larger reply is requested only once the line is free,
