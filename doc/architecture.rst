@@ -547,7 +547,8 @@ units (measured by ``make test-unit_xfm`` and ``make test-unit_inv``).
   starts on the next cycle without a bank conflict, and reaches those rows only after their writes are
   over.
 
-The quantizer's level block holds the levels of one 16x16 block and one more 8x8 quarter. The second pass of
+The quantizer's level block holds the levels of one 16x16 block or of four smaller blocks, one in each 8x8
+quarter. A smaller block therefore waits for its quarter while a 16x16 block is being sent. The second pass of
 a 16x16 or 32x32 block in ``gve_xfm`` may start while the levels of the previous block are still being sent,
 which the scan does from the last coefficient group down. To make room in that order, the second pass reads
 the columns from the last one down and computes outputs 8 to 15 of each column before outputs 0 to 7. Each

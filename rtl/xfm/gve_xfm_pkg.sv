@@ -31,9 +31,9 @@ package gve_xfm_pkg;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned HEAD_ROWS = 4;
 
-  // Level buffers: five 8x8 quarters. Quarters 0 to 3 also form the 16x16
-  // buffer, which goes by the name of quarter 0.
-  localparam int unsigned LEVEL_BUFFERS = 5;
+  // Level buffers: four 8x8 quarters, which together also form the 16x16
+  // buffer under the name of quarter 0
+  localparam int unsigned LEVEL_BUFFERS = 4;
   localparam int unsigned LARGE_QUARTERS = 4;
 
   typedef logic [LANES-1:0][RES_W-1:0] res_beat_t;
