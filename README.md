@@ -93,7 +93,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | --- | --- | --- | --- |
 | Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,077 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,150 to 4,935, gradient 5,426 to 5,238, noise 10,077 to 6,664, scroll 4,951 to 4,709 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, whole slice, same runs | none | testsrc2 5,226 to 5,011, gradient 5,508 to 5,315, noise 10,194 to 6,754, scroll 5,019 to 4,777 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,290 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
@@ -134,16 +134,21 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 - Inter candidates are not built, so `gve_dec` costs intra candidates only. `gve_dec` has no port for a
   CU's candidate count and motion vectors from `gve_fetch`. P jobs with candidate packets are not tested
   and may stall, because `gve_fetch` frees candidate blocks by following inter jobs.
-- Area. The pre-selection core holds about 6,600 flip-flops (two reference lines with smoothed copies,
-  64 SATD accumulators, two `presel_t` registers), and `make synth SYN_TOP=gve_intra` gives 13,701
-  flip-flops and 30,027 um2 for the intra unit. The smoothed line that each prediction core keeps added
-  about 2,100 flip-flops. Storage beyond the microarchitecture's list was found, and not yet removed, in
-  `gve_dec` (level slots of 5,208 bits against 3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops),
-  `gve_inv` (a second 16x16 level store of 3,072 bits), `gve_xfm` (3,840 bits of scan buffers against 3
-  Kbit), `gve_nbr` (2,048 bits of column copies also held in the recon plane) and `gve_fetch` (three
-  1,280-bit prefetch rings on the source read ports).
+- Area. `make synth SYN_TOP=gve_intra` gives 13,533 flip-flops and 30,718 um2 for the intra unit.
+  `make synth-flops` puts 7,221 of the flip-flops in the pre-selection core (two reference lines with
+  smoothed copies, 64 SATD accumulators, two `presel_t` registers), and 2,311 in the reference line,
+  smoothed copy and availability bits of each prediction core. The unit misses timing by up to 961 ps on the
+  DC value of pre-selection line 0 (`make synth-timing SYN_TOP=gve_intra`). The quantizer's level block of
+  `gve_xfm` now holds four 8x8 quarters (3,072 bits), which has not been synthesized yet. Storage beyond the
+  microarchitecture's list was found, and not yet removed, in `gve_dec` (level slots of 5,208 bits against 3
+  Kbit, 2,560 bits of syntax FIFO side words in flip-flops), `gve_inv` (a second 16x16 level store of 3,072
+  bits), `gve_nbr` (2,048 bits of column copies also held in the recon plane) and `gve_fetch` (three
+  1,280-bit prefetch rings on the source read ports). The first pass of `gve_inv` reads whole level columns,
+  and columns 0 to 3 are complete only with group 0, the last one the scan sends. Removing the store would
+  need `gve_inv` to read its columns from the quantizer's level block, which changes the ports of `gve_xfm`,
+  `gve_inv` and `gve_top` and holds that block until the inverse has read it.
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
-  about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 64.02 and
+  about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 64.00 and
   191.93 cycles, and `gve_inv` loses cycles when its recon output stalls.
 - A prediction core sends a reference request while its line is still in use only if the whole reply fits
   in the neighbor store's output queue and the core's skid buffer (6 beats). The references of 16x16 and
