@@ -139,14 +139,14 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   smoothed copies, 64 SATD accumulators, two `presel_t` registers), and 2,311 in the reference line,
   smoothed copy and availability bits of each prediction core. The unit misses timing by up to 961 ps on the
   DC value of pre-selection line 0 (`make synth-timing SYN_TOP=gve_intra`). The quantizer's level block of
-  `gve_xfm` now holds four 8x8 quarters (3,072 bits), which has not been synthesized yet. Storage beyond the
-  microarchitecture's list was found, and not yet removed, in `gve_dec` (level slots of 5,208 bits against 3
-  Kbit, 2,560 bits of syntax FIFO side words in flip-flops), `gve_inv` (a second 16x16 level store of 3,072
-  bits), `gve_nbr` (2,048 bits of column copies also held in the recon plane) and `gve_fetch` (three
-  1,280-bit prefetch rings on the source read ports). The first pass of `gve_inv` reads whole level columns,
-  and columns 0 to 3 are complete only with group 0, the last one the scan sends. Removing the store would
-  need `gve_inv` to read its columns from the quantizer's level block, which changes the ports of `gve_xfm`,
-  `gve_inv` and `gve_top` and holds that block until the inverse has read it.
+  `gve_xfm` now holds four 8x8 quarters (3,072 flip-flops in `make synth SYN_TOP=gve_xfm`). Storage beyond
+  the microarchitecture's list was found, and not yet removed, in `gve_dec` (level slots of 5,208 bits
+  against 3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops), `gve_inv` (a second 16x16 level store
+  of 3,072 bits), `gve_nbr` (2,048 bits of column copies also held in the recon plane) and `gve_fetch`
+  (three 1,280-bit prefetch rings on the source read ports). The first pass of `gve_inv` reads whole level
+  columns, and columns 0 to 3 are complete only with group 0, the last one the scan sends. Removing the
+  store would need `gve_inv` to read its columns from the quantizer's level block, which changes the ports
+  of `gve_xfm`, `gve_inv` and `gve_top` and holds that block until the inverse has read it.
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
   about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 64.00 and
   191.93 cycles, and `gve_inv` loses cycles when its recon output stalls.
