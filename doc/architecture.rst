@@ -218,6 +218,13 @@ the plain or the smoothed copy, as its mode requires, and the next block enters 
 row of the previous one, so the 8x8 candidates of a CU follow one another at 8 cycles each. A job of another
 CTU drops the kept line, and every fetch replaces it.
 
+The predictor has three stages. The first computes the angular steps of a beat, the second projects them
+onto the line and reads the samples, and the third weights them into the output register. The stages move
+together whenever that register is free, so a stalled consumer holds the pipeline instead of filling a
+queue. The line is free for the next fetch as soon as the second stage has read the samples of a block's
+last beat. Apart from the line, a core holds its job queue, the skid buffer of the reference beats, the
+predictor's stage registers and the output register.
+
 The request for the next block goes out while the current block is still being predicted, provided that
 the whole reply fits in the 6 beats held by the neighbor store's output queue and the core's skid buffer.
 That covers 8x8 luma and chroma blocks up to 8x8. A larger reply is requested only once the line is free,
@@ -544,7 +551,8 @@ units (measured by ``make test-unit_xfm`` and ``make test-unit_inv``).
   starts on the next cycle without a bank conflict, and reaches those rows only after their writes are
   over.
 
-The quantizer's level block holds the levels of one 16x16 block and one more 8x8 quarter. The second pass of
+The quantizer's level block holds the levels of one 16x16 block or of four smaller blocks, one in each 8x8
+quarter. A smaller block therefore waits for its quarter while a 16x16 block is being sent. The second pass of
 a 16x16 or 32x32 block in ``gve_xfm`` may start while the levels of the previous block are still being sent,
 which the scan does from the last coefficient group down. To make room in that order, the second pass reads
 the columns from the last one down and computes outputs 8 to 15 of each column before outputs 0 to 7. Each
