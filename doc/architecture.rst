@@ -598,7 +598,72 @@ At the first beat of a packet, the parser looks up the job tag in the queue:
 * The tag names no allocated entry, or an intra job. The parser throws the whole packet away.
 
 Following a flush, a reset or a malformed packet, the parser ignores every beat until it sees one with
-``i_cand_tuser`` set.
+``i_cand_tuser`` set. A packet starts only when one of the buffer's two CTU tables is free, and a table is
+freed when ``gve_dec`` releases the CTU's source slot. Any block of the CTU still held at that point is
+returned, and a 32x32 chroma hold of the CTU ends with its chroma dropped.
+
+Candidate ports of decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gve_dec`` learns the candidates of each CU, frees their blocks and names the 32x32 luma winner through
+three ports of ``gve_fetch``. Their types are in ``gve_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Ports
+     - Type
+     - Use
+   * - ``o_cu_cand_valid``, ``o_cu_cand``, ``i_cu_cand_ready``
+     - ``cu_cand_t``
+     - One entry per record of a packet, in the order of the records: job index, CTU address, CU size,
+       first 8x8 block of the CU in z-order (``zidx``), ``COUNT``, the motion vector of each candidate
+       below ``COUNT`` (zero above it), and ``ctu_last`` on the packet's last record
+   * - ``i_cand_free_valid``, ``i_cand_free``, ``o_cand_free_ready``
+     - ``cand_free_t``
+     - Frees the luma and chroma blocks of the candidates set in ``cands`` of one CU
+   * - ``i_cand_winner_valid``, ``i_cand_winner``
+     - ``cand_winner_t``
+     - Names the luma winner of a CTU's 32x32 CU, with ``inter`` low for an intra winner. A one-cycle
+       pulse, taken in every cycle.
+
+An entry is offered once the record's last luma beat has been accepted, or with its header when
+``COUNT`` is 0, so every inter job that ``gve_dec`` pushes for it finds its luma in the buffer or a few
+cycles from it. The entry queue holds two entries, and the stream is held while it is full. ``gve_dec``
+should therefore take each entry as it comes and keep the entries of the CTU (21 at most) until it has
+decided their CUs. CUs that lie partly outside the picture have no record and no entry.
+
+``gve_dec`` sends the frees as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Blocks
+     - Free request
+   * - Losing inter candidates of a CU
+     - At the CU's decision
+   * - 8x8 inter winner
+     - After its chroma job has been pushed
+   * - 16x16 or 32x32 inter winner
+     - At the node's decision if the split wins, or after its regeneration's chroma job has been pushed
+   * - Candidates of a CU that a cancel skips
+     - At the cancel, with both bits of ``cands`` set
+
+A free takes effect once both candidate read ports have finished every job that was pushed before it or in
+the same cycle, so a free may follow the job that reads the blocks for the last time at once. A free of a
+candidate whose luma or chroma has not arrived yet drops that data as it comes, which is how the records
+of skipped CUs are dropped. A free that meets a luma or chroma section while it is being written keeps the
+blocks written so far, drops the rest of the section and returns the blocks once the section's last beat
+has passed. A free of blocks that are already free, or of a candidate at or above ``COUNT``, changes
+nothing.
+
+The read ports that feed ``gve_xfm`` and ``gve_inv`` find a candidate from the job's CTU, size, ``zidx``,
+``cand`` and ``chroma`` fields. A luma job reads N x N / 8 beats, and a chroma job reads the Cb beats and
+then the Cr beats, with ``last`` on the final beat of each. A job waits until its section has been
+written, and an intra job passes without a read. ``gve_dec`` must therefore never push an inter job for a
+candidate it has freed, or a 32x32 chroma job for a candidate it has not named.
 
 Flow control
 ------------

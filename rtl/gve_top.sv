@@ -126,6 +126,10 @@ module gve_top
   logic                                          cand_inv_valid;
   row_beat_t                                     cand_inv;
   logic                                          cand_inv_ready;
+  logic                                          cu_cand_valid;
+  cu_cand_t                                      cu_cand;
+  logic                                          cand_free_ready;
+  logic                                          unused_cand;
   logic                                          src_pre_valid;
   row_beat_t                                     src_pre;
   logic                                          src_pre_ready;
@@ -311,6 +315,14 @@ module gve_top
       .o_cand_inv_valid   (cand_inv_valid),
       .o_cand_inv         (cand_inv),
       .i_cand_inv_ready   (cand_inv_ready),
+      .o_cu_cand_valid    (cu_cand_valid),
+      .o_cu_cand          (cu_cand),
+      .i_cu_cand_ready    (1'b1),
+      .i_cand_free_valid  (1'b0),
+      .i_cand_free        ('0),
+      .o_cand_free_ready  (cand_free_ready),
+      .i_cand_winner_valid(1'b0),
+      .i_cand_winner      ('0),
       .o_src_pre_valid    (src_pre_valid),
       .o_src_pre          (src_pre),
       .i_src_pre_ready    (src_pre_ready),
@@ -327,6 +339,12 @@ module gve_top
       .o_err_stream_job   (err_stream_job),
       .o_err_stream_cause (err_stream_cause)
   );
+
+  // Drop the inter candidates until decision takes them
+  // Decision costs intra candidates only, so each CU's candidate entry is
+  // taken and dropped, and no free or 32x32 winner is named. The CTU release
+  // frees every block and ends a 32x32 chroma hold.
+  assign unused_cand = ^{cu_cand_valid, cu_cand, cand_free_ready};
 
   // Neighbour store
   gve_nbr u_nbr (

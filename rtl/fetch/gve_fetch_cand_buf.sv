@@ -77,6 +77,7 @@ module gve_fetch_cand_buf
   logic [CAND_TABLES-1:0] release_hit;
   logic [CAND_TABLES-1:0] winner_hit;
   logic [CAND_TABLES-1:0] free_hit;
+  logic [CAND_TABLES-1:0][RECORDS-1:0][CAND_MAX-1:0] drop_r;
 
   // Blocks
   logic [CAND_BLOCKS-1:0] free_map_r;
@@ -99,6 +100,15 @@ module gve_fetch_cand_buf
   logic [CHAIN_W-1:0] write_chain;
   logic [1:0] write_bank;
   logic [CAND_WORD_W-1:0] write_word;
+  logic write_drop;
+  logic drop_fire;
+  logic accept_fire;
+  logic [4:0] section_blocks_r;
+  logic cut_valid_r;
+  logic cut_table_r;
+  logic [CHAIN_W-1:0] cut_chain_r;
+  logic [4:0] cut_blocks_r;
+  logic walk_cut;
   logic written_table_r;
   logic write_done_r;
   record_idx_t write_record_r;
@@ -149,8 +159,8 @@ module gve_fetch_cand_buf
 
   assign o_table_free = !table_valid_r[alloc_ptr_r];
   assign o_table_idx = alloc_ptr_r;
-  assign o_winner_valid = winner_valid_r[write_table_r];
-  assign o_winner_inter = winner_inter_r[write_table_r];
+  assign o_winner_valid = winner_valid_r[write_table_r] || !table_valid_r[write_table_r];
+  assign o_winner_inter = winner_inter_r[write_table_r] && table_valid_r[write_table_r];
   assign o_winner_cand = winner_cand_r[write_table_r];
 
   always_ff @(posedge i_clk) begin
@@ -178,6 +188,25 @@ module gve_fetch_cand_buf
         winner_valid_r[alloc_ptr_r] <= 1'b0;
         alloc_ptr_r <= !alloc_ptr_r;
         write_table_r <= alloc_ptr_r;
+      end
+    end
+  end
+
+  // Mark the candidates of each accepted free, so that their sections still to
+  // come are dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= '0;
+    end else begin
+      if (i_free_valid && o_free_ready) begin
+        for (int table_idx = 0; table_idx < CAND_TABLES; table_idx++) begin
+          if (free_hit[table_idx]) begin
+            drop_r[table_idx][i_free_record] <= drop_r[table_idx][i_free_record] | i_free_cands;
+          end
+        end
+      end
+      if (i_packet_start) begin
+        drop_r[alloc_ptr_r] <= '0;
       end
     end
   end
@@ -215,8 +244,12 @@ module gve_fetch_cand_buf
   assign write_bank = stripe_bank(write_position);
   assign write_word = BLOCK_WORD[write_block] + CAND_WORD_W'(stripe_row(write_position));
   assign write_aligned = block_start ? class_any : (write_bank == phase_r);
-  assign o_beat_ready = write_aligned;
-  assign write_fire = i_beat_valid && write_aligned;
+  assign write_drop = !table_valid_r[i_beat.table_idx]
+      || drop_r[i_beat.table_idx][i_beat.record][i_beat.cand];
+  assign o_beat_ready = write_aligned || write_drop;
+  assign write_fire = i_beat_valid && write_aligned && !write_drop;
+  assign drop_fire = i_beat_valid && write_drop;
+  assign accept_fire = write_fire || drop_fire;
   assign write_chain = {i_beat.record, i_beat.chroma, i_beat.cand};
 
   always_ff @(posedge i_clk) begin
@@ -230,7 +263,7 @@ module gve_fetch_cand_buf
       write_record_r  <= '0;
       write_section_r <= '0;
       write_done_r    <= 1'b0;
-    end else if (write_fire) begin
+    end else if (accept_fire) begin
       written_table_r <= i_beat.table_idx;
       write_record_r  <= i_beat.record;
       write_section_r <= {i_beat.chroma, i_beat.cand};
@@ -244,6 +277,38 @@ module gve_fetch_cand_buf
       if (block_start && i_beat.index != '0) begin
         next_r[current_block_r] <= write_block;
       end
+    end
+  end
+
+  // Count the blocks of the section being written
+  // A free can cut a section that is being written. Its later beats are then
+  // dropped, and the blocks it did take are recorded for the free engine.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      section_blocks_r <= '0;
+      cut_valid_r <= 1'b0;
+    end else if (i_flush) begin
+      section_blocks_r <= '0;
+      cut_valid_r <= 1'b0;
+    end else begin
+      if (accept_fire && i_beat.index == '0) begin
+        section_blocks_r <= 5'(write_fire);
+      end else if (write_fire && block_start) begin
+        section_blocks_r <= section_blocks_r + 1'b1;
+      end
+      if (drop_fire && i_beat.section_last && i_beat.index != '0 && section_blocks_r != '0) begin
+        cut_valid_r <= 1'b1;
+      end else if (walk_cut) begin
+        cut_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drop_fire && i_beat.section_last) begin
+      cut_table_r  <= i_beat.table_idx;
+      cut_chain_r  <= write_chain;
+      cut_blocks_r <= section_blocks_r;
     end
   end
 
@@ -263,6 +328,8 @@ module gve_fetch_cand_buf
       && head_valid_r[walk_table_r][walk_chain];
   assign walk_abort = walking_r && release_hit[walk_table_r];
   assign walk_step = walking_r && chain_active_r && !walk_abort;
+  assign walk_cut = walking_r && !chain_active_r && walk_section_ready && walk_complete && cut_valid_r
+      && (cut_table_r == walk_table_r) && (cut_chain_r == walk_chain);
   assign o_free_ready = !walking_r;
 
   always_ff @(posedge i_clk) begin
@@ -299,7 +366,7 @@ module gve_fetch_cand_buf
       walk_section_r <= '0;
     end else if (walking_r && !chain_active_r) begin
       walk_block_r <= head_r[walk_table_r][walk_chain];
-      walk_left_r  <= chain_blocks(walk_record_r, walk_section_r[1]);
+      walk_left_r  <= walk_cut ? cut_blocks_r : chain_blocks(walk_record_r, walk_section_r[1]);
       if (!walk_section_ready) begin
         walk_section_r <= walk_section_r + 1'b1;
       end

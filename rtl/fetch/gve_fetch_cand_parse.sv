@@ -25,6 +25,9 @@ module gve_fetch_cand_parse
     input  logic               i_winner_valid,
     input  logic               i_winner_inter,
     input  logic               i_winner_cand,
+    output logic               o_cu_valid,
+    output cu_cand_t           o_cu,
+    input  logic               i_cu_ready,
     output logic               o_beat_valid,
     output cand_beat_t         o_beat,
     input  logic               i_beat_ready,
@@ -34,6 +37,7 @@ module gve_fetch_cand_parse
 );
 
   localparam int BEAT_DEPTH = 4;
+  localparam int CU_DEPTH = 2;
   localparam int PJOB_DEPTH = 8;
   localparam int CELL_W = 8;
 
@@ -104,6 +108,7 @@ module gve_fetch_cand_parse
 
   // Packet state
   job_idx_t packet_job_r;
+  logic [CTU_ADDR_W-1:0] packet_addr_r;
   logic packet_table_r;
   logic [RECORDS-1:0] record_mask_r;
   logic [RECORDS-1:0] record_mask;
@@ -136,6 +141,13 @@ module gve_fetch_cand_parse
   logic beat_ready;
   logic [2:0] beat_count;
   logic beat_space;
+  logic cu_push;
+  cu_cand_t cu_in;
+  mv_t [CAND_MAX-1:0] header_mv;
+  mv_t [CAND_MAX-1:0] mv_r;
+  logic [1:0] cu_count;
+  logic cu_space;
+  logic cu_ready;
   logic err_valid_r;
   job_idx_t err_job_r;
   cand_cause_e err_cause_r;
@@ -275,7 +287,7 @@ module gve_fetch_cand_parse
     end else if (!head_valid || head_job_r != match_job
         || i_cand_tdata[CAND_CTU_ADDR_LSB+:CTU_FIELD_WIDTH] != CTU_FIELD_WIDTH'(head_addr_r)) begin
       decide = DECIDE_BAD;
-    end else if (i_table_free) begin
+    end else if (i_table_free && beat_count == '0) begin
       decide = DECIDE_START;
     end
   end
@@ -369,7 +381,7 @@ module gve_fetch_cand_parse
   // Step the parser on each accepted beat
   assign head_advance = fire && (mode_r == MODE_LOOK) && (decide_r == DECIDE_START);
   assign beat_push = fire && (mode_r == MODE_PACKET) && (cause == CAUSE_NONE) && store_beat;
-  assign beat_space = (beat_count + 3'(beat_push)) < 3'(BEAT_DEPTH);
+  assign beat_space = (beat_count + 3'(beat_push)) < 3'(BEAT_DEPTH) && cu_space;
 
   always_comb begin
     mode_nxt  = mode_r;
@@ -442,6 +454,7 @@ module gve_fetch_cand_parse
       index_r  <= '0;
     end else if (head_advance) begin
       packet_job_r <= head_job_r;
+      packet_addr_r <= head_addr_r;
       packet_table_r <= i_table_idx;
       record_mask_r <= record_mask;
       record_r <= '0;
@@ -455,6 +468,7 @@ module gve_fetch_cand_parse
       case (part_r)
         PART_HEADER: begin
           count_r <= header_count;
+          mv_r    <= header_mv;
           size_r  <= cu_size_e'(i_cand_tdata[CAND_SIZE_LSB+:2]);
           cand_r  <= 1'b0;
           index_r <= '0;
@@ -491,6 +505,50 @@ module gve_fetch_cand_parse
       endcase
     end
   end
+
+  // Offer each record's candidates to decision once its luma is in
+  // A record without candidates goes at its header. The 32x32 record thus
+  // reaches decision before its chroma hold.
+  always_comb begin
+    for (int candidate = 0; candidate < CAND_MAX; candidate++) begin
+      header_mv[candidate].x = i_cand_tdata[CAND_MV0_X_LSB+2*candidate*CAND_MV_WIDTH+:MV_W];
+      header_mv[candidate].y = i_cand_tdata[CAND_MV0_Y_LSB+2*candidate*CAND_MV_WIDTH+:MV_W];
+      if (header_count <= 2'(candidate)) begin
+        header_mv[candidate] = '0;
+      end
+    end
+  end
+
+  assign cu_push = fire && (mode_r == MODE_PACKET) && (cause == CAUSE_NONE)
+      && (((part_r == PART_HEADER) && (header_count == 2'd0))
+      || ((part_r == PART_LUMA) && (index_r == luma_last) && (cand_r == count_r[1])));
+  assign cu_space = ({1'b0, cu_count} + 3'(cu_push)) < 3'(CU_DEPTH);
+
+  always_comb begin
+    cu_in.job = packet_job_r;
+    cu_in.addr = packet_addr_r;
+    cu_in.size = expected.size;
+    cu_in.zidx = {expected.y[1], expected.x[1], expected.y[0], expected.x[0]};
+    cu_in.count = (part_r == PART_HEADER) ? 2'd0 : count_r;
+    cu_in.mv = (part_r == PART_HEADER) ? '0 : mv_r;
+    cu_in.ctu_last = !record_more;
+  end
+
+  gve_fifo #(
+      .WIDTH($bits(cu_cand_t)),
+      .DEPTH(CU_DEPTH)
+  ) u_cus (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(cu_push),
+      .o_push_ready(cu_ready),
+      .i_push_data (cu_in),
+      .o_pop_valid (o_cu_valid),
+      .i_pop_ready (i_cu_ready),
+      .o_pop_data  (o_cu),
+      .o_count     (cu_count)
+  );
 
   assign o_packet_start = head_advance;
   assign o_packet_key.job = head_job_r;
@@ -548,7 +606,7 @@ module gve_fetch_cand_parse
   assign o_err_valid = err_valid_r;
   assign o_err_job = err_job_r;
   assign o_err_cause = err_cause_r;
-  assign unused_bits = ^{pjob_count, beat_ready, i_cand_tdata[15:8], head_desc.src_y_base,
+  assign unused_bits = ^{pjob_count, beat_ready, cu_ready, i_cand_tdata[15:8], head_desc.src_y_base,
       head_desc.src_y_stride, head_desc.src_cb_base, head_desc.src_cb_stride, head_desc.src_cr_base,
       head_desc.src_cr_stride, head_desc.rec_y_base, head_desc.rec_y_stride, head_desc.rec_cb_base,
       head_desc.rec_cb_stride, head_desc.rec_cr_base, head_desc.rec_cr_stride, head_desc.frame_type,
@@ -562,6 +620,9 @@ module gve_fetch_cand_parse
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       beat_push |-> beat_count < 3'(BEAT_DEPTH))
   else $error("gve_fetch_cand_parse: beat queue overflow");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cu_push |-> cu_count < 2'(CU_DEPTH))
+  else $error("gve_fetch_cand_parse: candidate queue overflow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tag_match))
   else $error("gve_fetch_cand_parse: two allocated jobs share a tag");

@@ -273,6 +273,34 @@ package gve_pkg;
     logic              inter_slice;
   } rdo_job_t;
 
+  // Inter candidates of one CU, in the order of the candidate packet's records
+  typedef struct packed {
+    job_idx_t              job;
+    logic [CTU_ADDR_W-1:0] addr;
+    cu_size_e              size;
+    logic [ZIDX_W-1:0]     zidx;
+    logic [1:0]            count;
+    mv_t [CAND_MAX-1:0]    mv;
+    logic                  ctu_last;
+  } cu_cand_t;
+
+  // Candidates of one CU whose blocks decision no longer needs
+  typedef struct packed {
+    job_idx_t              job;
+    logic [CTU_ADDR_W-1:0] addr;
+    cu_size_e              size;
+    logic [ZIDX_W-1:0]     zidx;
+    logic [CAND_MAX-1:0]   cands;
+  } cand_free_t;
+
+  // Luma winner of a CTU's 32x32 CU, which selects the chroma kept from the stream
+  typedef struct packed {
+    job_idx_t              job;
+    logic [CTU_ADDR_W-1:0] addr;
+    logic                  inter;
+    logic                  cand;
+  } cand_winner_t;
+
   typedef struct packed {
     tag_t              tag;
     logic [DIST_W-1:0] distortion;
