@@ -296,9 +296,10 @@ module gve_fetch_cand_buf
       end else if (write_fire && block_start) begin
         section_blocks_r <= section_blocks_r + 1'b1;
       end
-      if (drop_fire && i_beat.section_last && i_beat.index != '0 && section_blocks_r != '0) begin
+      if (drop_fire && table_valid_r[i_beat.table_idx] && i_beat.section_last
+          && i_beat.index != '0 && section_blocks_r != '0) begin
         cut_valid_r <= 1'b1;
-      end else if (walk_cut) begin
+      end else if (walk_cut || release_hit[cut_table_r]) begin
         cut_valid_r <= 1'b0;
       end
     end
@@ -537,6 +538,11 @@ module gve_fetch_cand_buf
       phase_r, 2'd2
   ))
   else $error("gve_fetch_cand_buf: read port 1 outside its bank");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_fire && table_valid_r[i_beat.table_idx] && i_beat.section_last && i_beat.index != '0
+      && section_blocks_r != '0 |-> !cut_valid_r)
+  else $error("gve_fetch_cand_buf: second cut section before the first was freed");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_step |-> !free_map_r[walk_block_r])
   else $error("gve_fetch_cand_buf: block freed twice");
