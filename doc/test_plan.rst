@@ -455,6 +455,15 @@ whether a test has landed.
        on every port, and a CU is revisited after a job of another CTU. A second phase without stalls
        checks that the three 8x8 candidates of a CU are 8 cycles apart.
      - landed, passes
+   * - ``unit_fetch``
+     - The candidate path of ``gve_fetch`` (parser, buffer and read ports) against the testbench's own
+       model of the packet layout. Cases: packets sent early in bursts, late with gaps and backpressure on
+       every output, stray tags, an I job's tag and a finished job's tag, a queued job's first beat held
+       until the job starts, the 32x32 chroma hold, frees in three orders per CU with skipped quadrants,
+       frees held back until the full buffer stops the stream, every malformed cause with an abort and a
+       following packet, and a packet cut by a reset and by a host abort. It checks each candidate entry,
+       every read port beat and that every block is free after each CTU.
+     - landed, passes
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes

@@ -160,6 +160,8 @@ module tb_gve_fetch_cand #(
   int stall_run;
   int stall_longest;
   int free_blocks_min;
+  int sections_dropped;
+  int sections_cut;
   int err_seen;
   job_idx_t err_seen_job;
   cand_cause_e err_seen_cause;
@@ -414,6 +416,8 @@ module tb_gve_fetch_cand #(
       end
       if (rst_n && $countones(u_dut.u_buf.free_map_r) < free_blocks_min)
         free_blocks_min = $countones(u_dut.u_buf.free_map_r);
+      if (rst_n && u_dut.u_buf.drop_fire && u_dut.u_buf.i_beat.index == '0) sections_dropped++;
+      if (rst_n && u_dut.u_buf.walk_cut) sections_cut++;
       if (err_valid) begin
         err_seen++;
         err_seen_job   = err_job;
@@ -818,6 +822,8 @@ module tb_gve_fetch_cand #(
     hold_cycles = 0;
     stall_longest = 0;
     free_blocks_min = BLOCKS;
+    sections_dropped = 0;
+    sections_cut = 0;
     beats_accepted = 0;
     gap_percent = 0;
     port_ready_percent = 90;
@@ -834,10 +840,12 @@ module tb_gve_fetch_cand #(
       fail($sformatf(
            "%0d blocks still allocated at the end", BLOCKS - $countones(u_dut.u_buf.free_map_r)));
     if (err_seen != 0 && name != "malformed") fail("unexpected malformed-packet report");
+    if (name == "frees_cancel" && sections_dropped == 0)
+      fail("no section of a freed candidate was dropped");
     $display(
-        "tb_gve_fetch_cand: case %s %s: %0d beats in, hold %0d cycles, longest stall %0d, fewest free blocks %0d",
+        "tb_gve_fetch_cand: case %s %s: %0d beats in, hold %0d cycles, longest stall %0d, fewest free blocks %0d, %0d sections dropped, %0d cut",
         name, (case_errors == 0) ? "passed" : "failed", beats_accepted, hold_cycles, stall_longest,
-        free_blocks_min);
+        free_blocks_min, sections_dropped, sections_cut);
   endtask
 
   // One malformed packet, the abort, and a good packet of a new job after it
