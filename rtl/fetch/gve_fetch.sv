@@ -365,7 +365,9 @@ module gve_fetch
       .i_beat_ready(i_src_inv_ready)
   );
 
-  gve_fetch_src_port u_pre_port (
+  gve_fetch_src_port #(
+      .WORDS(PRE_RING_WORDS)
+  ) u_pre_port (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),

@@ -21,10 +21,12 @@ package gve_fetch_pkg;
   localparam logic [WORD_ADDR_W-1:0] CB_BASE = 6'd32;
   localparam logic [WORD_ADDR_W-1:0] CR_BASE = 6'd40;
 
-  // Read port prefetch ring
+  // Read port prefetch rings
+  // A 32-wide strip of the transform and inverse ports holds four words while
+  // the next strip's first word is fetched. Pre-selection reads at most two
+  // words per strip.
   localparam int unsigned RING_WORDS = 5;
-  localparam int unsigned RING_PTR_W = $clog2(RING_WORDS);
-  localparam int unsigned RING_COUNT_W = $clog2(RING_WORDS + 1);
+  localparam int unsigned PRE_RING_WORDS = 3;
 
   // AXI read limits
   localparam int unsigned MAX_READS = 4;

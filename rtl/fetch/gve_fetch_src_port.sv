@@ -3,7 +3,9 @@
 module gve_fetch_src_port
   import gve_pkg::*;
   import gve_fetch_pkg::*;
-(
+#(
+    parameter int unsigned WORDS = RING_WORDS
+) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_flush,
@@ -23,7 +25,15 @@ module gve_fetch_src_port
     input  logic                    i_beat_ready
 );
 
-  localparam logic [RING_COUNT_W-1:0] RING_LIMIT = RING_COUNT_W'(RING_WORDS);
+  localparam int unsigned RING_PTR_W = $clog2(WORDS);
+  // The counts get a spare bit for a ring of 2^n - 1 words, so that the
+  // overflow check is not constant
+  localparam int unsigned RING_COUNT_W = $clog2(WORDS + 2);
+  localparam logic [RING_COUNT_W-1:0] RING_LIMIT = RING_COUNT_W'(WORDS);
+
+  // Keep at least four block descriptors, because a FIFO of three entries
+  // cannot hold the count check of gve_fifo
+  localparam int unsigned DESC_DEPTH = (WORDS > 4) ? WORDS : 4;
 
   // Command being issued
   logic cmd_valid_r;
@@ -48,7 +58,7 @@ module gve_fetch_src_port
   logic [RING_COUNT_W-1:0] owned_nxt;
   logic granted_r;
   logic granted_slot_r;
-  src_word_t ring_r[RING_WORDS];
+  src_word_t ring_r[WORDS];
   logic [RING_PTR_W-1:0] ring_write_r;
   logic [RING_PTR_W-1:0] ring_read_r;
   logic [RING_COUNT_W-1:0] filled_r;
@@ -82,7 +92,7 @@ module gve_fetch_src_port
   pix_row_t row_lower;
   pix_row_t samples;
   logic [1:0] word_row;
-  logic [RING_COUNT_W-1:0] desc_count;
+  logic [$clog2(DESC_DEPTH+1)-1:0] desc_count;
   logic unused_desc;
 
   // Step a ring pointer, wrapping at the ring size
@@ -90,7 +100,7 @@ module gve_fetch_src_port
                                                       logic [1:0] step);
     logic [RING_PTR_W:0] sum;
     sum = {1'b0, pointer} + (RING_PTR_W + 1)'(step);
-    return (sum >= (RING_PTR_W + 1)'(RING_WORDS)) ? RING_PTR_W'(sum - (RING_PTR_W + 1)'(RING_WORDS)) :
+    return (sum >= (RING_PTR_W + 1)'(WORDS)) ? RING_PTR_W'(sum - (RING_PTR_W + 1)'(WORDS)) :
         RING_PTR_W'(sum);
   endfunction
 
@@ -178,7 +188,7 @@ module gve_fetch_src_port
   // Hand the block to the emitter as it is taken
   gve_fifo #(
       .WIDTH($bits(block_form_e) + $bits(block_cmd_t)),
-      .DEPTH(RING_WORDS)
+      .DEPTH(DESC_DEPTH)
   ) u_desc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -131,17 +131,21 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 - On an 8x8 picture the packer writes 4-beat recon bursts that span four picture rows, against the
   interface specification's one or two bursts per CTU row segment. The bytes are right
   (`make test-top_full_decision` fails only on this).
-- Inter candidates are not built, so `gve_dec` costs intra candidates only. `gve_dec` has no port for a
-  CU's candidate count and motion vectors from `gve_fetch`. P jobs with candidate packets are not tested
-  and may stall, because `gve_fetch` frees candidate blocks by following inter jobs.
+- Inter candidates are not costed. `gve_fetch` offers each CU's candidate count and motion vectors and
+  takes frees and the 32x32 luma winner from decision (`make test-unit_fetch`), but `gve_dec` does not
+  use these ports yet, so `gve_top` takes and drops the entries and sends no free or winner. Blocks are
+  then returned only when a CTU's source slot is released, and a packet that arrives after its CTU was
+  released keeps a table of the candidate buffer for good, so P jobs with candidate packets can stall and
+  are not tested at the top level.
 - Area. The pre-selection core holds about 6,600 flip-flops (two reference lines with smoothed copies,
   64 SATD accumulators, two `presel_t` registers), and `make synth SYN_TOP=gve_intra` gives 13,701
   flip-flops and 30,027 um2 for the intra unit. The smoothed line that each prediction core keeps added
   about 2,100 flip-flops. Storage beyond the microarchitecture's list was found, and not yet removed, in
   `gve_dec` (level slots of 5,208 bits against 3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops),
   `gve_inv` (a second 16x16 level store of 3,072 bits), `gve_xfm` (3,840 bits of scan buffers against 3
-  Kbit), `gve_nbr` (2,048 bits of column copies also held in the recon plane) and `gve_fetch` (three
-  1,280-bit prefetch rings on the source read ports).
+  Kbit) and `gve_nbr` (2,048 bits of column copies also held in the recon plane). In `gve_fetch` the
+  source prefetch rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide
+  strip needs at full rate, and that of the pre-selection port three.
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
   about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 64.02 and
   191.93 cycles, and `gve_inv` loses cycles when its recon output stalls.
