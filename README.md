@@ -93,7 +93,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | --- | --- | --- | --- |
 | Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,077 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,150 to 4,935, gradient 5,426 to 5,238, noise 10,077 to 6,664, scroll 4,951 to 4,709 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, whole slice, same runs | none | testsrc2 5,226 to 5,011, gradient 5,508 to 5,315, noise 10,194 to 6,754, scroll 5,019 to 4,777 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,323 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
