@@ -139,7 +139,7 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   are not tested at the top level.
 - `gve_fetch` reports a malformed packet and an AXI read error from a register, so the abort starts one
   edge after the edge that accepts the failing beat, and `STATUS.ABORTING` rises a cycle later than the
-  interface specification states. No beat is accepted in between.
+  interface specification states. No candidate beat is accepted in between.
 - Area. The pre-selection core holds about 6,600 flip-flops (two reference lines with smoothed copies,
   64 SATD accumulators, two `presel_t` registers), and `make synth SYN_TOP=gve_intra` gives 13,701
   flip-flops and 30,027 um2 for the intra unit. The smoothed line that each prediction core keeps added
