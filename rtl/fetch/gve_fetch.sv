@@ -65,6 +65,15 @@ module gve_fetch
     output logic                o_cand_inv_valid,
     output row_beat_t           o_cand_inv,
     input  logic                i_cand_inv_ready,
+    // Inter candidates to decision, frees and 32x32 winner from decision
+    output logic                o_cu_cand_valid,
+    output cu_cand_t            o_cu_cand,
+    input  logic                i_cu_cand_ready,
+    input  logic                i_cand_free_valid,
+    input  cand_free_t          i_cand_free,
+    output logic                o_cand_free_ready,
+    input  logic                i_cand_winner_valid,
+    input  cand_winner_t        i_cand_winner,
     // Pre-selection source port
     output logic                o_src_pre_valid,
     output row_beat_t           o_src_pre,
@@ -356,7 +365,9 @@ module gve_fetch
       .i_beat_ready(i_src_inv_ready)
   );
 
-  gve_fetch_src_port u_pre_port (
+  gve_fetch_src_port #(
+      .WORDS(PRE_RING_WORDS)
+  ) u_pre_port (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
@@ -378,33 +389,41 @@ module gve_fetch
 
   // Candidate stream, buffer and read ports
   gve_fetch_cand u_cand (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_flush           (i_flush),
-      .i_stop            (i_stop),
-      .i_cand_tvalid     (i_cand_tvalid),
-      .o_cand_tready     (o_cand_tready),
-      .i_cand_tdata      (i_cand_tdata),
-      .i_cand_tuser      (i_cand_tuser),
-      .i_cand_tlast      (i_cand_tlast),
-      .i_job_table       (i_job_table),
-      .i_job_valid       (i_job_valid),
-      .i_start_fire      (start_fire),
-      .i_start_job       (i_start_job),
-      .i_src_release     (i_src_release),
-      .i_release_key     (release_key),
-      .i_job_push        (i_job_push),
-      .i_job             (i_job),
-      .o_job_ready       (cand_job_ready),
-      .o_cand_xfm_valid  (o_cand_xfm_valid),
-      .o_cand_xfm        (o_cand_xfm),
-      .i_cand_xfm_ready  (i_cand_xfm_ready),
-      .o_cand_inv_valid  (o_cand_inv_valid),
-      .o_cand_inv        (o_cand_inv),
-      .i_cand_inv_ready  (i_cand_inv_ready),
-      .o_err_stream_valid(o_err_stream_valid),
-      .o_err_stream_job  (o_err_stream_job),
-      .o_err_stream_cause(o_err_stream_cause)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (i_flush),
+      .i_stop             (i_stop),
+      .i_cand_tvalid      (i_cand_tvalid),
+      .o_cand_tready      (o_cand_tready),
+      .i_cand_tdata       (i_cand_tdata),
+      .i_cand_tuser       (i_cand_tuser),
+      .i_cand_tlast       (i_cand_tlast),
+      .i_job_table        (i_job_table),
+      .i_job_valid        (i_job_valid),
+      .i_start_fire       (start_fire),
+      .i_start_job        (i_start_job),
+      .i_src_release      (i_src_release),
+      .i_release_key      (release_key),
+      .i_job_push         (i_job_push),
+      .i_job              (i_job),
+      .o_job_ready        (cand_job_ready),
+      .o_cand_xfm_valid   (o_cand_xfm_valid),
+      .o_cand_xfm         (o_cand_xfm),
+      .i_cand_xfm_ready   (i_cand_xfm_ready),
+      .o_cand_inv_valid   (o_cand_inv_valid),
+      .o_cand_inv         (o_cand_inv),
+      .i_cand_inv_ready   (i_cand_inv_ready),
+      .o_cu_cand_valid    (o_cu_cand_valid),
+      .o_cu_cand          (o_cu_cand),
+      .i_cu_cand_ready    (i_cu_cand_ready),
+      .i_cand_free_valid  (i_cand_free_valid),
+      .i_cand_free        (i_cand_free),
+      .o_cand_free_ready  (o_cand_free_ready),
+      .i_cand_winner_valid(i_cand_winner_valid),
+      .i_cand_winner      (i_cand_winner),
+      .o_err_stream_valid (o_err_stream_valid),
+      .o_err_stream_job   (o_err_stream_job),
+      .o_err_stream_cause (o_err_stream_cause)
   );
 
   // Assertions

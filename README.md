@@ -131,9 +131,15 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   plan, section Rate-distortion check, all keep 3 candidates at 32x32 and cost the chroma of every 32x32
   candidate, which the requirements do not allow. Within the requirements, taking each 8x8 child's three
   modes at 16x16 gives 1.0709, too small a gain for 26 more SATD blocks per CTU and a longer 16x16 list.
-- Inter candidates are not built, so `gve_dec` costs intra candidates only. `gve_dec` has no port for a
-  CU's candidate count and motion vectors from `gve_fetch`. P jobs with candidate packets are not tested
-  and may stall, because `gve_fetch` frees candidate blocks by following inter jobs.
+- Inter candidates are not costed. `gve_fetch` offers each CU's candidate count and motion vectors and
+  takes frees and the 32x32 luma winner from decision (`make test-unit_fetch`), but `gve_dec` does not
+  use these ports yet, so `gve_top` takes and drops the entries and sends no free or winner. Blocks are
+  then returned only when a CTU's source slot is released, and a packet that arrives after its CTU was
+  released keeps a table of the candidate buffer for good, so P jobs with candidate packets can stall and
+  are not tested at the top level.
+- `gve_fetch` reports a malformed packet and an AXI read error from a register, so the abort starts one
+  edge after the edge that accepts the failing beat, and `STATUS.ABORTING` rises a cycle later than the
+  interface specification states. No candidate beat is accepted in between.
 - Area. `make synth SYN_TOP=gve_intra_presel` gives 7,206 flip-flops and 15,020 um2 of cells for the
   pre-selection core (two reference lines with smoothed copies, 64 SATD accumulators, two `presel_t`
   registers). `make synth SYN_TOP=gve_intra`, run before the pre-selection lists were widened, gives 13,533
@@ -142,10 +148,11 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   four 8x8 quarters (3,072 flip-flops in `make synth SYN_TOP=gve_xfm`). Storage beyond the
   microarchitecture's list was found, and not yet removed, in `gve_dec` (level slots of 5,208 bits against
   3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops), `gve_inv` (a second 16x16 level store of
-  3,072 bits), `gve_nbr` (2,048 bits of column copies also held in the recon plane) and `gve_fetch` (three
-  1,280-bit prefetch rings on the source read ports). The first pass of `gve_inv` reads whole level
-  columns, and columns 0 to 3 are complete only with group 0, the last one the scan sends. Removing the
-  store would need `gve_inv` to read its columns from the quantizer's level block, which changes the ports
+  3,072 bits) and `gve_nbr` (2,048 bits of column copies also held in the recon plane). In `gve_fetch` the
+  source prefetch rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide
+  strip needs at full rate, and that of the pre-selection port three. The first pass of `gve_inv` reads
+  whole level columns, and columns 0 to 3 are complete only with group 0, the last one the scan sends.
+  Removing the store would need `gve_inv` to read its columns from the quantizer's level block, which changes the ports
   of `gve_xfm`, `gve_inv` and `gve_top` and holds that block until the inverse has read it.
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
   about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 64.00 and
