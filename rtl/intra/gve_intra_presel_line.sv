@@ -125,7 +125,6 @@ module gve_intra_presel_line
   always_comb begin
     int unsigned last;
     logic [PIX_W+1:0] sum;
-    logic [SUM_W-1:0] dc_sum;
 
     last = (1 << (log2_size_r + 3'd1)) - 1;
     for (int index = 0; index < SIDE; index++) begin
@@ -144,14 +143,29 @@ module gve_intra_presel_line
     sum = (PIX_W + 2)'(left_r[0]) + {1'b0, corner_r, 1'b0} + (PIX_W + 2)'(top_r[0])
         + (PIX_W + 2)'(2);
     filt_corner = PIX_W'(sum >> 2);
+  end
 
-    dc_sum = SUM_W'(1 << log2_size_r);
+  // Add the DC references as a balanced tree
+  // A running sum over 64 references is a 64-adder chain that misses the clock, so the masked
+  // references are added in pairs, six levels deep.
+  always_comb begin
+    logic [SIDE-1:0][SUM_W-1:0] partial;
+
     for (int index = 0; index < SIDE / 2; index++) begin
       if (index < (1 << log2_size_r)) begin
-        dc_sum = dc_sum + SUM_W'(left_r[index]) + SUM_W'(top_r[index]);
+        partial[2*index]   = SUM_W'(left_r[index]);
+        partial[2*index+1] = SUM_W'(top_r[index]);
+      end else begin
+        partial[2*index]   = '0;
+        partial[2*index+1] = '0;
       end
     end
-    dc = PIX_W'(dc_sum >> (log2_size_r + 3'd1));
+    for (int width = SIDE / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        partial[index] = partial[2*index] + partial[2*index+1];
+      end
+    end
+    dc = PIX_W'((partial[0] + SUM_W'(1 << log2_size_r)) >> (log2_size_r + 3'd1));
   end
 
   // Load, substitute and smooth
