@@ -330,8 +330,10 @@ the candidate's cost and its chroma cost without reading a bank itself.
 The luma and the chroma syntax of a CU use disjoint halves of the context set (format specification, section
 Contexts), so each bank is split into a luma half and a chroma half. Writing a CU record to the syntax FIFO
 starts two replays: the luma lane applies the record's luma syntax to the luma half of the working bank, and
-the chroma lane applies its chroma syntax to the chroma half. Both lanes reuse the binarizer's logic, ignore
-bypass bins and advance by one context bin per cycle or faster. A luma candidate is held only until the
+the chroma lane applies its chroma syntax to the chroma half. A lane walks only the context-coded bins of a
+record, one per cycle. Header flags that are not coded and every bypass bin (last position suffixes, signs
+and remainders) take no cycle, and the next level group is taken in the cycle that ends the current one. A
+luma candidate is held only until the
 previous CU in coding order has finished its luma replay, and a chroma job only until that CU's chroma replay
 is done.
 

@@ -506,6 +506,8 @@ unlisted survivor fails the run.
 (``test-mutants_units``), except the listed survivors, which only ``make mutants`` runs again. The rows of ``gve_nbr`` and ``gve_intra``, whose testbenches also pass, were run
 once with ``make test-mutants_units MUTANT_UNITS_CI="cabac xfm inv common nbr intra"`` and are kept out of
 CI for its run time. The rows of the other units, which have no testbench of their own, have not been run.
+Row M12 left the table with its line when the replay lanes of ``gve_rate`` stopped using the residual engine
+``gve_bin_resid``, so the table holds 29 rows.
 
 .. list-table::
    :header-rows: 1
@@ -535,6 +537,6 @@ CI for its run time. The rows of the other units, which have no testbench of the
    * - M03, M16
      - survived
      - neither ``unit_xfm`` nor ``top_partial_ctu`` (reasons in ``dv/mutants/survivors.txt``)
-   * - M06, M07, M09, M11, M12, M15, M17, M19, M21 to M23, M25, M26, M29
+   * - M06, M07, M09, M11, M15, M17, M19, M21 to M23, M25, M26, M29
      - not run
      - ``top_partial_ctu`` only, through ``make mutants``

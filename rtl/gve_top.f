@@ -6,7 +6,6 @@ rtl/common/gve_skid.sv
 rtl/common/gve_ram_sp.sv
 rtl/common/gve_ram_1r1w.sv
 rtl/bin/gve_bin_pkg.sv
-rtl/bin/gve_bin_resid.sv
 rtl/bin/gve_bin_group.sv
 rtl/bin/gve_bin.sv
 rtl/xfm/gve_xfm_coef_pkg.sv
@@ -49,6 +48,7 @@ rtl/rate/gve_rate_tables_pkg.sv
 rtl/rate/gve_rate_pkg.sv
 rtl/dec/gve_dec_pkg.sv
 rtl/rate/gve_rate_banks.sv
+rtl/rate/gve_rate_walk.sv
 rtl/rate/gve_rate_cost.sv
 rtl/rate/gve_rate_lane.sv
 rtl/rate/gve_rate.sv

@@ -39,8 +39,7 @@ module gve_rate_lane
     ST_CBF,
     ST_CBF_CR,
     ST_RESID,
-    ST_RESID_CR,
-    ST_DONE
+    ST_RESID_CR
   } state_e;
 
   state_e state_r;
@@ -48,18 +47,16 @@ module gve_rate_lane
   cu_record_t header_r;
   seq_t count_r;
   logic last_group_seen_r;
-  logic block_done_seen_r;
 
-  // Residual engine shared with the binarizer
+  // Context walker of the residual blocks
   logic resid_group_valid;
   logic resid_group_ready;
   logic resid_bin_valid;
-  bin_t resid_bin;
+  ctx_bin_t resid_bin;
   logic resid_block_done;
   logic in_resid;
-  logic resid_finished;
 
-  gve_bin_resid u_resid (
+  gve_rate_walk u_walk (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
@@ -67,19 +64,28 @@ module gve_rate_lane
       .o_group_ready(resid_group_ready),
       .i_group      (i_beat.group),
       .o_bin_valid  (resid_bin_valid),
-      .i_bin_ready  (1'b1),
       .o_bin        (resid_bin),
       .o_block_done (resid_block_done)
   );
 
   assign in_resid = (state_r == ST_RESID) || (state_r == ST_RESID_CR);
   assign resid_group_valid = in_resid && !last_group_seen_r && i_beat_valid && i_beat.is_group;
-  assign resid_finished = (block_done_seen_r || resid_block_done) && !resid_bin_valid;
+
+  // First header state after the split flags: bins that are not coded take
+  // no cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic state_e header_next(input cu_record_t header, input state_e from);
+    if (from == ST_IDLE && header.split0_coded) return ST_SPLIT0;
+    if ((from == ST_IDLE || from == ST_SPLIT0) && header.split1_coded) return ST_SPLIT1;
+    if (header.inter_slice) return ST_INTER;
+    return header.intra ? ST_MPM : ST_MVD_GT0_X;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Bank operations wait for the record count they name
   assign o_op_apply = (state_r == ST_IDLE) && i_op_valid && (i_op.seq == count_r);
   assign o_op_ready = o_op_apply;
-  assign o_op_kind = i_op.kind;
+  assign o_op_kind  = i_op.kind;
 
   always_comb begin
     o_beat_ready = 1'b0;
@@ -106,17 +112,17 @@ module gve_rate_lane
     o_update = '0;
     case (state_r)
       ST_IDLE: begin
-        if (o_beat_ready) state_nxt = CHROMA ? ST_CBF : ST_SPLIT0;
+        if (o_beat_ready) state_nxt = CHROMA ? ST_CBF : header_next(i_beat.header, ST_IDLE);
       end
       ST_SPLIT0: begin
-        o_update_valid = header_r.split0_coded;
+        o_update_valid = 1'b1;
         o_update = '{ctx: CTX_SPLIT + ctx_idx_t'(header_r.split0_inc), value: header_r.split0};
-        state_nxt = ST_SPLIT1;
+        state_nxt = header_next(header_r, ST_SPLIT0);
       end
       ST_SPLIT1: begin
-        o_update_valid = header_r.split1_coded;
+        o_update_valid = 1'b1;
         o_update = '{ctx: CTX_SPLIT + ctx_idx_t'(header_r.split1_inc), value: header_r.split1};
-        state_nxt = ST_INTER;
+        state_nxt = header_next(header_r, ST_SPLIT1);
       end
       ST_INTER: begin
         o_update_valid = header_r.inter_slice;
@@ -155,7 +161,7 @@ module gve_rate_lane
           state_nxt = ST_CBF_CR;
         end else begin
           o_update  = '{ctx: CTX_CBF_LUMA + ctx_idx_t'(header_r.intra), value: header_r.cbf_luma};
-          state_nxt = header_r.cbf_luma ? ST_RESID : ST_DONE;
+          state_nxt = header_r.cbf_luma ? ST_RESID : ST_IDLE;
         end
       end
       ST_CBF_CR: begin
@@ -163,17 +169,16 @@ module gve_rate_lane
         o_update = '{ctx: CTX_CBF_CHROMA + ctx_idx_t'(header_r.intra), value: header_r.cbf_cr};
         if (header_r.cbf_cb) state_nxt = ST_RESID;
         else if (header_r.cbf_cr) state_nxt = ST_RESID_CR;
-        else state_nxt = ST_DONE;
+        else state_nxt = ST_IDLE;
       end
       ST_RESID, ST_RESID_CR: begin
-        o_update_valid = resid_bin_valid && (resid_bin.kind == BIN_CTX);
-        o_update = '{ctx: resid_bin.ctx, value: resid_bin.value};
-        if (resid_finished) begin
+        o_update_valid = resid_bin_valid;
+        o_update = resid_bin;
+        if (resid_block_done) begin
           if (CHROMA && state_r == ST_RESID && header_r.cbf_cr) state_nxt = ST_RESID_CR;
-          else state_nxt = ST_DONE;
+          else state_nxt = ST_IDLE;
         end
       end
-      ST_DONE: state_nxt = ST_IDLE;
       default: state_nxt = ST_IDLE;
     endcase
   end
@@ -182,21 +187,23 @@ module gve_rate_lane
     if (state_r == ST_IDLE && o_beat_ready) header_r <= i_beat.header;
   end
 
+  // A record is done in the cycle that applies its last bin
+  logic record_done;
+
+  assign record_done = (state_r != ST_IDLE) && (state_nxt == ST_IDLE);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       state_r <= ST_IDLE;
       count_r <= '0;
       last_group_seen_r <= 1'b0;
-      block_done_seen_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      if (state_r == ST_DONE) count_r <= count_r + 1'b1;
-      if (in_resid && resid_finished) begin
+      if (record_done) count_r <= count_r + 1'b1;
+      if (in_resid && resid_block_done) begin
         last_group_seen_r <= 1'b0;
-        block_done_seen_r <= 1'b0;
-      end else begin
-        if (resid_group_valid && resid_group_ready && i_beat.group.last) last_group_seen_r <= 1'b1;
-        if (resid_block_done) block_done_seen_r <= 1'b1;
+      end else if (resid_group_valid && resid_group_ready && i_beat.group.last) begin
+        last_group_seen_r <= 1'b1;
       end
     end
   end
@@ -205,7 +212,7 @@ module gve_rate_lane
 
   // Other header fields and bin fields are not replayed
   logic unused_fields;
-  assign unused_fields = ^{i_op.luma, i_op.chroma, i_op.split_coded, i_op.split_inc, header_r, resid_bin};
+  assign unused_fields = ^{i_op.luma, i_op.chroma, i_op.split_coded, i_op.split_inc, header_r};
 
   // Assertions
 `ifndef SYNTHESIS
