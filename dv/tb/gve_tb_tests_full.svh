@@ -247,18 +247,25 @@ task automatic test_cycles_qp_sweep();
   gve_tb_env env = envs[0];
   int unsigned worst = 0;
   string summary = "";
+  string only_clip;
+  int only_qp;
   env.decision = full_model_decision();
   env.configure(32'h0010_0000);
   gve_tb_log::info(
       "top_cycles_qp_sweep: decision span from the fetch-to-decision handshake of a slice's first CTU");
   gve_tb_log::info(
       "top_cycles_qp_sweep: to the CTU_FINAL commit of its last CTU; whole slice from push to record");
+  if (!$value$plusargs("sweep_clip=%s", only_clip)) only_clip = "";
+  if (!$value$plusargs("sweep_qp=%d", only_qp)) only_qp = 0;
   foreach (clips[c]) begin
     foreach (qps[q]) begin
-      gve_tb_picture picture = env.new_picture(clips[c], 256, 144, 0, FRAME_I);
+      gve_tb_picture picture;
       gve_tb_job job;
       int unsigned decision_cycles;
       int unsigned whole_cycles;
+      if ((only_clip != "" && only_clip != clips[c]) || (only_qp != 0 && only_qp != qps[q]))
+        continue;
+      picture = env.new_picture(clips[c], 256, 144, 0, FRAME_I);
       env.push(picture, 0, picture.ctu_total(), qps[q], job);
       env.drain();
       if (!spans.exists(job.tag) || !spans[job.tag].ended) begin
@@ -276,6 +283,7 @@ task automatic test_cycles_qp_sweep();
       decision_cycles = (spans[job.tag].end_cycle - spans[job.tag].start_cycle) / job.ctu_count;
       whole_cycles = (env.scoreboard.last_record_cycle - job.push_cycle) / job.ctu_count;
       if (decision_cycles > worst) worst = decision_cycles;
+      profile_report($sformatf("%s QP %0d", clips[c], qps[q]));
       summary = {
         summary,
         $sformatf(

@@ -787,6 +787,7 @@ module gve_tb_top;
 
   `include "gve_tb_tests_periph.svh"
   `include "gve_tb_tests_full.svh"
+  `include "gve_tb_profile.svh"
 
   initial begin
     int unsigned idle_limit;
@@ -799,6 +800,7 @@ module gve_tb_top;
     if (!$value$plusargs("watchdog=%d", idle_limit)) idle_limit = 10 * 5200 + 2000;
     if (!$value$plusargs("max_cycles=%d", total_limit)) total_limit = 30_000_000;
     gve_tb_log::test_name = test_name;
+    profile_on = $test$plusargs("cycle_profile");
     $display("%s: seed %0d, %0d instance(s), clips from %s", test_name, seed, INSTANCES, case_dir);
 
     // Let the generate blocks publish their interfaces
