@@ -173,11 +173,12 @@ waits. If you change the scheduler, keep both.
   CTU n has its 32x32 decision and regeneration. Only cost-only 16x16 and 32x32 jobs of the current quadrant
   and CTU can be issued while such a boundary is pending.
 
-The commit of an 8x8 winner to the neighbor store goes out once the CU's chroma cost has come back, and the
-first candidate of the next 8x8 CU waits for that commit. The neighbor store holds every reference fetch while
-a commit is queued, and a commit waits for the recon of its CU's chroma job, which fetches references of its
-own. A commit sent when the chroma job is issued would therefore stop the job it waits for. A regenerated
-winner is committed in the same way, after its chroma result.
+An 8x8 winner is committed to the neighbor store in two parts. The luma commit goes out at the decision,
+since the winner's luma recon is already in its slot, and the chroma commit in the cycle after the CU's
+chroma job has been pushed. The first candidate of the next 8x8 CU waits until the store has accepted both.
+The store then lets the next CU's luma fetches pass as soon as the luma copy is done, while its chroma
+fetches wait for the chroma recon (section Neighbor store). A regenerated winner is committed whole in the
+cycle after its chroma job has been pushed.
 
 ``gve_dec`` keeps the pre-selected modes of a CTU on the pre-selection port (``i_presel``) for the whole
 decision of the CTU, and takes them when it releases the CTU's source slot. Most probable modes and split
@@ -333,9 +334,8 @@ starts two replays: the luma lane applies the record's luma syntax to the luma h
 the chroma lane applies its chroma syntax to the chroma half. A lane walks only the context-coded bins of a
 record, one per cycle. Header flags that are not coded and every bypass bin (last position suffixes, signs
 and remainders) take no cycle, and the next level group is taken in the cycle that ends the current one. A
-luma candidate is held only until the
-previous CU in coding order has finished its luma replay, and a chroma job only until that CU's chroma replay
-is done.
+luma candidate is held only until the previous CU in coding order has finished its luma replay, and a chroma
+job only until that CU's chroma replay is done.
 
 The banks follow these rules:
 
@@ -386,12 +386,12 @@ samples) and, per 8 luma columns, depth, prediction type and either intra mode o
 column keeps the same kind of state for the rightmost edge of the CTU to the left. The recon plane contains
 the split-path recon of the CTU being decided and the 8x8 recon slots.
 
-The split path is built from commits. When an 8x8 winner is committed, the store copies its recon slot,
-luma and chroma, into the split path. A regeneration writes its recon straight into the split path, over the
+The split path is built from commits. The luma commit of an 8x8 winner copies the luma of its recon slot
+into the split path, and its chroma commit the chroma. A regeneration writes its recon straight into the split path, over the
 recon of the node's 8x8 CUs (a 16x16 regeneration over its quadrant, a 32x32 regeneration over the whole
 CTU), and its commit only records the node's information. Store jobs that lose write only their slot, and
-cost-only jobs write nothing. Every commit also records depth, prediction type, intra mode and motion vector
-for each 8x8 block that the CU covers.
+cost-only jobs write nothing. Every commit apart from a chroma commit also records depth, prediction type,
+intra mode and motion vector for each 8x8 block that the CU covers.
 
 On request, the store returns the left, above-left and above reference samples of a block of any size, luma
 or chroma, each with an availability bit. A sample is unavailable outside the picture or the slice, past the
@@ -406,47 +406,61 @@ order:
 * A reference request or neighbour query is held while the oldest commit not yet applied belongs to an
   earlier CTU, or to a node that ends before the requested CU in z-order. Requests for the node itself or
   for an earlier CU are served at once, so a regeneration's own fetches never wait for its commit.
+* A luma reference request is not held by a chroma commit that is the only commit not yet applied. The luma
+  commit of the same CU was accepted before it and has been applied.
 * The recon of a job is written only once every commit accepted before the job, or in the same cycle, has
   been applied. A slot that a commit has freed can therefore be reused at once, because the new job's recon
   waits until the copy is done. For the same reason a regeneration lands on top of the slot copies of its node.
 
 ``gve_dec`` must keep to these rules, or the store reads stale recon or stops:
 
-* A commit's tag names the last job that writes the node's recon (the chroma job of an 8x8 winner or of a
-  regeneration), and that job was pushed in an earlier cycle than the commit.
+* A commit's tag names the last job that writes the recon it copies or covers (the winning candidate for
+  the luma commit of an 8x8 winner, its chroma job for the chroma commit, the chroma job of a regeneration),
+  and that job was pushed in an earlier cycle than the commit.
 * Commits are pushed in coding order, and the CTU's final commit after every CU commit of the CTU.
 * The commit of a node is accepted before any job or query of a later CU that needs its recon or its
   information is pushed. Inter candidates, which fetch no references, may go ahead.
 * A regeneration is pushed after the commits of the 8x8 CUs of its node have been accepted.
-* A recon slot is free for a new store job from the cycle after the commit that names it is accepted.
+* A recon slot is free for a new store job from the cycle after the chroma commit that names it is accepted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 12 22 10 18
+   :widths: 20 15 11 18 8 14 14
 
    * - Commit
      - ``kind``
      - ``size``
      - ``zidx``
      - ``from_slot``
+     - ``part``
      - ``tag``
-   * - 8x8 winner
+   * - 8x8 winner, luma
      - ``COMMIT_CU``
      - ``CU_8``
      - its 8x8 block
      - 1
+     - ``COMMIT_PART_LUMA``
+     - the winning candidate
+   * - 8x8 winner, chroma
+     - ``COMMIT_CU``
+     - ``CU_8``
+     - its 8x8 block
+     - 1
+     - ``COMMIT_PART_CHROMA``
      - its chroma job
    * - Regenerated node
      - ``COMMIT_CU``
      - ``CU_16``, ``CU_32``
      - first 8x8 block of the node
      - 0
+     - ``COMMIT_PART_BOTH``
      - the regeneration's chroma job
    * - CTU final
      - ``COMMIT_CTU_FINAL``
      - any
      - any
      - 0
+     - ``COMMIT_PART_BOTH``
      - any
 
 When a CTU is final, the store saves the top-line sample above the CTU's rightmost column (the next CTU's

@@ -20,6 +20,7 @@ module gve_dec_commit
     // 8x8 decision and its chroma cost
     input  logic                                 i_decide8,
     input  logic        [SLOT_W-1:0]             i_winner_slot,
+    input  tag_t                                 i_winner_tag,
     input  logic                                 i_winner_cbf,
     input  intra_mode_t                          i_mode8,
     input  logic        [       2:0][MODE_W-1:0] i_cu_mpm,
@@ -40,7 +41,6 @@ module gve_dec_commit
     input  logic                                 i_best32_cbf,
     input  logic        [       1:0]             i_chroma32_cbf,
     input  logic                                 i_regen_chroma_issue,
-    input  logic                                 i_regen_chroma,
     // CTU end
     input  logic                                 i_final,
     // Records to the record writer
@@ -142,71 +142,101 @@ module gve_dec_commit
     end
   end
 
-  // Commits once the chroma of the CU is costed
+  // Commits in coding order. An 8x8 winner commits its luma, which is already
+  // in its slot, at the decision and its chroma in the cycle after the chroma
+  // job is pushed, so the neighbour store holds only the next CU's chroma reads
+  // for the chroma recon. A regenerated CU commits both after its chroma push.
   logic commit_valid_r;
   commit_t commit_r;
   logic commit_due_r;
   logic commit_take;
+  logic luma8_due_r;
+  logic chroma8_due_r;
+  logic regen_due_r;
+  logic load_luma8;
+  logic load_chroma8;
+  logic load_regen;
+  logic load_final;
+  tag_t winner_tag_r;
 
-  assign commit_take = commit_valid_r && i_commit_ready;
+  assign commit_take  = commit_valid_r && i_commit_ready;
+  assign load_luma8   = !commit_valid_r && luma8_due_r;
+  assign load_chroma8 = !commit_valid_r && !luma8_due_r && chroma8_due_r;
+  assign load_regen   = !commit_valid_r && !luma8_due_r && !chroma8_due_r && regen_due_r;
+  assign load_final   = !commit_valid_r && i_final;
+
+  always_ff @(posedge i_clk) begin
+    if (i_decide8) winner_tag_r <= i_winner_tag;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       commit_valid_r <= 1'b0;
-      commit_due_r   <= 1'b0;
+      commit_due_r <= 1'b0;
+      luma8_due_r <= 1'b0;
+      chroma8_due_r <= 1'b0;
+      regen_due_r <= 1'b0;
     end else begin
+      if (i_decide8) luma8_due_r <= 1'b1;
+      else if (load_luma8) luma8_due_r <= 1'b0;
+      if (i_chroma8_issue) chroma8_due_r <= 1'b1;
+      else if (load_chroma8) chroma8_due_r <= 1'b0;
+      if (i_regen_chroma_issue) regen_due_r <= 1'b1;
+      else if (load_regen) regen_due_r <= 1'b0;
+
+      // The next CU waits until the last commit of this one is accepted
       if (i_decide8 || i_regen_start) commit_due_r <= 1'b1;
-      if (commit_take) begin
-        commit_valid_r <= 1'b0;
-        if (commit_r.kind == COMMIT_CU) commit_due_r <= 1'b0;
-      end else if (i_chroma8 || i_regen_chroma || i_final) begin
-        commit_valid_r <= 1'b1;
-      end
+      else if (commit_take && commit_r.kind == COMMIT_CU && commit_r.part != COMMIT_PART_LUMA)
+        commit_due_r <= 1'b0;
+
+      if (commit_take) commit_valid_r <= 1'b0;
+      else if (load_luma8 || load_chroma8 || load_regen || load_final) commit_valid_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!commit_take) begin
-      if (i_chroma8) begin
-        commit_r <= '{
-            kind: COMMIT_CU,
-            ctu: i_ctu,
-            tag: chroma_tag_r,
-            size: CU_8,
-            zidx: pend_record_r.header.zidx,
-            from_slot: 1'b1,
-            slot: pend_record_r.slot,
-            intra: 1'b1,
-            mode: pend_mode_r,
-            mv: '0
-        };
-      end else if (i_regen_chroma) begin
-        commit_r <= '{
-            kind: COMMIT_CU,
-            ctu: i_ctu,
-            tag: regen_tag_r,
-            size: regen_record_r.header.size,
-            zidx: regen_record_r.header.zidx,
-            from_slot: 1'b0,
-            slot: '0,
-            intra: 1'b1,
-            mode: regen_record_r.header.size == CU_16 ? i_mode16 : i_mode32,
-            mv: '0
-        };
-      end else if (i_final) begin
-        commit_r <= '{
-            kind: COMMIT_CTU_FINAL,
-            ctu: i_ctu,
-            tag: '0,
-            size: CU_32,
-            zidx: '0,
-            from_slot: 1'b0,
-            slot: '0,
-            intra: 1'b0,
-            mode: '0,
-            mv: '0
-        };
-      end
+    if (load_luma8 || load_chroma8) begin
+      commit_r <= '{
+          kind: COMMIT_CU,
+          ctu: i_ctu,
+          tag: load_luma8 ? winner_tag_r : chroma_tag_r,
+          size: CU_8,
+          zidx: pend_record_r.header.zidx,
+          from_slot: 1'b1,
+          slot: pend_record_r.slot,
+          intra: 1'b1,
+          mode: pend_mode_r,
+          mv: '0,
+          part: load_luma8 ? COMMIT_PART_LUMA : COMMIT_PART_CHROMA
+      };
+    end else if (load_regen) begin
+      commit_r <= '{
+          kind: COMMIT_CU,
+          ctu: i_ctu,
+          tag: regen_tag_r,
+          size: regen_record_r.header.size,
+          zidx: regen_record_r.header.zidx,
+          from_slot: 1'b0,
+          slot: '0,
+          intra: 1'b1,
+          mode: regen_record_r.header.size == CU_16 ? i_mode16 : i_mode32,
+          mv: '0,
+          part: COMMIT_PART_BOTH
+      };
+    end else if (load_final) begin
+      commit_r <= '{
+          kind: COMMIT_CTU_FINAL,
+          ctu: i_ctu,
+          tag: '0,
+          size: CU_32,
+          zidx: '0,
+          from_slot: 1'b0,
+          slot: '0,
+          intra: 1'b0,
+          mode: '0,
+          mv: '0,
+          part: COMMIT_PART_BOTH
+      };
     end
   end
 
@@ -229,7 +259,7 @@ module gve_dec_commit
           written_r[s]   <= 1'b0;
         end else begin
           if (commit_take && commit_r.kind == COMMIT_CU && commit_r.from_slot &&
-              commit_r.slot == SLOT_W'(s)) begin
+              commit_r.part != COMMIT_PART_LUMA && commit_r.slot == SLOT_W'(s)) begin
             committed_r[s] <= 1'b1;
           end
           if (i_record_done && i_record_done_slot == SLOT_W'(s)) written_r[s] <= 1'b1;
@@ -253,10 +283,15 @@ module gve_dec_commit
   ))
   else $error("commit changed while stalled");
 
-  a_commit_single :
+  a_final_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (i_chroma8 || i_regen_chroma || i_final) |-> !commit_valid_r)
-  else $error("commit issued while another is waiting");
+      i_final |-> !commit_valid_r && !luma8_due_r && !chroma8_due_r && !regen_due_r)
+  else $error("CTU final commit with another commit waiting");
+
+  a_chroma_after_luma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_decide8 |-> !luma8_due_r && !chroma8_due_r)
+  else $error("8x8 decision with the previous CU's commit still waiting");
 
   a_record_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(i_chroma8 && i_regen_start))

@@ -210,6 +210,7 @@ module gve_dec_tree
   logic result_pop;
   result_tag_t result;
   logic [2:0][SLOT_W-1:0] cand_slot_r;
+  tag_t [2:0] cand_tag_r;
   logic [1:0] issued16_r;
   logic [1:0] issued32_r;
   logic active16_r;
@@ -239,6 +240,7 @@ module gve_dec_tree
   logic regen_valid_r;
   job_request_t regen_r;
   logic regen_start;
+  logic regen_out_r;
 
 
   // Job requests
@@ -375,9 +377,6 @@ module gve_dec_tree
   // Winners and totals
   logic drained;
 
-  // A commit waits for the chroma cost of its CU, because the neighbour store
-  // holds every reference fetch while a commit is queued, and the chroma job
-  // fetches references of its own.
   gve_dec_choice u_choice (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -392,7 +391,7 @@ module gve_dec_tree
       .i_result_valid(result_valid),
       .i_result      (result),
       .o_result_pop  (result_pop),
-      .i_chroma8_room(i_record_ready && !regen_record && !commit_valid),
+      .i_chroma8_room(i_record_ready && !regen_record),
       .i_regen_room  (!commit_valid),
       .i_quad_start  (state_r == ST_MARK_QUAD && i_record_idle),
       .i_ctu_start   (state_r == ST_MARK_CTU),
@@ -431,8 +430,10 @@ module gve_dec_tree
       .o_ctu_regen   (ctu_regen)
   );
 
+  // The commit of a regeneration goes out before its chroma cost, so the CTU
+  // also waits for that cost before it releases its source
   assign drained = i_record_idle && !commit_due && !commit_valid && !chroma_valid &&
-      !pend_valid && !regen_valid_r;
+      !pend_valid && !regen_valid_r && !regen_out_r;
 
   // Sequencer
   always_comb begin
@@ -509,6 +510,7 @@ module gve_dec_tree
       .i_quad_split_inc    (quad_split_inc),
       .i_decide8           (decide8),
       .i_winner_slot       (cand_slot_r[winner_index]),
+      .i_winner_tag        (cand_tag_r[winner_index]),
       .i_winner_cbf        (winner_cbf),
       .i_mode8             (mode8),
       .i_cu_mpm            (cu_mpm),
@@ -528,7 +530,6 @@ module gve_dec_tree
       .i_best32_cbf        (best32_cbf),
       .i_chroma32_cbf      (chroma32_cbf),
       .i_regen_chroma_issue(req_take[REQ_REGEN] && regen_r.chroma),
-      .i_regen_chroma      (take_regen_chroma),
       .i_final             (state_r == ST_COMMIT_REGION),
       .o_record_valid      (o_record_valid),
       .o_record            (o_record),
@@ -589,6 +590,7 @@ module gve_dec_tree
       active16_r <= 1'b0;
       active32_r <= 1'b0;
       regen_valid_r <= 1'b0;
+      regen_out_r <= 1'b0;
       o_src_release <= 1'b0;
     end else begin
       state_r <= state_nxt;
@@ -637,6 +639,8 @@ module gve_dec_tree
       // Regeneration jobs
       if (regen_start) regen_valid_r <= 1'b1;
       else if (req_take[REQ_REGEN] && regen_r.chroma) regen_valid_r <= 1'b0;
+      if (req_take[REQ_REGEN] && regen_r.chroma) regen_out_r <= 1'b1;
+      else if (take_regen_chroma) regen_out_r <= 1'b0;
 
       if (state_r == ST_COMMIT_CTU && commit_valid && i_commit_ready) o_src_release <= 1'b1;
 
@@ -645,7 +649,10 @@ module gve_dec_tree
 
   // Costs, winners and the descriptors they feed
   always_ff @(posedge i_clk) begin
-    if (req_take[REQ_CAND_8]) cand_slot_r[cand_r] <= take_slot;
+    if (req_take[REQ_CAND_8]) begin
+      cand_slot_r[cand_r] <= take_slot;
+      cand_tag_r[cand_r]  <= take_tag;
+    end
     // Regeneration descriptor
     if (regen_start) begin
       regen_r <= '0;

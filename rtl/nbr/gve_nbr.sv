@@ -121,6 +121,7 @@ module gve_nbr
   logic [CTU_ADDR_W-1:0] final_addr;
   logic pending_valid;
   commit_t pending;
+  logic pending_more;
   commit_seq_t commits_accepted;
   commit_seq_t commits_done;
 
@@ -284,6 +285,7 @@ module gve_nbr
       .o_final_addr      (final_addr),
       .o_pending_valid   (pending_valid),
       .o_pending         (pending),
+      .o_pending_more    (pending_more),
       .o_commits_accepted(commits_accepted),
       .o_commits_done    (commits_done)
   );
@@ -434,6 +436,7 @@ module gve_nbr
       .i_beat_ready   (ref_beat_ready),
       .i_pending_valid(pending_valid),
       .i_pending      (pending),
+      .i_pending_more (pending_more),
       .i_final_valid  (final_valid),
       .i_final_job    (final_job),
       .i_final_addr   (final_addr),

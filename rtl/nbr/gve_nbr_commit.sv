@@ -42,6 +42,7 @@ module gve_nbr_commit
     output logic        [           CTU_ADDR_W-1:0] o_final_addr,
     output logic                                    o_pending_valid,
     output commit_t                                 o_pending,
+    output logic                                    o_pending_more,
     output commit_seq_t                             o_commits_accepted,
     output commit_seq_t                             o_commits_done
 );
@@ -159,7 +160,7 @@ module gve_nbr_commit
       ST_IDLE: begin
         if (fifo_valid) begin
           state_nxt = (fifo_commit.kind == COMMIT_CTU_FINAL) ? ST_WAIT_WOUT : ST_WAIT_RECON;
-          step_nxt  = '0;
+          step_nxt  = (fifo_commit.part == COMMIT_PART_CHROMA) ? STEP_W'(SLOT_CB_WORD) : '0;
         end
       end
 
@@ -191,8 +192,13 @@ module gve_nbr_commit
           o_plane_addr =
               chroma_word(step_r >= STEP_W'(SLOT_CR_WORD), {cby, 1'b0} + 3'(step_r[0]), cbx);
         end
-        step_nxt  = step_r + 1'b1;
-        state_nxt = (step_r == STEP_W'(SLOT_WORDS - 1)) ? ST_IDLE : ST_COPY_READ;
+        step_nxt = step_r + 1'b1;
+        if (step_r == STEP_W'(SLOT_WORDS - 1) ||
+            (commit_r.part == COMMIT_PART_LUMA && step_r == STEP_W'(SLOT_CB_WORD - 1))) begin
+          state_nxt = ST_IDLE;
+        end else begin
+          state_nxt = ST_COPY_READ;
+        end
       end
 
       ST_WAIT_WOUT: begin
@@ -338,7 +344,7 @@ module gve_nbr_commit
   end
 
   always_ff @(posedge i_clk) begin
-    if (fifo_pop && fifo_commit.kind == COMMIT_CU) begin
+    if (fifo_pop && fifo_commit.kind == COMMIT_CU && fifo_commit.part != COMMIT_PART_CHROMA) begin
       for (int block = 0; block < CTU_BLOCKS * CTU_BLOCKS; block++) begin
         if (covered[block]) begin
           ctu_info_r[block] <= new_info;
@@ -365,6 +371,7 @@ module gve_nbr_commit
   // order, so this one alone decides whether a read must wait.
   assign o_pending_valid = (state_r != ST_IDLE) || fifo_valid;
   assign o_pending = (state_r != ST_IDLE) ? commit_r : fifo_commit;
+  assign o_pending_more = (state_r != ST_IDLE) ? fifo_valid : (fifo_count > 3'd1);
 
   // Count accepted and applied commits for the recon writer. A commit accepted
   // in the same cycle as a job counts as earlier than the job.

@@ -144,6 +144,17 @@ package gve_nbr_pkg;
     return commit_end(commit) <= {1'b0, zidx};
   endfunction
 
+  // A pending chroma commit lets a luma read pass when no other commit waits
+  // behind it, because the luma commit of the same CU is already applied.
+  function automatic logic commit_holds(input commit_t commit, input logic more,
+                                        input ctu_tag_t ctu, input logic [ZIDX_W-1:0] zidx,
+                                        input logic chroma);
+    if (commit.part == COMMIT_PART_CHROMA && !chroma && !more) begin
+      return 1'b0;
+    end
+    return commit_precedes(commit, ctu, zidx);
+  endfunction
+
   // Quadrant of a split-path plane word
   function automatic logic [1:0] plane_quadrant(input plane_addr_t addr);
     if (!addr[7]) begin

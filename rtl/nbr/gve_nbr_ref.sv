@@ -16,6 +16,7 @@ module gve_nbr_ref
     input logic [REF_PORTS-1:0] i_beat_ready,
     input logic i_pending_valid,
     input commit_t i_pending,
+    input logic i_pending_more,
     input logic i_final_valid,
     input job_idx_t i_final_job,
     input logic [CTU_ADDR_W-1:0] i_final_addr,
@@ -258,7 +259,8 @@ module gve_nbr_ref
         eligible[port] = i_req_valid[port] && pre_allowed_r;
       end else begin
         eligible[port] = i_req_valid[port] &&
-            !(i_pending_valid && commit_precedes(i_pending, i_req[port].ctu, i_req[port].zidx));
+            !(i_pending_valid && commit_holds(i_pending, i_pending_more, i_req[port].ctu,
+                                              i_req[port].zidx, i_req[port].comp != COMP_Y));
       end
     end
 

@@ -392,6 +392,14 @@ package gve_pkg;
     COMMIT_CTU_FINAL = 1'b1
   } commit_kind_e;
 
+  // Recon that a slot commit copies: an 8x8 winner commits its luma at its
+  // decision and its chroma once the chroma job is pushed
+  typedef enum logic [1:0] {
+    COMMIT_PART_BOTH   = 2'd0,
+    COMMIT_PART_LUMA   = 2'd1,
+    COMMIT_PART_CHROMA = 2'd2
+  } commit_part_e;
+
   // A CU commit waits until the recon of the job named by tag is written
   typedef struct packed {
     commit_kind_e      kind;
@@ -404,6 +412,7 @@ package gve_pkg;
     logic              intra;
     intra_mode_t       mode;
     mv_t               mv;
+    commit_part_e      part;
   } commit_t;
 
   // Neighbour information of a CU: left is the CU at (x0 - 1, y0), above at (x0, y0 - 1)
