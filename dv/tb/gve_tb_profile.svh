@@ -65,16 +65,14 @@ string profile_state_name[23] = '{
     "commit_ctu"
 };
 
-// 8x8 CU chain
-int unsigned cu_start_cycle;
+// 8x8 CU chain: first candidate issue to decision, and decision to the next
+// CU's first issue inside a quadrant
 int unsigned cu_issue_cycle;
 int unsigned cu_decide_cycle;
-int unsigned cu_chroma_issue_cycle;
-int unsigned cu_chroma_cost_cycle;
-int cu_sum[7];
+int unsigned cu_luma_sum;
+int unsigned cu_gap_sum;
 int unsigned cu_count;
-int unsigned cu_chroma_tag;
-bit cu_open;
+int unsigned cu_gap_count;
 
 // Lanes, regenerations and issue stalls
 int unsigned luma_lane_busy;
@@ -111,9 +109,10 @@ function automatic void profile_reset();
     profile_gate_wait[k] = 0;
   end
   foreach (profile_state[s]) profile_state[s] = 0;
-  foreach (cu_sum[i]) cu_sum[i] = 0;
+  cu_luma_sum = 0;
+  cu_gap_sum = 0;
   cu_count = 0;
-  cu_open = 0;
+  cu_gap_count = 0;
   luma_lane_busy = 0;
   chroma_lane_busy = 0;
   luma_lane_bins = 0;
@@ -216,38 +215,26 @@ function automatic void profile_sample();
       profile_close(int'(g_instance[0].u_top.distortion.tag));
   end
 
-  // 8x8 CU chain: start, first issue, decision, chroma issue, chroma cost, commit
-  if (state == 8 && !cu_open) begin
-    cu_open = 1;
-    cu_start_cycle = now;
-    cu_issue_cycle = 0;
+  // 8x8 CU chain
+  if (g_instance[0].u_top.u_dec.u_tree.req_take[2] && g_instance[0].u_top.u_dec.u_tree.cand_r == 0)
+  begin
+    cu_issue_cycle = now;
+    if (g_instance[0].u_top.u_dec.u_tree.zidx_r[1:0] != 0 && cu_count != 0) begin
+      cu_gap_sum += now - cu_decide_cycle;
+      cu_gap_count++;
+    end
   end
-  if (g_instance[0].u_top.u_dec.u_tree.req_take[2] && cu_issue_cycle == 0) cu_issue_cycle = now;
   if (g_instance[0].u_top.u_dec.u_tree.decide8) begin
     cu_decide_cycle = now;
-    cu_open = 0;
-  end
-  if (g_instance[0].u_top.u_dec.u_tree.req_take[0] &&
-      g_instance[0].u_top.u_dec.u_tree.chroma_head.kind == gve_dec_pkg::RESULT_CHROMA_8)
-    cu_chroma_issue_cycle = now;
-  if (g_instance[0].u_top.u_dec.u_tree.take_chroma8) cu_chroma_cost_cycle = now;
-  if (g_instance[0].u_top.commit_valid && g_instance[0].u_top.commit_ready &&
-      g_instance[0].u_top.commit.kind == gve_pkg::COMMIT_CU &&
-      g_instance[0].u_top.commit.size == gve_pkg::CU_8) begin
+    cu_luma_sum += now - cu_issue_cycle;
     cu_count++;
-    cu_sum[0] += int'(cu_issue_cycle) - int'(cu_start_cycle);
-    cu_sum[1] += int'(cu_decide_cycle) - int'(cu_issue_cycle);
-    cu_sum[2] += int'(cu_chroma_issue_cycle) - int'(cu_decide_cycle);
-    cu_sum[3] += int'(cu_chroma_cost_cycle) - int'(cu_chroma_issue_cycle);
-    cu_sum[4] += int'(now) - int'(cu_chroma_cost_cycle);
-    cu_sum[5] += int'(now) - int'(cu_start_cycle);
   end
 
   // Replay lanes
   if (g_instance[0].u_top.u_rate.u_luma_lane.state_r != 0) luma_lane_busy++;
   if (g_instance[0].u_top.u_rate.u_chroma_lane.state_r != 0) chroma_lane_busy++;
   if (g_instance[0].u_top.u_rate.u_luma_lane.o_update_valid) luma_lane_bins++;
-  if (g_instance[0].u_top.u_rate.u_luma_lane.state_r == 13) luma_lane_records++;
+  if (g_instance[0].u_top.u_rate.u_luma_lane.record_done) luma_lane_records++;
 
   // Regenerations, from the drain before them to the end of their wait
   if (state inside {12, 13, 14, 17, 18, 19}) regen_cycles++;
@@ -284,7 +271,7 @@ function automatic void profile_report(string label);
     return;
   end
   text = $sformatf(
-      "profile %s: %0d CTUs, %0d cycles per CTU, %0d 8x8 commits (%0.1f per CTU)",
+      "profile %s: %0d CTUs, %0d cycles per CTU, %0d 8x8 decisions (%0.1f per CTU)",
       label,
       profile_ctus,
       span / profile_ctus,
@@ -294,13 +281,9 @@ function automatic void profile_report(string label);
   text = {
     text,
     $sformatf(
-        "\n  8x8 CU chain (mean cycles): start to first issue %0.1f, to decision %0.1f, to chroma issue %0.1f, to chroma cost %0.1f, to commit %0.1f, total %0.1f",
-        real'(cu_sum[0]) / cu_count,
-        real'(cu_sum[1]) / cu_count,
-        real'(cu_sum[2]) / cu_count,
-        real'(cu_sum[3]) / cu_count,
-        real'(cu_sum[4]) / cu_count,
-        real'(cu_sum[5]) / cu_count
+        "\n  8x8 CU chain (mean cycles): first candidate issue to decision %0.1f, decision to the next CU's first issue in the quadrant %0.1f",
+        real'(cu_luma_sum) / cu_count,
+        cu_gap_count == 0 ? 0.0 : real'(cu_gap_sum) / cu_gap_count
     )
   };
   for (int k = 0; k < PROFILE_KINDS; k++) begin
