@@ -426,8 +426,10 @@ whether a test has landed.
        cycle, reads at the memory model's minimum latency and a ring that never fills. The figure is the
        span from the start of decision of a slice's first CTU to the commit of its last, over the CTU
        count, printed beside the whole slice from push to record. The limit is 5,200 for each clip and QP.
-       Replay and chain stall counters are not built.
-     - landed, fails: the worst figure is 10,077 (noise, QP 22)
+       With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
+       result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
+       ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
+     - landed, fails on noise only: the worst figure is 7,088 (noise, QP 22)
    * - ``top_cycles_inter``
      - Cycles per CTU on inter content with two candidates on every CU, with the pre-selection counter and
        a stall counter for each buffer port.

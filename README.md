@@ -91,9 +91,9 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 10,077 (noise, QP 22), missed. Per clip at QP 22, 27, 32 and 37: testsrc2 5,150 to 4,935, gradient 5,426 to 5,238, noise 10,077 to 6,664, scroll 4,951 to 4,709 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, whole slice, same runs | none | testsrc2 5,226 to 5,011, gradient 5,508 to 5,315, noise 10,194 to 6,754, scroll 5,019 to 4,777 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 5,308 | `make test-top_intra_dc8` |
+| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 7,088 (noise, QP 22), missed on noise only. At QP 22, 27, 32 and 37: testsrc2 4,425, 4,394, 4,303, 4,267; gradient 4,752, 4,633, 4,574, 4,574; noise 7,088, 7,079, 6,866, 6,202; scroll 4,272, 4,206, 4,138, 4,058 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, whole slice, same runs | none | testsrc2 4,502 to 4,343, gradient 4,834 to 4,651, noise 7,206 to 6,293, scroll 4,340 to 4,127 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,570 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.254, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
@@ -115,13 +115,14 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 
 ## Known issues
 
-- The cycle target is missed. On noise the decision takes 6,664 to 10,077 cycles per CTU and on gradient
-  5,238 to 5,426, while testsrc2 and scroll stay within 5,200 (`make test-top_cycles_qp_sweep`). Each 8x8
-  CU takes about 300 cycles: about 175 from the issue of a luma candidate to its cost, the three costs
-  about 50 cycles apart, then about 88 cycles for the chroma job, because the CU's commit waits for the
-  chroma cost and `gve_nbr` holds every reference fetch while a commit is queued. A 16x16 regeneration
-  adds about 600 cycles, and a 32x32 cost-only job holds the pipe for about 200. `gve_rate` takes about 37
-  cycles from the last levels of an 8x8 block to its rate, and its luma replay about 65 cycles per record.
+- The cycle target is missed on noise, where the decision takes 6,202 (QP 37) to 7,088 (QP 22) cycles per
+  CTU. Testsrc2, gradient and scroll stay within 5,200 at every QP (`make test-top_cycles_qp_sweep`). On
+  noise the chain of an 8x8 CU runs through the previous CU's luma replay: a CU's record is written only
+  once its chroma cost is back (about 130 cycles after the chroma job is issued), and the luma lane then
+  walks its context bins at one per cycle (about 3,200 per CTU at QP 22). The next CU's candidates wait for
+  it in `gve_rate` (about 1,550 cycles of gate wait per CTU at QP 22, measured with `+cycle_profile` on
+  `top_cycles_qp_sweep`). Writing the luma part of a record at the decision and a lane of two context bins
+  per cycle are the remedies left to try.
 - The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.088). The
   format specification ranks a CU's candidates by luma cost alone and offers 16x16 and 32x32 CUs only
   planar, DC and the children's best modes. A model experiment (not committed) reached 1.033 by ranking
@@ -150,16 +151,17 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   32x32 luma and of 16x16 chroma are requested once the line is free. Nothing checks the 6-beat figure if
   the queue depth changes.
 - `o_syntax_ready` of `gve_bin` and `o_cand_tready` of the candidate parser depend combinationally on
-  their consumers' ready. The rate estimator's replay lanes still use the binarizer's older residual
-  engine (`gve_bin_resid`), so the residual bin order is written twice.
+  their consumers' ready. The rate estimator's replay lanes walk the residual context bins with a
+  walker of their own (`gve_rate_walk`), so the residual bin order is written twice.
 - The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
-- `gve_dec_tree.sv` has about 615 lines of logic, a little over the size at which a module is split.
+- `gve_dec_tree.sv` has about 620 lines of logic, a little over the size at which a module is split.
   Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- The coverage and formal targets are not built. Of the 30 mutants, CI runs the six of `gve_cabac`,
-  `gve_xfm` and `gve_inv`. The ten of `gve_nbr` and `gve_intra` were killed in one run outside CI and are
-  kept out of it for its run time. The fourteen of the units without a testbench of their own have not
+- The coverage and formal targets are not built. Of the 29 mutants (M12 left the table with the residual
+  engine it mutated), CI runs the six of `gve_cabac`, `gve_xfm` and `gve_inv`. The ten of `gve_nbr` and
+  `gve_intra` were killed in one run outside CI, before the neighbour store's split commits, and are kept
+  out of it for its run time. The thirteen of the units without a testbench of their own have not
   been run. Two mutants of `gve_xfm` survive: M03 opens a level-buffer half-column one group early and no
   test reaches that cycle, and M16 is expected to be equivalent but is not proved.
 - No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
