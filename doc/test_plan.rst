@@ -657,8 +657,10 @@ whether a test has landed.
        cycle, reads at the memory model's minimum latency and a ring that never fills. The figure is the
        span from the start of decision of a slice's first CTU to the commit of its last, over the CTU
        count, printed beside the whole slice from push to record. The limit is 5,200 for each clip and QP.
-       Replay and chain stall counters are not built.
-     - landed, fails: the worst figure is 10,075 (noise, QP 22)
+       With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
+       result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
+       ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
+     - landed, fails on noise only: the worst figure is 7,088 (noise, QP 22)
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
@@ -760,6 +762,8 @@ unlisted survivor fails the run.
 (``test-mutants_units``), except the listed survivors, which only ``make mutants`` runs again. The rows of ``gve_nbr`` and ``gve_intra``, whose testbenches also pass, were run
 once with ``make test-mutants_units MUTANT_UNITS_CI="cabac xfm inv common nbr intra"`` and are kept out of
 CI for its run time. The rows of the other units, which have no testbench of their own, have not been run.
+Row M12 left the table with its line when the replay lanes of ``gve_rate`` stopped using the residual engine
+``gve_bin_resid``, so the table holds 29 rows.
 
 .. list-table::
    :header-rows: 1
@@ -789,6 +793,6 @@ CI for its run time. The rows of the other units, which have no testbench of the
    * - M03, M16
      - survived
      - neither ``unit_xfm`` nor ``top_partial_ctu`` (reasons in ``dv/mutants/survivors.txt``)
-   * - M06, M07, M09, M11, M12, M15, M17, M19, M21 to M23, M25, M26, M29
+   * - M06, M07, M09, M11, M15, M17, M19, M21 to M23, M25, M26, M29
      - not run
      - ``top_partial_ctu`` only, through ``make mutants``
