@@ -40,3 +40,22 @@ unit-xfm:
 	@$(XFM_BUILD)/sim_xfm +seed=$(XFM_SEED) +verilator+seed+$(XFM_SEED) +verilator+rand+reset+2 \
 		| tee $(XFM_BUILD)/run.log
 	@grep -q "^PASS xfm" $(XFM_BUILD)/run.log
+
+# Level scan testbench, which holds the sender on each group in turn
+XFM_SCAN_BUILD := $(BUILD)/xfm_scan
+XFM_SCAN_RTL := rtl/pkg/gve_pkg.sv rtl/common/gve_fifo.sv rtl/xfm/gve_xfm_coef_pkg.sv rtl/xfm/gve_xfm_pkg.sv \
+	rtl/xfm/gve_xfm_scan.sv
+
+.PHONY: unit-xfm-scan
+
+unit-xfm-scan:
+	@mkdir -p $(XFM_SCAN_BUILD)
+	@echo "xfm_scan: building the testbench in $(XFM_SCAN_BUILD)"
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(XFM_SCAN_BUILD) -o sim --top-module tb_gve_xfm_scan \
+		-f rtl/sim_macros.f $(XFM_SCAN_RTL) dv/unit/xfm/tb_gve_xfm_scan.sv \
+		> $(XFM_SCAN_BUILD)/build.log 2>&1 \
+		|| { tail -40 $(XFM_SCAN_BUILD)/build.log; echo "FAIL xfm_scan: build"; exit 1; }
+	@echo "xfm_scan: running with seed $(XFM_SEED)"
+	@$(XFM_SCAN_BUILD)/sim +seed=$(XFM_SEED) +verilator+seed+$(XFM_SEED) +verilator+rand+reset+2 \
+		| tee $(XFM_SCAN_BUILD)/run.log
+	@grep -q "^PASS xfm_scan" $(XFM_SCAN_BUILD)/run.log
