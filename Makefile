@@ -145,6 +145,10 @@ test-prebuild:
 	@$(MAKE) --no-print-directory $(MODEL_LIB) $(MODEL_CLI) $(MODEL_SHARED) $(MODEL_TEST_BIN) $(CABAC_MODEL_LIB)
 	@$(MAKE) --no-print-directory tb-build tb-cases
 
+# Print a make variable for the scripts
+print-%:
+	@echo $($*)
+
 # Check the Verible formatting without changing files
 format-check:
 	@status=0; for file in $(SV_SOURCES); do \

@@ -8,12 +8,14 @@ work=${MUTANT_WORK:-build/mutants}
 top_test=${MUTANT_TOP_TEST:-top_partial_ctu}
 jobs=${MUTANT_JOBS:-2}
 units=${MUTANT_UNITS:-all}
+time_limit=${MUTANT_TIME_LIMIT:-5400}
+optimize=${MUTANT_OPTIMIZE:--O0}
 
 # Own tests of each unit; units without a testbench of their own have none
 unit_tests() {
   case $1 in
     cabac) echo "unit_cabac unit_cabac_ff_carry" ;;
-    xfm) echo "unit_xfm" ;;
+    xfm) echo "unit_xfm_scan unit_xfm" ;;
     inv) echo "unit_inv" ;;
     common) echo "common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w" ;;
     nbr) echo "unit_nbr" ;;
@@ -22,12 +24,46 @@ unit_tests() {
   esac
 }
 
+# Make variable that lists the RTL of each unit test
+source_variable() {
+  case $1 in
+    common_*) echo "$1_SOURCES" ;;
+    unit_xfm) echo "XFM_RTL" ;;
+    unit_xfm_scan) echo "XFM_SCAN_RTL" ;;
+    unit_inv) echo "INV_RTL" ;;
+    unit_cabac | unit_cabac_ff_carry) echo "CABAC_SOURCES" ;;
+    unit_nbr) echo "NBR_RTL" ;;
+    unit_intra) echo "INTRA_RTL" ;;
+    unit_presel) echo "PRESEL_RTL" ;;
+  esac
+}
+
+# Run one test on a copy. A kill needs a failure after the simulator started;
+# a build error or the wall-clock limit is never a kill.
+run_test() {
+  local copy=$1 test=$2 log=$3
+  local status
+  timeout "$time_limit" make -C "$copy" --no-print-directory "test-$test" BUILD=build TB_CASES="$cases" \
+    OPT_FAST="$optimize" TB_OPTIMIZE="$optimize" $shared > "$log" 2>&1
+  status=$?
+  if [[ $status -eq 124 ]]; then
+    echo "TIMEOUT"
+  elif grep -qE '^FAIL .*build' "$log" || ! grep -q ': running' "$log"; then
+    [[ $status -ne 0 ]] && echo "BUILD_ERROR" || echo "NOT_RUN"
+  elif [[ $status -ne 0 ]] || grep -q '^FAIL' "$log"; then
+    grep -q 'watchdog' "$log" && echo "KILLED_WATCHDOG" || echo "KILLED"
+  else
+    echo "PASSED"
+  fi
+}
+
 # Run one mutant on its own copy of the sources and print one result line
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6
   local copy=$work/$id
   local log=$copy.log
-  local test status
+  local start=$SECONDS
+  local applied outcome test tests=""
 
   # A listed survivor is not run again when only unlisted survivors matter
   if [[ ${MUTANT_SKIP_LISTED:-0} == 1 ]] && grep -q "^$id " "$survivors" 2>/dev/null; then
@@ -40,46 +76,63 @@ run_one() {
   cp -rp rtl dv sw Makefile "$copy"/
   : > "$log"
 
-  # Apply the mutant to its line, which must still hold the old text
-  if ! python3 dv/mutants/apply_mutant.py "$copy/$file" "$line" "$old" "$new"; then
-    echo "$id $unit LINE_GONE $file:$line"
+  # Apply the mutant to its line, found by its old text if it moved
+  applied=$(python3 dv/mutants/apply_mutant.py "$copy/$file" "$line" "$old" "$new")
+  if [[ $? -ne 0 ]]; then
+    echo "$id $unit LINE_GONE $file:$line, $applied"
+    rm -rf "$copy"
     return
   fi
+  [[ $applied != "line $line" ]] && applied="$applied (moved from $line)"
 
-  # Own tests first, then the short top-level test
-  for test in $(unit_tests "$unit") "$top_test"; do
-    make -C "$copy" --no-print-directory "test-$test" BUILD=build TB_CASES="$cases" >> "$log" 2>&1
-    status=$?
-    if grep -qE '^FAIL .*build' "$log"; then
-      echo "$id $unit BUILD_ERROR $test"
-      return
-    fi
-    if [[ $status -ne 0 ]] || grep -q '^FAIL' "$log"; then
-      if grep -q 'watchdog' "$log"; then
-        echo "$id $unit KILLED $test (cycle watchdog)"
-      else
-        echo "$id $unit KILLED $test"
-      fi
-      rm -rf "$copy"
-      return
-    fi
+  # Own tests that compile the mutated file, then the short top-level test
+  for test in $(unit_tests "$unit"); do
+    grep -q "^$test .* $file\( \|$\)" "$work/sources.txt" && tests="$tests $test"
   done
-  echo "$id $unit SURVIVED $(unit_tests "$unit") $top_test"
+  tests="$tests $top_test"
+
+  for test in $tests; do
+    echo "== $test" >> "$log"
+    outcome=$(run_test "$copy" "$test" "$copy.$test.log")
+    cat "$copy.$test.log" >> "$log"
+    rm -f "$copy.$test.log"
+    case $outcome in
+      KILLED)
+        echo "$id $unit KILLED $test ($((SECONDS - start)) s, $file $applied)" ;;
+      KILLED_WATCHDOG)
+        echo "$id $unit KILLED $test (cycle watchdog, $((SECONDS - start)) s, $file $applied)" ;;
+      PASSED)
+        continue ;;
+      *)
+        echo "$id $unit $outcome $test ($((SECONDS - start)) s, log $log)" ;;
+    esac
+    rm -rf "$copy"
+    return
+  done
+  echo "$id $unit SURVIVED$tests ($((SECONDS - start)) s, $file $applied)"
   rm -rf "$copy"
 }
-export -f run_one unit_tests
-export work top_test cases survivors
+export -f run_one run_test unit_tests
+export work top_test cases survivors time_limit optimize shared
 
 if [[ ! -f $table ]]; then
   echo "FAIL mutants: table $table is missing"
   exit 1
 fi
 mkdir -p "$work"
+work=$(cd "$work" && pwd)
 
 # Make the clips once for every copy
 cases=$(cd "$(dirname "$work")" && pwd)/cases
 make --no-print-directory tb-cases BUILD="$(dirname "$work")" > /dev/null \
   || { echo "FAIL mutants: the clips could not be made"; exit 1; }
+
+# Build the reference model library once; no mutant touches it
+echo "mutants: building the shared model library in $work/shared"
+model_lib=$(make -s --no-print-directory print-MODEL_LIB BUILD="$work/shared")
+make --no-print-directory "$model_lib" BUILD="$work/shared" > "$work/shared.log" 2>&1 \
+  || { tail -20 "$work/shared.log"; echo "FAIL mutants: the model library could not be built"; exit 1; }
+shared="TB_MODEL_LIB=$model_lib INTRA_MODEL_LIB=$model_lib"
 
 # Select the rows of the chosen units
 rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units=" $units " \
@@ -89,8 +142,22 @@ if [[ $count -eq 0 ]]; then
   echo "FAIL mutants: no rows for units: $units"
   exit 1
 fi
-echo "mutants: running $count rows of $table ($jobs at a time), units: $units"
 
+# List the RTL of each unit test, to run only the tests that compile a row's file
+: > "$work/sources.txt"
+for unit in $(printf '%s\n' "$rows" | cut -f2 | sort -u); do
+  for test in $(unit_tests "$unit"); do
+    sources=$(make -s --no-print-directory "print-$(source_variable "$test")")
+    if [[ -z $sources ]]; then
+      echo "FAIL mutants: no source list for $test"
+      exit 1
+    fi
+    echo "$test $sources" >> "$work/sources.txt"
+  done
+done
+
+echo "mutants: running $count rows of $table ($jobs at a time, C++ $optimize), units: $units"
+start=$SECONDS
 results=$work/results.txt
 printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line class operator old new; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new"
@@ -99,7 +166,8 @@ done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
 # Count the outcomes and check every survivor against the list of reasons
 killed=$(grep -c ' KILLED ' "$results" || true)
 survived=$(grep -c ' SURVIVED ' "$results" || true)
-broken=$(grep -cE ' (BUILD_ERROR|LINE_GONE) ' "$results" || true)
+gone=$(grep -c ' LINE_GONE ' "$results" || true)
+broken=$(grep -cE ' (BUILD_ERROR|NOT_RUN|TIMEOUT) ' "$results" || true)
 unlisted=0
 while read -r id _; do
   if ! grep -q "^$id " "$survivors" 2>/dev/null; then
@@ -107,13 +175,14 @@ while read -r id _; do
     unlisted=$((unlisted + 1))
   fi
 done < <(grep ' SURVIVED ' "$results")
-echo "mutants: $killed killed, $survived survived, $broken did not build or lost their line"
+echo "mutants: $killed killed, $survived survived, $gone lost their line, $broken did not build or run" \
+  "($((SECONDS - start)) s)"
 
-if [[ $((killed + survived + broken)) -ne $count ]]; then
-  echo "FAIL mutants: $count rows run but $((killed + survived + broken)) results"
+if [[ $((killed + survived + gone + broken)) -ne $count ]]; then
+  echo "FAIL mutants: $count rows run but $((killed + survived + gone + broken)) results"
   exit 1
 fi
-if [[ $unlisted -ne 0 || $broken -ne 0 ]]; then
+if [[ $unlisted -ne 0 || $gone -ne 0 || $broken -ne 0 ]]; then
   echo "FAIL mutants"
   exit 1
 fi

@@ -9,6 +9,7 @@ TB_MODEL_LIB ?= $(BUILD)/model/libgvemodel.a
 TB_RTL ?= -f rtl/sim_macros.f -f rtl/gve_top.f
 TB_RTL_DEPS ?= $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 TB_VERILATOR ?= verilator
+TB_OPTIMIZE ?= -O2
 
 TB_SOURCES := \
 	$(TB_DIR)/gve_tb_apb_if.sv \
@@ -21,7 +22,7 @@ TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_C_SOURCES) dv/model/gv
 
 TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0 \
 	--timescale 1ns/1ps \
-	--top-module gve_tb_top -I$(TB_DIR) -CFLAGS "-O2 -I$(CURDIR)/dv/model"
+	--top-module gve_tb_top -I$(TB_DIR) -CFLAGS "$(TB_OPTIMIZE) -I$(CURDIR)/dv/model"
 
 # Tests, each printing PASS or FAIL; top_two_instances runs on the two-instance build
 TB_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
