@@ -127,12 +127,13 @@ test-unit_presel: unit-presel
 
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
+MUTANT_DRAW_COUNT ?= 30
 MUTANT_UNITS_CI := cabac xfm inv common
 
 .PHONY: mutants-draw mutants test-mutants_units
 
 mutants-draw:
-	@$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --table dv/mutants/mutants.tsv
+	@$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --count $(MUTANT_DRAW_COUNT) --table dv/mutants/mutants.tsv
 
 mutants:
 	@MUTANT_WORK=$(BUILD)/mutants dv/mutants/run_mutants.sh

@@ -37,7 +37,7 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case|unique|priority)\b|valid|ready|state|busy|done|count|full|empty|req|grant|pending|stall|"
-    r"hold|first|last|start|flush|push|pop|enable|_st\b|ST_"
+    r"hold|first|last|start|flush|push|pop|enable|_st\b|\bST_"
 )
 
 NOTE = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a copy of the"
@@ -104,21 +104,32 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, required=True)
     args = parser.parse_args()
 
-    # Read the existing rows so that a later draw only appends
+    # Read the existing rows and notes so that a later draw only appends. Ids
+    # of rows that left the table are named in the notes and never reused.
     existing = []
+    notes = [NOTE]
     if args.table.exists():
-        existing = [row for row in args.table.read_text().splitlines()
-                    if row.strip() and not row.startswith(("#", "id\t"))]
+        for row in args.table.read_text().splitlines():
+            if row.startswith("#"):
+                if row != NOTE:
+                    notes.append(row)
+            elif row.strip() and not row.startswith("id\t"):
+                existing.append(row)
     taken = {tuple(row.split("\t")[2:4]) for row in existing}
-    next_id = len(existing) + 1
+    taken_text = {(row.split("\t")[2], row.split("\t")[6]) for row in existing}
+    used_ids = [int(number) for number in re.findall(r"\bM(\d+)\b", "\n".join(existing + notes))]
+    next_id = max(used_ids, default=0) + 1
 
     lines = list(candidate_lines(args.root))
     print(f"draw: {len(lines)} candidate lines in {len(UNITS)} units, seed {args.seed}")
     generator = random.Random(args.seed)
-    wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+    # Keep half of the whole table in control logic
+    control_rows = sum(1 for row in existing if row.split("\t")[4] == "control")
+    control = min(args.count, max(0, (len(existing) + args.count) // 2 - control_rows))
+    wanted = {"control": control, "data": args.count - control}
     rows = []
     for unit, path, number, text in shuffled(lines, args.seed):
-        if (path, str(number)) in taken:
+        if (path, str(number)) in taken or (path, text.strip()) in taken_text:
             continue
         kind = "control" if CONTROL_WORDS.search(text.split("//", 1)[0]) else "data"
         if wanted[kind] == 0:
@@ -132,7 +143,8 @@ def main():
 
     header = "id\tunit\tfile\tline\tclass\toperator\told\tnew"
     with args.table.open("w") as table:
-        table.write(NOTE + "\n")
+        for note in notes:
+            table.write(note + "\n")
         table.write(header + "\n")
         for row in existing:
             table.write(row + "\n")
