@@ -128,9 +128,11 @@ test-unit_presel: unit-presel
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
 MUTANT_DRAW_COUNT ?= 30
-MUTANT_UNITS_CI := cabac xfm inv common
+MUTANT_UNITS_CI := cabac xfm inv common nbr intra
+MUTANT_UNITS_TOP := dec rate fetch regs bin pack
+MUTANT_ID ?= M16
 
-.PHONY: mutants-draw mutants test-mutants_units
+.PHONY: mutants-draw mutants mutants-top mutant-eqy test-mutants_units
 
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --count $(MUTANT_DRAW_COUNT) --table dv/mutants/mutants.tsv
@@ -140,6 +142,13 @@ mutants:
 
 test-mutants_units:
 	@MUTANT_WORK=$(BUILD)/mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)" MUTANT_SKIP_LISTED=1 dv/mutants/run_mutants.sh
+
+# Rows of the units without a testbench of their own, outside CI
+mutants-top:
+	@MUTANT_WORK=$(BUILD)/mutants_top MUTANT_UNITS="$(MUTANT_UNITS_TOP)" dv/mutants/run_mutants.sh
+
+mutant-eqy:
+	@dv/mutants/eqy_mutant.sh $(MUTANT_ID) $(BUILD)/mutants/eqy
 
 # Build what several tests share, so that the tests can run side by side
 test-prebuild:

@@ -136,12 +136,13 @@ def main():
             continue
         wanted[kind] -= 1
         operator, new = mutate(text, generator)
-        rows.append([f"M{next_id:02d}", unit, path, str(number), kind, operator, text.strip(), new.strip()])
+        rows.append([f"M{next_id:02d}", unit, path, str(number), kind, operator, text.strip(), new.strip(),
+                     "not run", "not run"])
         next_id += 1
         if not any(wanted.values()):
             break
 
-    header = "id\tunit\tfile\tline\tclass\toperator\told\tnew"
+    header = "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tci"
     with args.table.open("w") as table:
         for note in notes:
             table.write(note + "\n")

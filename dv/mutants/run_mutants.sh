@@ -127,11 +127,11 @@ cases=$(cd "$(dirname "$work")" && pwd)/cases
 make --no-print-directory tb-cases BUILD="$(dirname "$work")" > /dev/null \
   || { echo "FAIL mutants: the clips could not be made"; exit 1; }
 
-# Build the reference model library once; no mutant touches it
-echo "mutants: building the shared model library in $work/shared"
-model_lib=$(make -s --no-print-directory print-MODEL_LIB BUILD="$work/shared")
-make --no-print-directory "$model_lib" BUILD="$work/shared" > "$work/shared.log" 2>&1 \
-  || { tail -20 "$work/shared.log"; echo "FAIL mutants: the model library could not be built"; exit 1; }
+# Build the reference model library once, where make test builds it; no mutant touches it
+model_lib=$(make -s --no-print-directory print-MODEL_LIB BUILD="$(dirname "$work")")
+echo "mutants: sharing the model library $model_lib"
+make --no-print-directory "$model_lib" BUILD="$(dirname "$work")" > "$work/model.log" 2>&1 \
+  || { tail -20 "$work/model.log"; echo "FAIL mutants: the model library could not be built"; exit 1; }
 shared="TB_MODEL_LIB=$model_lib INTRA_MODEL_LIB=$model_lib"
 
 # Select the rows of the chosen units
@@ -159,7 +159,7 @@ done
 echo "mutants: running $count rows of $table ($jobs at a time, C++ $optimize), units: $units"
 start=$SECONDS
 results=$work/results.txt
-printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line class operator old new; do
+printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line class operator old new _; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
 
