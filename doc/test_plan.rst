@@ -438,6 +438,12 @@ whether a test has landed.
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
      - landed, passes
+   * - ``unit_xfm_scan``
+     - The level scan of ``gve_xfm`` alone. Two 16x16 blocks follow each other while the output is held on
+       each group from 15 down to 2 in turn, and the second block writes every region of four columns by
+       eight rows as soon as the scan opens it. Every group is compared with a diagonal scan written in the
+       testbench, and no region may be open while one of its groups is unsent.
+     - landed, passes
    * - ``unit_inv``
      - The ``gve_inv`` testbench.
      - landed, passes
@@ -497,44 +503,105 @@ pass.
 
 The table is ``dv/mutants/mutants.tsv``, drawn by ``make mutants-draw`` (seed 20261220) over the units'
 lines outside packages, reset conditions and assertion blocks. Its first line marks the rows as deliberate
-test bugs. ``make mutants`` copies the sources for each row, applies the row, runs the unit's own
-testbenches and then ``top_partial_ctu``, and counts a kill when a test fails or the cycle watchdog fires.
-A build error is not a kill. Survivors and their reasons are listed in ``dv/mutants/survivors.txt``, and an
-unlisted survivor fails the run.
+test bugs. Each row also names the test that catches it and whether CI runs it. A row leaves the table only
+when it does not build or its line is gone, and a note line names it. A later draw
+(``make mutants-draw MUTANT_DRAW_COUNT=1``) appends rows with new ids and keeps half of the table in control
+logic.
 
-``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv`` and the common library
-(``test-mutants_units``), except the listed survivors, which only ``make mutants`` runs again. The rows of ``gve_nbr`` and ``gve_intra``, whose testbenches also pass, were run
-once with ``make test-mutants_units MUTANT_UNITS_CI="cabac xfm inv common nbr intra"`` and are kept out of
-CI for its run time. The rows of the other units, which have no testbench of their own, have not been run.
+For each row the runner copies the sources, finds the old text at the row's line or, if edits above it
+have moved it, at the one line of the same file that holds it, and replaces it with the new text. If the
+old text is no longer in the file, or is there more than once, the row is reported as line gone, which is
+neither a kill nor a pass and fails the run until the row leaves the table. The copy then runs the unit's
+own testbenches that compile the mutated file, then ``top_partial_ctu``, and stops at the first kill. A
+kill is a test that fails, an assertion or the cycle watchdog once the simulator has started. A build
+error, a test that never starts and the wall-clock limit (``MUTANT_TIME_LIMIT``, 5,400 s by default) are
+not kills and fail the run. Mutant builds compile Verilator's C++ at ``-O0`` (``MUTANT_OPTIMIZE``) to
+shorten the builds, and share the clips and the reference model library. ``MUTANT_JOBS`` (2 by default)
+sets how many rows run at once. Survivors and their reasons are listed in ``dv/mutants/survivors.txt``, and
+an unlisted survivor fails the run.
+
+Rows by where they run
+^^^^^^^^^^^^^^^^^^^^^^
+
+``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv``, the common library, ``gve_nbr`` and
+``gve_intra`` with its pre-selection core (``make test-mutants_units``), except the listed survivors. These
+units have testbenches of their own that pass, and each of these rows is killed by one of them.
+
+The rows of ``gve_dec``, ``gve_rate``, ``gve_fetch``, ``gve_regs``, ``gve_bin`` and ``gve_pack`` run
+outside CI, with ``make mutants-top``. These units have no testbench of their own, so each row needs its
+own build of the whole top-level testbench for ``top_partial_ctu``. Fifteen such builds would take CI well
+past its half hour, so these rows stay out of it until their units have testbenches.
+
+``make mutants`` runs every row, listed survivors included, and ``make mutant-eqy MUTANT_ID=<id>`` runs the
+equivalence check of one row with eqy (``dv/mutants/mutant.eqy``). The check fails unless every partition
+is proved.
+
+Results
+^^^^^^^
+
+The results below come from three runs on the shared build machine, whose load average stayed between 60
+and 90 on its 8 cores. ``make mutants-top`` ran the rows of the six units without a testbench three at a
+time, and M31 ran alone after it was drawn. A row of these units took 16 to 23 minutes to build and kill,
+most of it in the top-level build. ``make test-mutants_units`` with ``gve_nbr`` and ``gve_intra`` added was
+stopped after three rows to leave the machine to the top-level rows. M03 took 186 s (``unit_xfm_scan``),
+M04 837 s (``unit_nbr``) and M01 1,425 s (``unit_presel``), two at a time. The other rows of ``gve_nbr``
+and ``gve_intra`` were killed by the same testbenches in the run that first covered them, and the rows of
+``gve_cabac``, ``gve_xfm`` and ``gve_inv`` in the earlier CI runs. These earlier results were not
+repeated.
+
+M03 survived before and is now killed by ``unit_xfm_scan``. In ``gve_xfm`` the multiplier writes the
+next block's columns in order, and region 0 stays closed until the previous block has been sent, so the
+region of M03 is not written early there. The new testbench therefore drives the scan alone, in an order
+that its column release allows. M06 and M31 are killed by assertions in ``gve_cabac`` and
+``gve_rate_cost`` during ``top_partial_ctu``, and M07 by its cycle watchdog.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 20 68
+   :widths: 22 18 60
 
    * - Mutants
      - Result
-     - Test
-   * - M01, M05, M10, M14, M27
+     - Test and run
+   * - M01
      - killed
-     - ``unit_presel``
-   * - M02
+     - ``unit_presel``, ``make test-mutants_units``
+   * - M03
      - killed
-     - ``unit_intra``
-   * - M04, M08, M13, M18
+     - ``unit_xfm_scan``, ``make test-mutants_units``
+   * - M04
      - killed
-     - ``unit_nbr``
+     - ``unit_nbr``, ``make test-mutants_units``
+   * - M05, M10, M14, M27
+     - killed
+     - ``unit_presel``, earlier run of the same rows
+   * - M06, M31
+     - killed
+     - ``top_partial_ctu``, ``make mutants-top``
+   * - M07
+     - killed
+     - ``top_partial_ctu`` (its cycle watchdog), ``make mutants-top``
+   * - M08, M13, M18
+     - killed
+     - ``unit_nbr``, earlier run of the same rows
+   * - M09, M11, M12
+     - not finished
+     - ``top_partial_ctu``, ``make mutants-top``
+   * - M15, M17, M19, M21, M22, M23, M25, M26, M29
+     - not run
+     - ``top_partial_ctu``, ``make mutants-top``
+   * - M16
+     - survived, waived
+     - neither ``unit_xfm`` nor ``top_partial_ctu``; eqy did not finish a proof
    * - M20, M24
      - killed
-     - ``unit_inv`` (its cycle watchdog)
+     - ``unit_inv`` (its cycle watchdog), earlier CI runs
    * - M28
      - killed
-     - ``unit_xfm``
+     - ``unit_xfm``, earlier CI runs
    * - M30
      - killed
-     - ``unit_cabac``
-   * - M03, M16
-     - survived
-     - neither ``unit_xfm`` nor ``top_partial_ctu`` (reasons in ``dv/mutants/survivors.txt``)
-   * - M06, M07, M09, M11, M12, M15, M17, M19, M21 to M23, M25, M26, M29
-     - not run
-     - ``top_partial_ctu`` only, through ``make mutants``
+     - ``unit_cabac``, earlier CI runs
+
+Rows whose lines are in units that other changes still edit, and that can therefore go stale, are M15,
+M19, M22 and M31 (``rtl/rate``), M07 and M17 (``rtl/dec``), M04, M08, M13 and M18 (``rtl/nbr``), M01,
+M05, M10, M14 and M27 (``rtl/intra``), M03, M16 and M28 (``rtl/xfm``), and M20 and M24 (``rtl/inv``).

@@ -82,6 +82,8 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make test-<name>` | one test, for example `make test-top_full_decision` |
 | `make rd-check` | the rate-distortion target on the reference model, outside `make test` |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
+| `make mutants-top` | the mutant rows of the units without a testbench of their own, against `top_partial_ctu`, outside `make test` |
+| `make mutant-eqy MUTANT_ID=<id>` | the eqy equivalence check of one mutant row |
 | `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
 
 The reference model's command-line tool (`build/model/gve_model`, built by `make model`) encodes and decodes
@@ -157,11 +159,13 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- The coverage and formal targets are not built. Of the 30 mutants, CI runs the six of `gve_cabac`,
-  `gve_xfm` and `gve_inv`. The ten of `gve_nbr` and `gve_intra` were killed in one run outside CI and are
-  kept out of it for its run time. The fourteen of the units without a testbench of their own have not
-  been run. Two mutants of `gve_xfm` survive: M03 opens a level-buffer half-column one group early and no
-  test reaches that cycle, and M16 is expected to be equivalent but is not proved.
+- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 15 of `gve_cabac`, `gve_xfm`,
+  `gve_inv`, `gve_nbr` and `gve_intra`, all killed by their units' testbenches except M16. The 15 of the
+  units without a testbench of their own run only in `make mutants-top`, because each needs its own top-
+  level build. Of these, M06, M07 and M31 are killed by `top_partial_ctu`, and the other twelve had not
+  finished a run. M16 survives and is waived: its extra loop pass writes past the end of an array, and the
+  eqy check (`make mutant-eqy MUTANT_ID=M16`) has not finished a proof. The mutant step of `make test` has
+  not been timed as a whole on an idle machine.
 - No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
   the earlier release meets 3,125 ps at the slow corner before layout (`make synth-timing`).
 
