@@ -525,7 +525,7 @@ Rows by where they run
 
 ``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv``, the common library, ``gve_nbr`` and
 ``gve_intra`` with its pre-selection core (``make test-mutants_units``), except the listed survivors. These
-units have testbenches of their own that pass, and each of these rows is killed by one of them.
+units have testbenches of their own that pass, and each of these rows except M16 is killed by one of them.
 
 The rows of ``gve_dec``, ``gve_rate``, ``gve_fetch``, ``gve_regs``, ``gve_bin`` and ``gve_pack`` run
 outside CI, with ``make mutants-top``. These units have no testbench of their own, so each row needs its
@@ -541,9 +541,10 @@ Results
 
 The results below come from three runs on the shared build machine, whose load average stayed between 60
 and 90 on its 8 cores. ``make mutants-top`` ran the rows of the six units without a testbench three at a
-time, and M31 ran alone after it was drawn. A row of these units took 16 to 23 minutes to build and kill,
-most of it in the top-level build. ``make test-mutants_units`` with ``gve_nbr`` and ``gve_intra`` added was
-stopped after three rows to leave the machine to the top-level rows. M03 took 186 s (``unit_xfm_scan``),
+time, and M31 ran alone after it was drawn. A row of these units took 16 to 23 minutes to build and kill
+when the test failed early. M11 took 66 minutes, and M09, whose test ran to its end, 83 minutes.
+``make test-mutants_units`` with ``gve_nbr`` and ``gve_intra`` added was stopped after three rows to leave
+the machine to the top-level rows. M03 took 186 s (``unit_xfm_scan``),
 M04 837 s (``unit_nbr``) and M01 1,425 s (``unit_presel``), two at a time. The other rows of ``gve_nbr``
 and ``gve_intra`` were killed by the same testbenches in the run that first covered them, and the rows of
 ``gve_cabac``, ``gve_xfm`` and ``gve_inv`` in the earlier CI runs. These earlier results were not
@@ -553,7 +554,13 @@ M03 survived before and is now killed by ``unit_xfm_scan``. In ``gve_xfm`` the m
 next block's columns in order, and region 0 stays closed until the previous block has been sent, so the
 region of M03 is not written early there. The new testbench therefore drives the scan alone, in an order
 that its column release allows. M06 and M31 are killed by assertions in ``gve_cabac`` and
-``gve_rate_cost`` during ``top_partial_ctu``, and M07 by its cycle watchdog.
+``gve_rate_cost`` during ``top_partial_ctu``, M07 by its cycle watchdog and M11 by a bitstream that differs
+from the model's.
+
+M09 survives ``top_partial_ctu`` and is waived, the only waiver. It changes which beats of a candidate
+packet the parser stores, and every top-level test encodes I pictures only, so no candidate packet is sent.
+Killing it needs a top-level test with P pictures or a testbench of the candidate parser. M16 survives and
+is proved equivalent, so it is listed in ``dv/mutants/survivors.txt`` but is not a waiver.
 
 .. list-table::
    :header-rows: 1
@@ -573,8 +580,8 @@ that its column release allows. M06 and M31 are killed by assertions in ``gve_ca
      - ``unit_nbr``, ``make test-mutants_units``
    * - M05, M10, M14, M27
      - killed
-     - ``unit_presel``, earlier run of the same rows
-   * - M06, M31
+     - ``unit_presel``, earlier run of the same rows (M10 on its line before the line moved)
+   * - M06, M11, M31
      - killed
      - ``top_partial_ctu``, ``make mutants-top``
    * - M07
@@ -583,15 +590,18 @@ that its column release allows. M06 and M31 are killed by assertions in ``gve_ca
    * - M08, M13, M18
      - killed
      - ``unit_nbr``, earlier run of the same rows
-   * - M09, M11, M12
+   * - M09
+     - survived, waived
+     - ``top_partial_ctu``, ``make mutants-top``; no top-level test sends a candidate packet
+   * - M12
      - not finished
      - ``top_partial_ctu``, ``make mutants-top``
    * - M15, M17, M19, M21, M22, M23, M25, M26, M29
      - not run
      - ``top_partial_ctu``, ``make mutants-top``
    * - M16
-     - survived, waived
-     - neither ``unit_xfm`` nor ``top_partial_ctu``; eqy did not finish a proof
+     - survived, proved equivalent
+     - eqy, ``make mutant-eqy MUTANT_ID=M16``: all 105 partitions of ``gve_xfm_tpose`` proved in 1,468 s
    * - M20, M24
      - killed
      - ``unit_inv`` (its cycle watchdog), earlier CI runs

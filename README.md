@@ -160,12 +160,12 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
 - The coverage and formal targets are not built. Of the 30 mutants, CI runs the 15 of `gve_cabac`, `gve_xfm`,
-  `gve_inv`, `gve_nbr` and `gve_intra`, all killed by their units' testbenches except M16. The 15 of the
-  units without a testbench of their own run only in `make mutants-top`, because each needs its own top-
-  level build. Of these, M06, M07 and M31 are killed by `top_partial_ctu`, and the other twelve had not
-  finished a run. M16 survives and is waived: its extra loop pass writes past the end of an array, and the
-  eqy check (`make mutant-eqy MUTANT_ID=M16`) has not finished a proof. The mutant step of `make test` has
-  not been timed as a whole on an idle machine.
+  `gve_inv`, `gve_nbr` and `gve_intra`, all killed by their units' testbenches except M16, which eqy proves
+  equivalent (`make mutant-eqy MUTANT_ID=M16`). The 15 of the units without a testbench of their own run
+  only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11 and M31
+  are killed by `top_partial_ctu`, M09 survives and is waived because no top-level test sends a candidate
+  packet, M12 had not finished and nine had not been run. The mutant step of `make test` has not been timed
+  as a whole.
 - No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
   the earlier release meets 3,125 ps at the slow corner before layout (`make synth-timing`).
 
