@@ -542,9 +542,9 @@ Results
 The results below come from three runs on the shared build machine, whose load average stayed between 60
 and 90 on its 8 cores. ``make mutants-top`` ran the rows of the six units without a testbench three at a
 time, and M31 ran alone after it was drawn. A row of these units took 16 to 23 minutes to build and kill
-when the test failed early. M11 took 66 minutes, and M09, whose test ran to its end, 83 minutes.
-``make test-mutants_units`` with ``gve_nbr`` and ``gve_intra`` added was stopped after three rows to leave
-the machine to the top-level rows. M03 took 186 s (``unit_xfm_scan``),
+when the test failed early. M11 took 66 minutes, and M09 and M12, whose test ran to its end, 83 and 65
+minutes. ``make test-mutants_units`` with ``gve_nbr`` and ``gve_intra`` added was stopped after three rows
+to leave the machine to the top-level rows. M03 took 186 s (``unit_xfm_scan``),
 M04 837 s (``unit_nbr``) and M01 1,425 s (``unit_presel``), two at a time. The other rows of ``gve_nbr``
 and ``gve_intra`` were killed by the same testbenches in the run that first covered them, and the rows of
 ``gve_cabac``, ``gve_xfm`` and ``gve_inv`` in the earlier CI runs. These earlier results were not
@@ -557,10 +557,14 @@ that its column release allows. M06 and M31 are killed by assertions in ``gve_ca
 ``gve_rate_cost`` during ``top_partial_ctu``, M07 by its cycle watchdog and M11 by a bitstream that differs
 from the model's.
 
-M09 survives ``top_partial_ctu`` and is waived, the only waiver. It changes which beats of a candidate
-packet the parser stores, and every top-level test encodes I pictures only, so no candidate packet is sent.
-Killing it needs a top-level test with P pictures or a testbench of the candidate parser. M16 survives and
-is proved equivalent, so it is listed in ``dv/mutants/survivors.txt`` but is not a waiver.
+M09 and M12 survive ``top_partial_ctu`` and are the two waivers that the rules allow. M09 changes which
+beats of a candidate packet the parser stores, and every top-level test encodes I pictures only, so no
+candidate packet is sent. Killing it needs a top-level test with P pictures or a testbench of the candidate
+parser. M12 leaves out the empty remainder codeword of a level equal to its base level in
+``gve_bin_resid``, which only the rate estimator's replay lanes use, so a candidate's rate estimate drops by
+one bin and no decision of the test changed. Killing it needs a testbench of the rate estimator that
+compares its bin counts with the model. A third survivor among the rows not yet run would be a miss. M16
+survives and is proved equivalent, so it is listed in ``dv/mutants/survivors.txt`` but is not a waiver.
 
 .. list-table::
    :header-rows: 1
@@ -594,8 +598,8 @@ is proved equivalent, so it is listed in ``dv/mutants/survivors.txt`` but is not
      - survived, waived
      - ``top_partial_ctu``, ``make mutants-top``; no top-level test sends a candidate packet
    * - M12
-     - not finished
-     - ``top_partial_ctu``, ``make mutants-top``
+     - survived, waived
+     - ``top_partial_ctu``, ``make mutants-top``; the rate estimate changes by one bin and no decision moves
    * - M15, M17, M19, M21, M22, M23, M25, M26, M29
      - not run
      - ``top_partial_ctu``, ``make mutants-top``
