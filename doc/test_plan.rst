@@ -541,7 +541,7 @@ Results
 
 The results below come from three runs on the shared build machine, whose load average stayed between 60
 and 90 on its 8 cores. ``make mutants-top`` ran the rows of the six units without a testbench three at a
-time, and M31 ran alone after it was drawn. A row of these units took 16 to 23 minutes to build and kill
+time, and M31 ran alone after it was drawn. A row of these units took 15 to 23 minutes to build and kill
 when the test failed early. M11 took 66 minutes, and M09 and M12, whose test ran to its end, 83 and 65
 minutes. ``make test-mutants_units`` with ``gve_nbr`` and ``gve_intra`` added was stopped after three rows
 to leave the machine to the top-level rows. M03 took 186 s (``unit_xfm_scan``),
@@ -563,8 +563,13 @@ candidate packet is sent. Killing it needs a top-level test with P pictures or a
 parser. M12 leaves out the empty remainder codeword of a level equal to its base level in
 ``gve_bin_resid``, which only the rate estimator's replay lanes use, so a candidate's rate estimate drops by
 one bin and no decision of the test changed. Killing it needs a testbench of the rate estimator that
-compares its bin counts with the model. A third survivor among the rows not yet run would be a miss. M16
-survives and is proved equivalent, so it is listed in ``dv/mutants/survivors.txt`` but is not a waiver.
+compares its bin counts with the model. M16 survives and is proved equivalent, so it is listed in
+``dv/mutants/survivors.txt`` but is not a waiver.
+
+M17 also survives ``top_partial_ctu``. Its extra loop pass writes bit 4 of the four-bit ``coded16_r`` of
+``gve_dec_tree``, past the vector, so it is expected to be equivalent like M16, but its eqy check had not
+finished. It is a third survivor without a test or a proof, which the rules count as a miss, and it is
+listed as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -585,7 +590,7 @@ survives and is proved equivalent, so it is listed in ``dv/mutants/survivors.txt
    * - M05, M10, M14, M27
      - killed
      - ``unit_presel``, earlier run of the same rows (M10 on its line before the line moved)
-   * - M06, M11, M31
+   * - M06, M11, M15, M31
      - killed
      - ``top_partial_ctu``, ``make mutants-top``
    * - M07
@@ -600,8 +605,12 @@ survives and is proved equivalent, so it is listed in ``dv/mutants/survivors.txt
    * - M12
      - survived, waived
      - ``top_partial_ctu``, ``make mutants-top``; the rate estimate changes by one bin and no decision moves
-   * - M15, M17, M19, M21, M22, M23, M25, M26, M29
-     - not run
+   * - M17
+     - survived, not proved
+     - ``top_partial_ctu``, ``make mutants-top``; expected equivalent, ``make mutant-eqy MUTANT_ID=M17`` had
+       not finished
+   * - M19, M21, M22, M23, M25, M26, M29
+     - not finished
      - ``top_partial_ctu``, ``make mutants-top``
    * - M16
      - survived, proved equivalent

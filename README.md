@@ -162,9 +162,10 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
 - The coverage and formal targets are not built. Of the 30 mutants, CI runs the 15 of `gve_cabac`, `gve_xfm`,
   `gve_inv`, `gve_nbr` and `gve_intra`, all killed by their units' testbenches except M16, which eqy proves
   equivalent (`make mutant-eqy MUTANT_ID=M16`). The 15 of the units without a testbench of their own run
-  only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11 and M31
-  are killed by `top_partial_ctu`. M09 and M12 survive and are the two waivers allowed: no top-level test
-  sends a candidate packet, and M12 moves the rate estimate by one bin without changing a decision. Nine
+  only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11, M15 and
+  M31 are killed by `top_partial_ctu`. M09 and M12 survive and are the two waivers allowed: no top-level
+  test sends a candidate packet, and M12 moves the rate estimate by one bin without changing a decision. M17
+  also survives, is expected to be equivalent and is not proved, which makes a third survivor, a miss. Seven
   rows had not finished a run. The mutant step of `make test` has not been timed as a whole.
 - No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
   the earlier release meets 3,125 ps at the slow corner before layout (`make synth-timing`).
