@@ -165,8 +165,8 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11, M15 and
   M31 are killed by `top_partial_ctu`. M09 and M12 survive and are the two waivers allowed: no top-level
   test sends a candidate packet, and M12 moves the rate estimate by one bin without changing a decision. M17
-  also survives, is expected to be equivalent and is not proved, which makes a third survivor, a miss. Seven
-  rows had not finished a run. The mutant step of `make test` has not been timed as a whole.
+  (expected equivalent, not proved) and M19 (a reset value) also survive, which is a miss. Six rows had not
+  finished a run. The mutant step of `make test` has not been timed as a whole.
 - No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
   the earlier release meets 3,125 ps at the slow corner before layout (`make synth-timing`).
 
