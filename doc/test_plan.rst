@@ -567,8 +567,9 @@ compares its bin counts with the model. M16 survives and is proved equivalent, s
 ``dv/mutants/survivors.txt`` but is not a waiver.
 
 M17 also survives ``top_partial_ctu``. Its extra loop pass writes bit 4 of the four-bit ``coded16_r`` of
-``gve_dec_tree``, past the vector, so it is expected to be equivalent like M16, but its eqy check had not
-finished. M19 survives as well. It sets ``valid1_r`` of ``gve_rate_cost`` to one, not zero, on reset and
+``gve_dec_tree``, past the vector, so it is expected to be equivalent like M16. Its eqy check had proved 281 of 282
+partitions when this was written, and the last one, the multiplier product register of the cost engine
+under ``u_choice``, had not finished. M19 survives as well. It sets ``valid1_r`` of ``gve_rate_cost`` to one, not zero, on reset and
 flush, a line inside a reset branch, which the draw's filter of reset conditions does not catch.
 ``top_partial_ctu`` resets only before its first job, and the reset and abort tests were not run against it.
 M17 and M19 are survivors beyond the two waivers, without a test or a proof, which the rules count as a miss,
