@@ -41,7 +41,7 @@ common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
 MODEL_TESTS := model xfm_scipy_check
-HARD_UNIT_TESTS := unit_xfm unit_inv unit_cabac unit_cabac_ff_carry unit_nbr unit_intra unit_presel \
+HARD_UNIT_TESTS := unit_xfm unit_xfm_scan unit_inv unit_cabac unit_cabac_ff_carry unit_nbr unit_intra unit_presel \
 	unit_bin unit_regs unit_regs_push_range unit_fetch
 TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write \
@@ -121,10 +121,11 @@ include dv/unit/bin/bin.mk
 include dv/unit/regs/regs.mk
 include dv/unit/fetch/fetch.mk
 
-.PHONY: test-unit_xfm test-unit_inv test-unit_cabac test-unit_cabac_ff_carry test-unit_nbr test-unit_intra \
-	test-unit_presel test-unit_bin test-unit_regs \
-	test-unit_regs_push_range test-unit_fetch test-prebuild
+.PHONY: test-unit_xfm test-unit_xfm_scan test-unit_inv test-unit_cabac test-unit_cabac_ff_carry test-unit_nbr \
+	test-unit_intra test-unit_presel test-unit_bin test-unit_regs test-unit_regs_push_range test-unit_fetch \
+	test-prebuild
 test-unit_xfm: unit-xfm
+test-unit_xfm_scan: unit-xfm-scan
 test-unit_inv: unit-inv
 test-unit_cabac: unit-cabac
 test-unit_cabac_ff_carry: unit-cabac-ff-carry
@@ -138,12 +139,15 @@ test-unit_fetch: unit-fetch
 
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
-MUTANT_UNITS_CI := cabac xfm inv common
+MUTANT_DRAW_COUNT ?= 30
+MUTANT_UNITS_CI := cabac xfm inv common regs
+MUTANT_UNITS_TOP := dec rate fetch regs bin pack
+MUTANT_ID ?= M16
 
-.PHONY: mutants-draw mutants test-mutants_units
+.PHONY: mutants-draw mutants mutants-top mutant-eqy test-mutants_units
 
 mutants-draw:
-	@$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --table dv/mutants/mutants.tsv
+	@$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --count $(MUTANT_DRAW_COUNT) --table dv/mutants/mutants.tsv
 
 mutants:
 	@MUTANT_WORK=$(BUILD)/mutants dv/mutants/run_mutants.sh
@@ -151,11 +155,22 @@ mutants:
 test-mutants_units:
 	@MUTANT_WORK=$(BUILD)/mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)" MUTANT_SKIP_LISTED=1 dv/mutants/run_mutants.sh
 
+# Rows of the units without a testbench of their own, outside CI
+mutants-top:
+	@MUTANT_WORK=$(BUILD)/mutants_top MUTANT_UNITS="$(MUTANT_UNITS_TOP)" dv/mutants/run_mutants.sh
+
+mutant-eqy:
+	@dv/mutants/eqy_mutant.sh $(MUTANT_ID) $(BUILD)/mutants/eqy
+
 # Build what several tests share, so that the tests can run side by side
 test-prebuild:
 	@$(MAKE) --no-print-directory $(MODEL_LIB) $(MODEL_CLI) $(MODEL_SHARED) $(MODEL_TEST_BIN) $(CABAC_MODEL_LIB) \
 		$(REGS_BUILD)/sim
 	@$(MAKE) --no-print-directory tb-build tb-cases
+
+# Print a make variable for the scripts
+print-%:
+	@echo $($*)
 
 # Check the Verible formatting without changing files
 format-check:

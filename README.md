@@ -82,6 +82,8 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make test-<name>` | one test, for example `make test-top_full_decision` |
 | `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants or a hold-out size |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
+| `make mutants-top` | the mutant rows of the units without a testbench of their own, against `top_partial_ctu`, outside `make test` |
+| `make mutant-eqy MUTANT_ID=<id>` | the eqy equivalence check of one mutant row |
 | `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
 
 The reference model's command-line tool (`build/model/gve_model`, built by `make model`) encodes and decodes
@@ -178,12 +180,14 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- The coverage and formal targets are not built. Of the 29 mutants (M12 left the table with the residual
-  engine it mutated), CI runs the six of `gve_cabac`, `gve_xfm` and `gve_inv`. The ten of `gve_nbr` and
-  `gve_intra` were killed in one run outside CI, before the neighbour store's split commits, and are kept
-  out of it for its run time. The thirteen of the units without a testbench of their own have not
-  been run. Two mutants of `gve_xfm` survive: M03 opens a level-buffer half-column one group early and no
-  test reaches that cycle, and M16 is expected to be equivalent but is not proved.
+- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 15 of `gve_cabac`, `gve_xfm`,
+  `gve_inv`, `gve_nbr` and `gve_intra`, all killed by their units' testbenches except M16, which eqy proves
+  equivalent (`make mutant-eqy MUTANT_ID=M16`). The 15 of the units without a testbench of their own run
+  only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11, M15 and
+  M31 are killed by `top_partial_ctu`. M09 and M12 survive and are the two waivers allowed: no top-level
+  test sends a candidate packet, and M12 moves the rate estimate by one bin without changing a decision. M17
+  (expected equivalent, not proved) and M19 (a reset value) also survive, which is a miss. Six rows had not
+  finished a run. The mutant step of `make test` has not been timed as a whole.
 - No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
   the earlier release meets 3,125 ps at the slow corner before layout (`make synth-timing`).
 
