@@ -140,7 +140,7 @@ test-unit_fetch: unit-fetch
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
 MUTANT_DRAW_COUNT ?= 30
-MUTANT_UNITS_CI := cabac xfm inv common regs
+MUTANT_UNITS_CI := cabac xfm inv common nbr intra regs
 MUTANT_UNITS_TOP := dec rate fetch regs bin pack
 MUTANT_ID ?= M16
 

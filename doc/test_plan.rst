@@ -779,14 +779,17 @@ an unlisted survivor fails the run.
 Rows by where they run
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv``, the common library, ``gve_nbr`` and
-``gve_intra`` with its pre-selection core (``make test-mutants_units``), except the listed survivors. These
-units have testbenches of their own that pass, and each of these rows except M16 is killed by one of them.
+``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv``, the common library, ``gve_nbr``,
+``gve_intra`` with its pre-selection core, and ``gve_regs`` (``make test-mutants_units``), except the listed
+survivors. These units have testbenches of their own that pass, and each of their rows except M16 is
+killed by one of them.
 
-The rows of ``gve_dec``, ``gve_rate``, ``gve_fetch``, ``gve_regs``, ``gve_bin`` and ``gve_pack`` run
-outside CI, with ``make mutants-top``. These units have no testbench of their own, so each row needs its
-own build of the whole top-level testbench for ``top_partial_ctu``. Fifteen such builds would take CI well
-past its half hour, so these rows stay out of it until their units have testbenches.
+The rows of ``gve_dec``, ``gve_rate``, ``gve_fetch``, ``gve_bin`` and ``gve_pack`` run outside CI, with
+``make mutants-top``. ``gve_dec``, ``gve_rate`` and ``gve_pack`` have no testbench of their own, so each of
+their rows needs its own build of the whole top-level testbench for ``top_partial_ctu``. ``unit_fetch``
+compiles only the candidate path of ``gve_fetch``, so its rows in the source walk and the AXI port need a
+top-level build too, and ``gve_bin`` has no row left. Such builds would take CI well past its half hour, so
+these rows stay out of it until their units have testbenches that reach them.
 
 ``make mutants`` runs every row, listed survivors included, and ``make mutant-eqy MUTANT_ID=<id>`` runs the
 equivalence check of one row with eqy (``dv/mutants/mutant.eqy``). The check fails unless every partition
@@ -813,23 +816,21 @@ that its column release allows. M06 and M31 are killed by assertions in ``gve_ca
 ``gve_rate_cost`` during ``top_partial_ctu``, M07 by its cycle watchdog and M11 by a bitstream that differs
 from the model's.
 
-M09 and M12 survive ``top_partial_ctu`` and are the two waivers that the rules allow. M09 changes which
-beats of a candidate packet the parser stores, and every top-level test encodes I pictures only, so no
-candidate packet is sent. Killing it needs a top-level test with P pictures or a testbench of the candidate
-parser. M12 leaves out the empty remainder codeword of a level equal to its base level in
-``gve_bin_resid``, which only the rate estimator's replay lanes use, so a candidate's rate estimate drops by
-one bin and no decision of the test changed. Killing it needs a testbench of the rate estimator that
-compares its bin counts with the model. M16 survives and is proved equivalent, so it is listed in
+M09 and M23, in the candidate parser and buffer of ``gve_fetch``, survived ``top_partial_ctu``, which
+sends no candidate packet, and are killed by ``unit_fetch`` in about 70 s each, in a run outside CI with
+that test in place of the top-level one. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
+its file, when the replay lanes of ``gve_rate`` stopped using the residual engine ``gve_bin_resid``, and
+M32 was drawn in its place. M16 survives and is proved equivalent, so it is listed in
 ``dv/mutants/survivors.txt`` but is not a waiver.
 
-M17 also survives ``top_partial_ctu``. Its extra loop pass writes bit 4 of the four-bit ``coded16_r`` of
-``gve_dec_tree``, past the vector, so it is expected to be equivalent like M16. Its eqy check had proved 281 of 282
-partitions when this was written, and the last one, the multiplier product register of the cost engine
-under ``u_choice``, had not finished. M19 survives as well. It sets ``valid1_r`` of ``gve_rate_cost`` to one, not zero, on reset and
-flush, a line inside a reset branch, which the draw's filter of reset conditions does not catch.
-``top_partial_ctu`` resets only before its first job, and the reset and abort tests were not run against it.
-M17 and M19 are survivors beyond the two waivers, without a test or a proof, which the rules count as a miss,
-and they are listed as a known issue.
+M17 and M19 survive and are the two waivers that the rules allow. M17's extra loop pass writes bit 4 of the
+four-bit ``coded16_r`` of ``gve_dec_tree``, past the vector, so it is expected to be equivalent like M16.
+Its eqy check proved 281 of 282 partitions and did not finish the last one, the multiplier product
+register of the cost engine under ``u_choice``, within its limit, so it is not proved. M19 sets
+``valid1_r`` of ``gve_rate_cost`` to one instead of zero on reset and flush, a line inside a reset branch
+that the draw's filter of reset conditions does not catch. It survives ``top_partial_ctu`` and
+``top_reset_mid_traffic`` (run outside CI with that test in place of the top-level one). Killing it needs
+a testbench of the rate estimator that checks its first result after a reset, which does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -859,22 +860,26 @@ and they are listed as a known issue.
    * - M08, M13, M18
      - killed
      - ``unit_nbr``, earlier run of the same rows
-   * - M09
-     - survived, waived
-     - ``top_partial_ctu``, ``make mutants-top``; no top-level test sends a candidate packet
-   * - M12
-     - survived, waived
-     - ``top_partial_ctu``, ``make mutants-top``; the rate estimate changes by one bin and no decision moves
+   * - M09, M23
+     - killed
+     - ``unit_fetch``, run outside CI
    * - M17
-     - survived, not proved
-     - ``top_partial_ctu``, ``make mutants-top``; expected equivalent, ``make mutant-eqy MUTANT_ID=M17`` had
-       not finished
+     - survived, waived
+     - ``top_partial_ctu``, ``make mutants-top``; expected equivalent, ``make mutant-eqy MUTANT_ID=M17``
+       did not finish
    * - M19
-     - survived, not waived
-     - ``top_partial_ctu``, ``make mutants-top``; the reset and abort tests were not run against it
-   * - M21, M22, M23, M25, M26, M29
+     - survived, waived
+     - ``top_partial_ctu`` in ``make mutants-top`` and ``top_reset_mid_traffic`` outside CI; needs a
+       testbench of the rate estimator
+   * - M21, M22, M25, M26
      - not finished
      - ``top_partial_ctu``, ``make mutants-top``
+   * - M29
+     - killed
+     - ``unit_regs``, ``make test-mutants_units``
+   * - M32
+     - killed
+     - ``unit_presel`` in 134 s, in a run of the row alone before it joined CI
    * - M16
      - survived, proved equivalent
      - eqy, ``make mutant-eqy MUTANT_ID=M16``: all 105 partitions of ``gve_xfm_tpose`` proved in 1,468 s
@@ -888,6 +893,3 @@ and they are listed as a known issue.
      - killed
      - ``unit_cabac``, earlier CI runs
 
-Rows whose lines are in units that other changes still edit, and that can therefore go stale, are M15,
-M19, M22 and M31 (``rtl/rate``), M07 and M17 (``rtl/dec``), M04, M08, M13 and M18 (``rtl/nbr``), M01,
-M05, M10, M14 and M27 (``rtl/intra``), M03, M16 and M28 (``rtl/xfm``), and M20 and M24 (``rtl/inv``).

@@ -180,14 +180,14 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 15 of `gve_cabac`, `gve_xfm`,
-  `gve_inv`, `gve_nbr` and `gve_intra`, all killed by their units' testbenches except M16, which eqy proves
-  equivalent (`make mutant-eqy MUTANT_ID=M16`). The 15 of the units without a testbench of their own run
+- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 17 of `gve_cabac`, `gve_xfm`,
+  `gve_inv`, `gve_nbr`, `gve_intra` and `gve_regs`, which their units' testbenches
+  kill, apart from M16, which eqy proves equivalent (`make mutant-eqy MUTANT_ID=M16`). The other 13 run
   only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11, M15 and
-  M31 are killed by `top_partial_ctu`. M09 and M12 survive and are the two waivers allowed: no top-level
-  test sends a candidate packet, and M12 moves the rate estimate by one bin without changing a decision. M17
-  (expected equivalent, not proved) and M19 (a reset value) also survive, which is a miss. Six rows had not
-  finished a run. The mutant step of `make test` has not been timed as a whole.
+  M31 are killed by `top_partial_ctu`, and M09 and M23 by `unit_fetch` in a run outside CI. M17 (expected
+  equivalent, eqy did not finish) and M19 (a reset value of `gve_rate_cost`) survive and are the two
+  waivers allowed. M21, M22, M25 and M26 have not finished a run. The mutant step of `make test` has not
+  been timed on its own.
 - No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
   the earlier release meets 3,125 ps at the slow corner before layout (`make synth-timing`).
 
