@@ -112,7 +112,7 @@ Findings
      - high
      - Separate luma and chroma replay lanes that skip bypass bins. The chain is in the cycle budget, with a
        two-bin luma lane and early stop as remedies.
-     - ``top_cycles_qp_sweep``, landed, fails on noise only: 6,202 to 7,088 cycles per CTU, above 5,200.
+     - ``top_cycles_qp_sweep``, landed, fails on noise only: 6,194 to 7,080 cycles per CTU, above 5,200.
        Its ``+cycle_profile`` option counts replay lane busy cycles and gate waits
    * - Transpose in one macro
      - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it

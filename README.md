@@ -93,32 +93,35 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 7,088 (noise, QP 22), missed on noise only. At QP 22, 27, 32 and 37: testsrc2 4,425, 4,394, 4,303, 4,267; gradient 4,752, 4,633, 4,574, 4,574; noise 7,088, 7,079, 6,866, 6,202; scroll 4,272, 4,206, 4,138, 4,058 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, whole slice, same runs | none | testsrc2 4,502 to 4,343, gradient 4,834 to 4,651, noise 7,206 to 6,293, scroll 4,340 to 4,127 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,570 | `make test-top_intra_dc8` |
+| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 7,080 (noise, QP 22), missed on noise only. At QP 22, 27, 32 and 37: testsrc2 4,400, 4,358, 4,291, 4,228; gradient 4,780, 4,587, 4,522, 4,502; noise 7,080, 7,071, 6,857, 6,194; scroll 4,279, 4,208, 4,134, 4,066 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, whole slice, same runs | none | testsrc2 4,493 to 4,319, gradient 4,879 to 4,595, noise 7,211 to 6,298, scroll 4,349 to 4,137 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,616 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
-| Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.356, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
+| Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.353, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
 | Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | I frames 1.0713, missed (worst gradient at QP 37, 1.248); P frames with the model's motion search 1.0763, missed (worst gradient at QP 32, 1.260); per clip and QP in the verification plan | `make rd-check` |
-| SRAM per instance | at most 160 Kbit | 134.25 Kbit in 15 macros, earlier release, see below | `make synth` |
-| Cell area of `gve_top` at the slow corner, macros included | none | 70,258 um2, 489,394 cells, 60,088 flip-flops, earlier release | `make synth` |
+| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 65a0b7a | `make synth` |
+| Cell area of `gve_top` at the slow corner, macros included | none | 116,492 um2, 873,408 cells, 86,009 flip-flops, commit 65a0b7a | `make synth` |
+| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | -896.1 ps, 17 failing endpoints, commit 65a0b7a; see below | `make synth-timing` |
 
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
-The synthesis figures of `gve_top` were taken on the restricted decision of the earlier release (every CU
-8x8 DC), with which synthesis removes the 16x16 and 32x32 paths of `gve_xfm` and `gve_inv` and their
-sixteen 64x20 transpose macros (20 Kbit; with them the macro total is 154.25 Kbit). The full decision has
-not been synthesized as a whole yet. Unit by unit figures, with the pre-selection core and the storage
-reductions of the packer and fetch unit, are in `syn/README.rst`.
+The synthesis figures of `gve_top` come from commit 65a0b7a, the first with the full decision, before
+the storage reductions of the intra predictors, the transform level block and the pre-selection source
+ring. Eight of its 17 failing endpoints are the DC value of a pre-selection line (-896.1 ps), which a
+later commit adds as a balanced tree, after which `make synth-timing SYN_TOP=gve_intra_presel` reports
++957.7 ps for the core. The other nine end in the CTU split total of `gve_dec_choice` (-395.1 ps), which
+adds the quadrant's split or whole cost after a compare in the same cycle, and still fail. The whole
+block has not been synthesized again since. Unit by unit figures are in `syn/README.rst`.
 
 ## Known issues
 
-- The cycle target is missed on noise, where the decision takes 6,202 (QP 37) to 7,088 (QP 22) cycles per
+- The cycle target is missed on noise, where the decision takes 6,194 (QP 37) to 7,080 (QP 22) cycles per
   CTU. Testsrc2, gradient and scroll stay within 5,200 at every QP (`make test-top_cycles_qp_sweep`). On
   noise the chain of an 8x8 CU runs through the previous CU's luma replay: a CU's record is written only
   once its chroma cost is back (about 130 cycles after the chroma job is issued), and the luma lane then
@@ -188,8 +191,12 @@ reductions of the packer and fetch unit, are in `syn/README.rst`.
   equivalent, eqy did not finish) and M19 (a reset value of `gve_rate_cost`) survive and are the two
   waivers allowed. M21, M22, M25 and M26 have not finished a run. The mutant step of `make test` has not
   been timed on its own.
-- No timing or layout result exists for `gve_top` with the full decision. Each unit synthesized alone on
-  the earlier release meets 3,125 ps at the slow corner before layout (`make synth-timing`).
+- `gve_top` misses 3,125 ps at the slow corner before layout on the CTU split total of `gve_dec_choice`
+  (-395.1 ps over nine endpoints, `make synth-timing` on commit 65a0b7a), which must be pipelined. The
+  same run holds 86,009 flip-flops, the largest groups being the prediction cores of `gve_intra` (8,190),
+  pre-selection (7,191), the level slots of `gve_dec` (6,000), the context banks of `gve_rate` (5,613), the
+  scan of `gve_xfm` (4,384), the job queue of `gve_regs` (3,798) and the syntax FIFO of `gve_dec` (3,662)
+  (`make synth-flops SYN_TOP=gve_top SYN_DEPTH=2`). No layout of the full decision has been run.
 
 ## Layout
 
