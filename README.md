@@ -111,7 +111,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
-The synthesis figures of `gve_top` come from commit 65a0b7a, the first with the full decision, before
+The synthesis figures of `gve_top` come from commit 65a0b7a, which runs the full decision, before
 the storage reductions of the intra predictors, the transform level block and the pre-selection source
 ring. Eight of its 17 failing endpoints are the DC value of a pre-selection line (-896.1 ps), which a
 later commit adds as a balanced tree, after which `make synth-timing SYN_TOP=gve_intra_presel` reports
