@@ -52,7 +52,8 @@ TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inte
 	top_inter_regen_quadrant top_cycles_inter top_queued_packet_held top_abort_during_hold \
 	top_reset_mid_packet top_malformed_packet
 MUTANT_TESTS := mutants_units
-TESTS := $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS) $(MUTANT_TESTS)
+# Start the mutant step first, so that its builds overlap the other tests
+TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror

@@ -798,8 +798,11 @@ is proved.
 Results
 ^^^^^^^
 
-The results below come from three runs on the shared build machine, whose load average stayed between 60
-and 90 on its 8 cores. ``make mutants-top`` ran the rows of the six units without a testbench three at a
+In a ``.ci/run`` of the whole suite on 8 cores, ``make test-mutants_units`` ran its 17 rows two at a time
+in 529 s, 12 to 121 s a row. It killed 15 rows, skipped the listed survivor M16, and reported M13 as line
+gone, because the row still named a line that an edit had moved. With the row pointed at its line, a run
+of ``make test-mutants_units`` alone killed M13 with ``unit_nbr``. The results below come from three
+earlier runs on the shared build machine, whose load average stayed between 60 and 90 on its 8 cores. ``make mutants-top`` ran the rows of the six units without a testbench three at a
 time, and M31 ran alone after it was drawn. A row of these units took 15 to 23 minutes to build and kill
 when the test failed early. M11 took 66 minutes, and M09 and M12, whose test ran to its end, 83 and 65
 minutes. ``make test-mutants_units`` with ``gve_nbr`` and ``gve_intra`` added was stopped after three rows

@@ -189,8 +189,8 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11, M15 and
   M31 are killed by `top_partial_ctu`, and M09 and M23 by `unit_fetch` in a run outside CI. M17 (expected
   equivalent, eqy did not finish) and M19 (a reset value of `gve_rate_cost`) survive and are the two
-  waivers allowed. M21, M22, M25 and M26 have not finished a run. The mutant step of `make test` has not
-  been timed on its own.
+  waivers allowed. M21, M22, M25 and M26 have not finished a run. The mutant step of `make test` took 529 s
+  of a 30-minute `.ci/run` on 8 cores, two rows at a time.
 - `gve_top` misses 3,125 ps at the slow corner before layout on the CTU split total of `gve_dec_choice`
   (-395.1 ps over nine endpoints, `make synth-timing` on commit 65a0b7a), which must be pipelined. The
   same run holds 86,009 flip-flops, the largest groups being the prediction cores of `gve_intra` (8,190),
