@@ -128,8 +128,14 @@ module gve_top
   logic                                          cand_inv_ready;
   logic                                          cu_cand_valid;
   cu_cand_t                                      cu_cand;
+  logic                                          cu_cand_ready;
+  logic                                          cand_free_valid;
+  cand_free_t                                    cand_free;
   logic                                          cand_free_ready;
-  logic                                          unused_cand;
+  logic                                          cand_winner_valid;
+  cand_winner_t                                  cand_winner;
+  logic                                          mvp_valid;
+  mvp_hand_t                                     mvp;
   logic                                          src_pre_valid;
   row_beat_t                                     src_pre;
   logic                                          src_pre_ready;
@@ -317,12 +323,12 @@ module gve_top
       .i_cand_inv_ready   (cand_inv_ready),
       .o_cu_cand_valid    (cu_cand_valid),
       .o_cu_cand          (cu_cand),
-      .i_cu_cand_ready    (1'b1),
-      .i_cand_free_valid  (1'b0),
-      .i_cand_free        ('0),
+      .i_cu_cand_ready    (cu_cand_ready),
+      .i_cand_free_valid  (cand_free_valid),
+      .i_cand_free        (cand_free),
       .o_cand_free_ready  (cand_free_ready),
-      .i_cand_winner_valid(1'b0),
-      .i_cand_winner      ('0),
+      .i_cand_winner_valid(cand_winner_valid),
+      .i_cand_winner      (cand_winner),
       .o_src_pre_valid    (src_pre_valid),
       .o_src_pre          (src_pre),
       .i_src_pre_ready    (src_pre_ready),
@@ -339,12 +345,6 @@ module gve_top
       .o_err_stream_job   (err_stream_job),
       .o_err_stream_cause (err_stream_cause)
   );
-
-  // Drop the inter candidates until decision takes them
-  // Decision costs intra candidates only, so each CU's candidate entry is
-  // taken and dropped, and no free or 32x32 winner is named. The CTU release
-  // frees every block and ends a 32x32 chroma hold.
-  assign unused_cand = ^{cu_cand_valid, cu_cand, cand_free_ready};
 
   // Neighbour store
   gve_nbr u_nbr (
@@ -512,58 +512,70 @@ module gve_top
       .o_replay_ready(replay_ready),
       .i_bank_valid  (bank_valid),
       .i_bank_op     (bank_op),
-      .o_bank_ready  (bank_ready)
+      .o_bank_ready  (bank_ready),
+      .i_mvp_valid   (mvp_valid),
+      .i_mvp         (mvp)
   );
 
   // Decision controller
   gve_dec u_dec (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_flush          (flush),
-      .i_job_table      (job_table),
-      .i_job_valid      (job_valid),
-      .i_ctu_valid      (ctu_valid),
-      .o_ctu_ready      (ctu_ready),
-      .i_ctu            (ctu),
-      .o_src_release    (src_release),
-      .o_job_push       (rdo_push),
-      .o_job            (rdo_job),
-      .i_job_ready_fetch(rdo_ready_fetch),
-      .i_job_ready_intra(rdo_ready_intra),
-      .i_job_ready_xfm  (rdo_ready_xfm),
-      .i_job_ready_inv  (rdo_ready_inv),
-      .i_job_ready_rate (rdo_ready_rate),
-      .i_job_ready_nbr  (rdo_ready_nbr),
-      .i_level_push     (level_push),
-      .i_level          (level),
-      .o_level_ready    (level_ready_dec),
-      .i_dist_valid     (dist_valid),
-      .o_dist_ready     (dist_ready),
-      .i_dist           (distortion),
-      .i_rate_valid     (rate_valid),
-      .o_rate_ready     (rate_ready),
-      .i_rate           (rate),
-      .i_presel_valid   (presel_valid),
-      .o_presel_ready   (presel_ready),
-      .i_presel         (presel),
-      .o_commit_valid   (commit_valid),
-      .i_commit_ready   (commit_ready),
-      .o_commit         (commit),
-      .o_query_valid    (query_valid),
-      .i_query_ready    (query_ready),
-      .o_query          (query),
-      .i_info_valid     (info_valid),
-      .o_info_ready     (info_ready),
-      .i_info           (info),
-      .o_replay_valid   (replay_valid),
-      .i_replay_ready   (replay_ready),
-      .o_replay         (replay),
-      .o_bank_valid     (bank_valid),
-      .i_bank_ready     (bank_ready),
-      .o_bank_op        (bank_op),
-      .o_syntax_valid   (syntax_valid),
-      .i_syntax_ready   (syntax_ready),
-      .o_syntax         (syntax)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (flush),
+      .i_job_table        (job_table),
+      .i_job_valid        (job_valid),
+      .i_ctu_valid        (ctu_valid),
+      .o_ctu_ready        (ctu_ready),
+      .i_ctu              (ctu),
+      .o_src_release      (src_release),
+      .o_job_push         (rdo_push),
+      .o_job              (rdo_job),
+      .i_job_ready_fetch  (rdo_ready_fetch),
+      .i_job_ready_intra  (rdo_ready_intra),
+      .i_job_ready_xfm    (rdo_ready_xfm),
+      .i_job_ready_inv    (rdo_ready_inv),
+      .i_job_ready_rate   (rdo_ready_rate),
+      .i_job_ready_nbr    (rdo_ready_nbr),
+      .i_level_push       (level_push),
+      .i_level            (level),
+      .o_level_ready      (level_ready_dec),
+      .i_dist_valid       (dist_valid),
+      .o_dist_ready       (dist_ready),
+      .i_dist             (distortion),
+      .i_rate_valid       (rate_valid),
+      .o_rate_ready       (rate_ready),
+      .i_rate             (rate),
+      .i_presel_valid     (presel_valid),
+      .o_presel_ready     (presel_ready),
+      .i_presel           (presel),
+      .o_commit_valid     (commit_valid),
+      .i_commit_ready     (commit_ready),
+      .o_commit           (commit),
+      .o_query_valid      (query_valid),
+      .i_query_ready      (query_ready),
+      .o_query            (query),
+      .i_info_valid       (info_valid),
+      .o_info_ready       (info_ready),
+      .i_info             (info),
+      .o_replay_valid     (replay_valid),
+      .i_replay_ready     (replay_ready),
+      .o_replay           (replay),
+      .o_bank_valid       (bank_valid),
+      .i_bank_ready       (bank_ready),
+      .o_bank_op          (bank_op),
+      .o_syntax_valid     (syntax_valid),
+      .i_syntax_ready     (syntax_ready),
+      .o_syntax           (syntax),
+      .o_mvp_valid        (mvp_valid),
+      .o_mvp              (mvp),
+      .i_cu_cand_valid    (cu_cand_valid),
+      .i_cu_cand          (cu_cand),
+      .o_cu_cand_ready    (cu_cand_ready),
+      .o_cand_free_valid  (cand_free_valid),
+      .o_cand_free        (cand_free),
+      .i_cand_free_ready  (cand_free_ready),
+      .o_cand_winner_valid(cand_winner_valid),
+      .o_cand_winner      (cand_winner)
   );
 
   // Binarizer

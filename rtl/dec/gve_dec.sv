@@ -9,7 +9,7 @@ module gve_dec
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_flush,
-    input  job_desc_t          i_job_table      [8],
+    input  job_desc_t          i_job_table        [8],
     input  logic         [7:0] i_job_valid,
     // CTUs from the fetch unit
     input  logic               i_ctu_valid,
@@ -59,8 +59,32 @@ module gve_dec
     // Committed records to the binarizer
     output logic               o_syntax_valid,
     input  logic               i_syntax_ready,
-    output syntax_beat_t       o_syntax
+    output syntax_beat_t       o_syntax,
+    // Motion vector predictor hand-over to the rate estimator
+    output logic               o_mvp_valid,
+    output mvp_hand_t          o_mvp,
+    // Inter candidates from fetch, their frees and the 32x32 luma winner
+    input  logic               i_cu_cand_valid,
+    input  cu_cand_t           i_cu_cand,
+    output logic               o_cu_cand_ready,
+    output logic               o_cand_free_valid,
+    output cand_free_t         o_cand_free,
+    input  logic               i_cand_free_ready,
+    output logic               o_cand_winner_valid,
+    output cand_winner_t       o_cand_winner
 );
+
+  // Inter candidates: not costed yet. Each entry is taken and dropped, and no
+  // free or 32x32 winner is named; the CTU release frees every block.
+  logic unused_cand;
+  assign unused_cand = ^{i_cu_cand_valid, i_cu_cand, i_cand_free_ready};
+  assign o_cu_cand_ready = 1'b1;
+  assign o_cand_free_valid = 1'b0;
+  assign o_cand_free = '0;
+  assign o_cand_winner_valid = 1'b0;
+  assign o_cand_winner = '0;
+  assign o_mvp_valid = 1'b0;
+  assign o_mvp = '0;
 
   // Every consumer of the job broadcast must have room
   logic job_ready;

@@ -317,7 +317,7 @@ module gve_fetch_cand
   );
 
   assign unused_job = ^{free_count, i_job.ctu.x, i_job.ctu.y, i_job.ctu.first, i_job.ctu.last,
-      i_job.mode, i_job.mv, i_job.mvd, i_job.run, i_job.mpm_flag, i_job.mpm_idx, i_job.rem_mode, i_job.slot,
+      i_job.mode, i_job.mv, i_job.mvd, i_job.mvp_late, i_job.run, i_job.mpm_flag, i_job.mpm_idx, i_job.rem_mode, i_job.slot,
       i_job.bank, i_job.qp, i_job.inter_slice};
 
   // Assertions

@@ -103,7 +103,7 @@ module gve_fetch_src_jobs
 
   assign o_cmd_valid = job_valid;
   assign unused_job = ^{job_count, i_job.ctu.x, i_job.ctu.y, i_job.ctu.first, i_job.ctu.last,
-      i_job.intra, i_job.mode, i_job.cand, i_job.mv, i_job.mvd, i_job.mpm_flag, i_job.mpm_idx,
+      i_job.intra, i_job.mode, i_job.cand, i_job.mv, i_job.mvd, i_job.mvp_late, i_job.mpm_flag, i_job.mpm_idx,
       i_job.rem_mode, i_job.run, i_job.slot, i_job.bank, i_job.qp, i_job.inter_slice};
 
   // Assertions

@@ -263,6 +263,7 @@ package gve_pkg;
     logic              cand;
     mv_t               mv;
     mvd_t              mvd;
+    logic              mvp_late;
     logic              mpm_flag;
     logic [1:0]        mpm_idx;
     logic [4:0]        rem_mode;
@@ -272,6 +273,16 @@ package gve_pkg;
     qp_t               qp;
     logic              inter_slice;
   } rdo_job_t;
+
+  // An inter job whose CU has its left neighbour still in decision is issued
+  // with mvp_late set. Its mvd field is then unused: the rate estimator forms
+  // mv - mvp from the hand-over that names the job's CTU and zidx, which the
+  // decision controller sends at the decision of the CU before it.
+  typedef struct packed {
+    ctu_tag_t          ctu;
+    logic [ZIDX_W-1:0] zidx;
+    mv_t               mvp;
+  } mvp_hand_t;
 
   // Inter candidates of one CU, in the order of the candidate packet's records
   typedef struct packed {

@@ -28,13 +28,20 @@ module gve_rate
     // Gates and bank operations
     input  logic         i_bank_valid,
     input  bank_op_t     i_bank_op,
-    output logic         o_bank_ready
+    output logic         o_bank_ready,
+    // Motion vector predictor hand-over, a one-cycle pulse taken in every cycle
+    input  logic         i_mvp_valid,
+    input  mvp_hand_t    i_mvp
 );
 
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned GATE_DEPTH = 8;
   localparam int unsigned OP_DEPTH = 4;
   localparam int unsigned LANE_DEPTH = 4;
+
+  // Hand-over of the motion vector predictor: not used yet
+  logic unused_mvp;
+  assign unused_mvp = ^{i_mvp_valid, i_mvp};
 
   // Job parameters travel in the descriptor
   logic unused_table;
