@@ -118,6 +118,8 @@ module gve_dec_choice
   logic [COST_W-1:0] sum8_r;
   logic [2:0] done8_r;
   logic [COST_W-1:0] ctu_split_r;
+  logic quad_add_r;
+  logic [COST_W-1:0] quad_total_r;
 
   // Winner of the result at the head, the earlier on equal cost
   logic better;
@@ -240,7 +242,7 @@ module gve_dec_choice
   assign o_quad_regen = i_quad_coded && !(quad_split < quad_whole);
   assign ctu_split = ctu_split_r + flag32_cost_r;
   assign ctu_whole = best32_cost_r + chroma32_cost_r;
-  assign o_ctu_ready = done32_r;
+  assign o_ctu_ready = done32_r && !quad_add_r;
   assign o_ctu_regen = !(ctu_split < ctu_whole);
 
   assign o_best16_index = best16_index_r;
@@ -257,7 +259,9 @@ module gve_dec_choice
       done32_r <= 1'b0;
       pend_valid_r <= 1'b0;
       done8_r <= '0;
+      quad_add_r <= 1'b0;
     end else begin
+      quad_add_r <= i_quad_close;
       if (i_quad_start) begin
         done16_r <= 1'b0;
         done8_r  <= '0;
@@ -301,8 +305,12 @@ module gve_dec_choice
     end
     if (i_quad_start) sum8_r <= '0;
     if (o_chroma8) sum8_r <= sum8_r + pend_cost_r + cost;
+    if (i_quad_close) quad_total_r <= o_quad_regen ? quad_whole : quad_split;
+
+    // Add the closed quadrant to the CTU total one cycle later to take the
+    // quadrant comparison off the path of the sum
     if (i_ctu_start) ctu_split_r <= '0;
-    if (i_quad_close) ctu_split_r <= ctu_split_r + (o_quad_regen ? quad_whole : quad_split);
+    if (quad_add_r) ctu_split_r <= ctu_split_r + quad_total_r;
   end
 
   logic unused_tag;
@@ -325,6 +333,11 @@ module gve_dec_choice
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       chroma_push |-> chroma_count < 3'd4)
   else $error("chroma request queue overflow");
+
+  a_quad_add :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      quad_add_r |-> !i_quad_close && !i_ctu_start)
+  else $error("quadrant total added while another quadrant closes or the CTU starts");
 
   a_record_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_chroma8 |-> pend_valid_r)
