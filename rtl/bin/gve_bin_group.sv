@@ -28,7 +28,7 @@ module gve_bin_group
     PH_REM
   } phase_e;
 
-  localparam int unsigned ABS_W = LEVEL_W - 1;
+  localparam int unsigned ABS_W = LEVEL_ABS_W;
   localparam int unsigned GT1_MAX = 8;
 
   // Group held while its bins are offered
@@ -78,8 +78,6 @@ module gve_bin_group
   // Position and last-position values of the held group
   pos4_t group_xy;
   logic [3:0] group_raster;
-  logic csbf_right;
-  logic csbf_below;
   logic [1:0] prev_csbf;
   logic csbf_coded;
   logic csbf_own;
@@ -98,9 +96,7 @@ module gve_bin_group
 
   assign group_xy = group_pos(group_r, coded_r);
   assign group_raster = {group_xy.y, group_xy.x};
-  assign csbf_right = (group_xy.x < groups_max(coded_r)) ? csbf_map_r[group_raster+4'd1] : 1'b0;
-  assign csbf_below = (group_xy.y < groups_max(coded_r)) ? csbf_map_r[group_raster+4'd4] : 1'b0;
-  assign prev_csbf = {csbf_below, csbf_right};
+  assign prev_csbf = csbf_neighbours(csbf_map_r, group_r, coded_r);
   assign csbf_coded = !first_r && (group_r != 4'd0);
   assign csbf_own = !csbf_coded || (|sig_r);
   assign dc_inferred = csbf_coded && (sig_r[GROUP_SIZE-1:1] == '0);
@@ -242,7 +238,7 @@ module gve_bin_group
       end
 
       PH_CSBF: begin
-        offer.ctx = (chroma_r ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA) + ctx_idx_t'({csbf_right | csbf_below});
+        offer.ctx = (chroma_r ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA) + ctx_idx_t'(|prev_csbf);
         offer.value = |sig_r;
         position_nxt = 4'd15;
         phase_nxt = PH_SIG;
@@ -357,43 +353,18 @@ module gve_bin_group
   logic unused_group_fields;
   assign unused_group_fields = ^{i_group.tag, i_group.empty};
 
-  // Pack the incoming coefficients in coding order
-  logic [GROUP_SIZE-1:0][ABS_W-1:0] in_abs;
-  logic [GROUP_SIZE-1:0] in_sig;
-  logic [GROUP_SIZE-1:0] in_neg;
-  logic [GROUP_SIZE-1:0][4:0] in_rank;
-  logic [GROUP_SIZE-1:0][ABS_W-1:0] in_packed_abs;
-  logic [GROUP_SIZE-1:0] in_packed_neg;
+  // Take the incoming coefficients in coding order
+  coding_order_t in_order;
 
-  always_comb begin
-    for (int n = 0; n < GROUP_SIZE; n++) begin
-      in_sig[n] = (i_group.levels[n] != '0);
-      in_neg[n] = i_group.levels[n][LEVEL_W-1];
-      in_abs[n] = in_neg[n] ? ABS_W'(-$signed(i_group.levels[n])) : i_group.levels[n][ABS_W-1:0];
-    end
-    for (int n = 0; n < GROUP_SIZE; n++) begin
-      in_rank[n] = '0;
-      for (int m = n + 1; m < GROUP_SIZE; m++) in_rank[n] = in_rank[n] + 5'(in_sig[m]);
-    end
-    in_packed_abs = '0;
-    in_packed_neg = '0;
-    for (int k = 0; k < GROUP_SIZE; k++) begin
-      for (int n = 0; n < GROUP_SIZE; n++) begin
-        if (in_sig[n] && in_rank[n] == 5'(k)) begin
-          in_packed_abs[k] = in_abs[n];
-          in_packed_neg[k] = in_neg[n];
-        end
-      end
-    end
-  end
+  assign in_order = coding_order(i_group.levels);
 
   // Capture a group
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      sig_r <= in_sig;
-      packed_abs_r <= in_packed_abs;
-      packed_neg_r <= in_packed_neg;
-      sig_count_r <= 5'($countones(in_sig));
+      sig_r <= in_order.sig;
+      packed_abs_r <= in_order.abs;
+      packed_neg_r <= in_order.neg;
+      sig_count_r <= in_order.count;
       chroma_r <= (i_group.comp != COMP_Y);
       coded_r <= i_group.coded_size;
       group_r <= i_group.group;

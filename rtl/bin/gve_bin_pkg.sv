@@ -165,6 +165,58 @@ package gve_bin_pkg;
     return (chroma ? CTX_SIG_CHROMA : CTX_SIG_LUMA) + increment;
   endfunction
 
+  // Coded group flags of the right and the lower neighbour group
+  function automatic logic [1:0] csbf_neighbours(input logic [15:0] map, input logic [3:0] group,
+                                                 input tb_size_e coded);
+    pos4_t xy;
+    logic [3:0] raster;
+    logic right;
+    logic below;
+    xy = group_pos(group, coded);
+    raster = {xy.y, xy.x};
+    right = (xy.x < groups_max(coded)) ? map[raster+4'd1] : 1'b0;
+    below = (xy.y < groups_max(coded)) ? map[raster+4'd4] : 1'b0;
+    return {below, right};
+  endfunction
+
+  // Levels of a group in coding order
+  localparam int unsigned LEVEL_ABS_W = LEVEL_W - 1;
+
+  typedef struct packed {
+    logic [GROUP_SIZE-1:0]                  sig;
+    logic [4:0]                             count;
+    logic [GROUP_SIZE-1:0][LEVEL_ABS_W-1:0] abs;
+    logic [GROUP_SIZE-1:0]                  neg;
+  } coding_order_t;
+
+  // Pack the significant levels from the highest scan position down, so that
+  // entry k is the k-th coefficient that the residual syntax codes
+  function automatic coding_order_t coding_order(input logic [GROUP_SIZE-1:0][LEVEL_W-1:0] levels);
+    coding_order_t order;
+    logic [GROUP_SIZE-1:0][LEVEL_ABS_W-1:0] magnitude;
+    logic [GROUP_SIZE-1:0][4:0] rank;
+    order = '0;
+    for (int n = 0; n < GROUP_SIZE; n++) begin
+      order.sig[n] = (levels[n] != '0);
+      magnitude[n] = levels[n][LEVEL_W-1] ? LEVEL_ABS_W'(-$signed(levels[n])) :
+          levels[n][LEVEL_ABS_W-1:0];
+    end
+    for (int n = 0; n < GROUP_SIZE; n++) begin
+      rank[n] = '0;
+      for (int m = n + 1; m < GROUP_SIZE; m++) rank[n] = rank[n] + 5'(order.sig[m]);
+    end
+    for (int k = 0; k < GROUP_SIZE; k++) begin
+      for (int n = 0; n < GROUP_SIZE; n++) begin
+        if (order.sig[n] && rank[n] == 5'(k)) begin
+          order.abs[k] = magnitude[n];
+          order.neg[k] = levels[n][LEVEL_W-1];
+        end
+      end
+    end
+    order.count = 5'($countones(order.sig));
+    return order;
+  endfunction
+
   // Remainder codeword, left aligned, with its length
   typedef struct packed {
     logic [CODE_W-1:0]     bits;

@@ -26,7 +26,7 @@ module gve_rate_walk
     ST_GT2
   } state_e;
 
-  localparam int unsigned ABS_W = LEVEL_W - 1;
+  localparam int unsigned ABS_W = LEVEL_ABS_W;
   localparam int unsigned GT1_MAX = 8;
 
   state_e state_r;
@@ -76,8 +76,6 @@ module gve_rate_walk
   // Derived values of the held group
   pos4_t group_xy;
   logic [3:0] group_raster;
-  logic csbf_right;
-  logic csbf_below;
   logic [1:0] prev_csbf;
   logic [2:0] x_prefix;
   logic [2:0] y_prefix;
@@ -87,9 +85,7 @@ module gve_rate_walk
 
   assign group_xy = group_pos(group_r, coded_r);
   assign group_raster = {group_xy.y, group_xy.x};
-  assign csbf_right = (group_xy.x < groups_max(coded_r)) ? csbf_map_r[group_raster+4'd1] : 1'b0;
-  assign csbf_below = (group_xy.y < groups_max(coded_r)) ? csbf_map_r[group_raster+4'd4] : 1'b0;
-  assign prev_csbf = {csbf_below, csbf_right};
+  assign prev_csbf = csbf_neighbours(csbf_map_r, group_r, coded_r);
   assign x_prefix = last_prefix(last_x_r);
   assign y_prefix = last_prefix(last_y_r);
   assign cmax = last_cmax(coded_r);
@@ -146,7 +142,7 @@ module gve_rate_walk
         coeff_nxt = 3'd0;
         if (group_r != 4'd0 && !(first_r && group_r == last_group_r)) begin
           emit = 1'b1;
-          emit_bin.ctx = (chroma_r ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA) + ctx_idx_t'({csbf_right | csbf_below});
+          emit_bin.ctx = (chroma_r ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA) + ctx_idx_t'(|prev_csbf);
           emit_bin.value = |sig_r;
           infer_dc_nxt = |sig_r;
           csbf_map_nxt[group_raster] = |sig_r;
@@ -234,40 +230,27 @@ module gve_rate_walk
   assign unused_group_fields = ^{i_group.tag, i_group.empty};
 
   // Greater-than flags of the first eight coefficients in coding order
-  logic [GROUP_SIZE-1:0] in_sig;
-  logic [GROUP_SIZE-1:0][ABS_W-1:0] in_abs;
-  logic [GROUP_SIZE-1:0][4:0] in_rank;
+  coding_order_t in_order;
   logic [GT1_MAX-1:0] in_gt1;
   logic [GT1_MAX-1:0] in_gt2;
+  logic unused_signs;
+
+  assign in_order = coding_order(i_group.levels);
+  assign unused_signs = ^in_order.neg;
 
   always_comb begin
-    for (int n = 0; n < GROUP_SIZE; n++) begin
-      in_sig[n] = (i_group.levels[n] != '0);
-      in_abs[n] = i_group.levels[n][LEVEL_W-1] ? ABS_W'(-$signed(i_group.levels[n])) :
-          i_group.levels[n][ABS_W-1:0];
-    end
-    for (int n = 0; n < GROUP_SIZE; n++) begin
-      in_rank[n] = '0;
-      for (int m = n + 1; m < GROUP_SIZE; m++) in_rank[n] = in_rank[n] + 5'(in_sig[m]);
-    end
-    in_gt1 = '0;
-    in_gt2 = '0;
     for (int k = 0; k < GT1_MAX; k++) begin
-      for (int n = 0; n < GROUP_SIZE; n++) begin
-        if (in_sig[n] && in_rank[n] == 5'(k)) begin
-          in_gt1[k] = (in_abs[n] > ABS_W'(1));
-          in_gt2[k] = (in_abs[n] > ABS_W'(2));
-        end
-      end
+      in_gt1[k] = (in_order.abs[k] > ABS_W'(1));
+      in_gt2[k] = (in_order.abs[k] > ABS_W'(2));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      sig_r <= in_sig;
+      sig_r <= in_order.sig;
       gt1_r <= in_gt1;
       gt2_r <= in_gt2;
-      sig_count_r <= 5'($countones(in_sig));
+      sig_count_r <= in_order.count;
       chroma_r <= (i_group.comp != COMP_Y);
       coded_r <= i_group.coded_size;
       group_r <= i_group.group;
