@@ -39,10 +39,6 @@ module gve_rate
   localparam int unsigned OP_DEPTH = 4;
   localparam int unsigned LANE_DEPTH = 4;
 
-  // Hand-over of the motion vector predictor: not used yet
-  logic unused_mvp;
-  assign unused_mvp = ^{i_mvp_valid, i_mvp};
-
   // Job parameters travel in the descriptor
   logic unused_table;
   assign unused_table = ^{i_job_table[0], i_job_table[1], i_job_table[2], i_job_table[3],
@@ -293,13 +289,62 @@ module gve_rate
       .o_frozen             (frozen)
   );
 
+  // Last motion vector predictor hand-over
+  // One register is enough: the hand-over for a CU comes at the decision of
+  // the CU before it, and the next one only at that CU's own decision, which
+  // needs the costs of every luma job of the CU.
+  logic mvp_valid_r;
+  job_idx_t mvp_job_r;
+  logic [CTU_ADDR_W-1:0] mvp_addr_r;
+  logic [ZIDX_W-1:0] mvp_zidx_r;
+  mv_t mvp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) mvp_valid_r <= 1'b0;
+    else if (i_mvp_valid) mvp_valid_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mvp_valid) begin
+      mvp_job_r  <= i_mvp.ctu.job;
+      mvp_addr_r <= i_mvp.ctu.addr;
+      mvp_zidx_r <= i_mvp.zidx;
+      mvp_r      <= i_mvp.mvp;
+    end
+  end
+
+  // Late predictor of an inter luma job
+  // A job whose hand-over has not come is held ahead of its freeze. The wait
+  // ends because the hand-over is sent at the decision of the CU before, and
+  // every luma job of that CU entered the queue ahead of this one.
+  logic mvp_late;
+  logic mvp_match;
+  logic mvp_wait;
+  rdo_job_t cost_job;
+
+  assign mvp_late = job.mvp_late && !job.intra && !job.chroma;
+  assign mvp_match = mvp_valid_r && (mvp_job_r == job.ctu.job) && (mvp_addr_r == job.ctu.addr) &&
+      (mvp_zidx_r == job.zidx);
+  assign mvp_wait = mvp_late && !mvp_match;
+
+  always_comb begin
+    cost_job = job;
+    if (mvp_late) begin
+      cost_job.mvd.x = mvd_comp_t'(job.mv.x) - mvd_comp_t'(mvp_r.x);
+      cost_job.mvd.y = mvd_comp_t'(job.mv.y) - mvd_comp_t'(mvp_r.y);
+    end
+  end
+
+  logic unused_mvp;
+  assign unused_mvp = ^{i_mvp.ctu.x, i_mvp.ctu.y, i_mvp.ctu.first, i_mvp.ctu.last};
+
   // Cost engine
   gve_rate_cost u_cost (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (i_flush),
-      .i_job_valid      (job_valid),
-      .i_job            (job),
+      .i_job_valid      (job_valid && !mvp_wait),
+      .i_job            (cost_job),
       .i_gate_valid     (gate_valid),
       .i_gate           (gate),
       .o_job_pop        (job_pop),
@@ -343,6 +388,12 @@ module gve_rate
   a_gate_with_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) gate_push == i_job_push)
   else $error("gate and RDO job pushed apart");
+
+  // The predictor must not change between the freeze and the header
+  a_mvp_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      freeze && mvp_late |-> !i_mvp_valid ##1 !i_mvp_valid)
+  else $error("predictor hand-over while a late job is being costed");
 
   a_result_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
