@@ -717,6 +717,23 @@ whether a test has landed.
        following packet, and a packet cut by a reset and by a host abort. It checks each candidate entry,
        every read port beat and that every block is free after each CTU.
      - landed, passes
+   * - ``unit_rate``
+     - The ``gve_rate`` testbench, which plays the part of ``gve_dec``. It issues the candidates of random
+       CTUs as decision does: 8x8, 16x16 and 32x32 luma jobs, intra and inter, with their chroma jobs, the
+       gates, snapshots, restores and slice resets of the bank channel, 16x16 and 32x32 regenerations, and
+       each CU's record to the replay once its chroma cost is back. Inter jobs of odd 8x8 CUs are issued
+       with ``mvp_late`` and a wrong ``mvd``, some ahead of the previous CU's record, and their hand-over
+       comes either at the previous CU's decision or up to 200 cycles after that record. Every result is
+       compared with the rate that the reference model's bins give on its copy of the banks. Runs start
+       with a job in the first cycle after a reset or a flush, three of them cut by the next flush or
+       reset with jobs in flight, and one run passes 256 records so the record count wraps.
+     - landed, passes
+   * - ``unit_rate_inter_ahead``
+     - As ``unit_rate``, but the inter candidates of the next 8x8 CU are issued before the current CU's
+       decision, which the scheduler's priority list allows. The next CU's job waits at the head of the
+       in-order rate queue for the current CU's luma replay, and the current CU's chroma job, without
+       whose cost the record is never written, is behind it.
+     - landed, fails: the run stops on the watchdog with the late job of CU 1 waiting for record 0
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes
