@@ -348,6 +348,13 @@ and remainders) take no cycle, and the next level group is taken in the cycle th
 luma candidate is held only until the previous CU in coding order has finished its luma replay, and a chroma
 job only until that CU's chroma replay is done.
 
+An inter luma job that ``gve_dec`` issues with ``mvp_late`` set is costed with ``mvd = mv - mvp`` instead of
+its own ``mvd`` field. ``gve_rate`` keeps only the last hand-over on ``i_mvp`` (job index, CTU address,
+``zidx`` and predictor), and a late job whose CTU and ``zidx`` do not match it waits at the head of the
+queue until the hand-over arrives. The hand-over for a CU is sent at the decision of the CU before it, so in
+normal operation it is in place before the job's gate opens, and it cannot be replaced before the job is
+costed, because the next hand-over needs this CU's own decision.
+
 The banks follow these rules:
 
 * Before a 16x16 winner is replayed after its regeneration, the working bank is restored from the quadrant
