@@ -144,8 +144,8 @@ test-unit_rate_inter_ahead: unit-rate-inter-ahead
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
 MUTANT_DRAW_COUNT ?= 30
-MUTANT_UNITS_CI := cabac xfm inv common nbr intra regs
-MUTANT_UNITS_TOP := dec rate fetch regs bin pack
+MUTANT_UNITS_CI := cabac xfm inv common nbr intra regs rate
+MUTANT_UNITS_TOP := dec fetch regs bin pack
 MUTANT_ID ?= M16
 
 .PHONY: mutants-draw mutants mutants-top mutant-eqy test-mutants_units

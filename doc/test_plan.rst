@@ -797,13 +797,13 @@ Rows by where they run
 ^^^^^^^^^^^^^^^^^^^^^^
 
 ``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv``, the common library, ``gve_nbr``,
-``gve_intra`` with its pre-selection core, and ``gve_regs`` (``make test-mutants_units``), except the listed
-survivors. These units have testbenches of their own that pass, and each of their rows except M16 is
-killed by one of them.
+``gve_intra`` with its pre-selection core, ``gve_regs`` and ``gve_rate`` (``make test-mutants_units``),
+except the listed survivors. These units have testbenches of their own that pass, and each of their rows
+except M16 is killed by one of them.
 
-The rows of ``gve_dec``, ``gve_rate``, ``gve_fetch``, ``gve_bin`` and ``gve_pack`` run outside CI, with
-``make mutants-top``. ``gve_dec``, ``gve_rate`` and ``gve_pack`` have no testbench of their own, so each of
-their rows needs its own build of the whole top-level testbench for ``top_partial_ctu``. ``unit_fetch``
+The rows of ``gve_dec``, ``gve_fetch``, ``gve_bin`` and ``gve_pack`` run outside CI, with
+``make mutants-top``. ``gve_dec`` and ``gve_pack`` have no testbench of their own, so each of their rows
+needs its own build of the whole top-level testbench for ``top_partial_ctu``. ``unit_fetch``
 compiles only the candidate path of ``gve_fetch``, so its rows in the source walk and the AXI port need a
 top-level build too, and ``gve_bin`` has no row left. Such builds would take CI well past its half hour, so
 these rows stay out of it until their units have testbenches that reach them.
@@ -836,6 +836,15 @@ that its column release allows. M06 and M31 are killed by assertions in ``gve_ca
 ``gve_rate_cost`` during ``top_partial_ctu``, M07 by its cycle watchdog and M11 by a bitstream that differs
 from the model's.
 
+The rows of ``gve_rate`` (M15, M19, M22 and M31) joined CI with ``unit_rate``. A run of the runner on these
+rows alone (``MUTANT_UNITS=rate dv/mutants/run_mutants.sh``), two at a time, killed all four with
+``unit_rate`` in 331 s, 152 to 177 s a row. M15 and M22 give rates that differ from the model's, and M31
+gives zero rates and then stops the testbench on its cycle watchdog. M19 sets ``valid1_r`` of
+``gve_rate_cost`` to one instead of zero on reset and flush, so a stale item of the cost pipeline adds its
+cost to the first job after the reset or flush. It survived ``top_partial_ctu`` and
+``top_reset_mid_traffic``, which reset only far from a job, and is killed by ``unit_rate``, whose runs each
+push a job in the first cycle after a reset or a flush.
+
 M09 and M23, in the candidate parser and buffer of ``gve_fetch``, survived ``top_partial_ctu``, which
 sends no candidate packet, and are killed by ``unit_fetch`` in about 70 s each, in a run outside CI with
 that test in place of the top-level one. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
@@ -843,14 +852,10 @@ its file, when the replay lanes of ``gve_rate`` stopped using the residual engin
 M32 was drawn in its place. M16 survives and is proved equivalent, so it is listed in
 ``dv/mutants/survivors.txt`` but is not a waiver.
 
-M17 and M19 survive and are the two waivers that the rules allow. M17's extra loop pass writes bit 4 of the
+M17 survives and is the one waiver. Its extra loop pass writes bit 4 of the
 four-bit ``coded16_r`` of ``gve_dec_tree``, past the vector, so it is expected to be equivalent like M16.
 Its eqy check proved 281 of 282 partitions and did not finish the last one, the multiplier product
-register of the cost engine under ``u_choice``, within its limit, so it is not proved. M19 sets
-``valid1_r`` of ``gve_rate_cost`` to one instead of zero on reset and flush, a line inside a reset branch
-that the draw's filter of reset conditions does not catch. It survives ``top_partial_ctu`` and
-``top_reset_mid_traffic`` (run outside CI with that test in place of the top-level one). Killing it needs
-a testbench of the rate estimator that checks its first result after a reset, which does not exist yet.
+register of the cost engine under ``u_choice``, within its limit, so it is not proved.
 
 .. list-table::
    :header-rows: 1
@@ -871,9 +876,14 @@ a testbench of the rate estimator that checks its first result after a reset, wh
    * - M05, M10, M14, M27
      - killed
      - ``unit_presel``, earlier run of the same rows (M10 on its line before the line moved)
-   * - M06, M11, M15, M31
+   * - M06, M11
      - killed
      - ``top_partial_ctu``, ``make mutants-top``
+   * - M15, M19, M22, M31
+     - killed
+     - ``unit_rate``, run of the four rows before they joined ``make test-mutants_units`` (M31 by
+       wrong rates, then the cycle watchdog); M15 and M31 were also killed by ``top_partial_ctu`` in
+       ``make mutants-top``
    * - M07
      - killed
      - ``top_partial_ctu`` (its cycle watchdog), ``make mutants-top``
@@ -887,11 +897,7 @@ a testbench of the rate estimator that checks its first result after a reset, wh
      - survived, waived
      - ``top_partial_ctu``, ``make mutants-top``; expected equivalent, ``make mutant-eqy MUTANT_ID=M17``
        did not finish
-   * - M19
-     - survived, waived
-     - ``top_partial_ctu`` in ``make mutants-top`` and ``top_reset_mid_traffic`` outside CI; needs a
-       testbench of the rate estimator
-   * - M21, M22, M25, M26
+   * - M21, M25, M26
      - not finished
      - ``top_partial_ctu``, ``make mutants-top``
    * - M29

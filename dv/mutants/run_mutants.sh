@@ -23,6 +23,7 @@ unit_tests() {
     regs) echo "unit_regs" ;;
     bin) echo "unit_bin" ;;
     fetch) echo "unit_fetch" ;;
+    rate) echo "unit_rate" ;;
     *) echo "" ;;
   esac
 }
@@ -41,6 +42,7 @@ source_variable() {
     unit_regs) echo "REGS_RTL" ;;
     unit_bin) echo "BIN_RTL" ;;
     unit_fetch) echo "FETCH_RTL" ;;
+    unit_rate) echo "RATE_RTL" ;;
   esac
 }
 
@@ -138,7 +140,7 @@ model_lib=$(make -s --no-print-directory print-MODEL_LIB BUILD="$(dirname "$work
 echo "mutants: sharing the model library $model_lib"
 make --no-print-directory "$model_lib" BUILD="$(dirname "$work")" > "$work/model.log" 2>&1 \
   || { tail -20 "$work/model.log"; echo "FAIL mutants: the model library could not be built"; exit 1; }
-shared="TB_MODEL_LIB=$model_lib INTRA_MODEL_LIB=$model_lib"
+shared="TB_MODEL_LIB=$model_lib INTRA_MODEL_LIB=$model_lib RATE_MODEL_LIB=$model_lib"
 
 # Select the rows of the chosen units
 rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units=" $units " \

@@ -142,6 +142,10 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   then returned only when a CTU's source slot is released, and a packet that arrives after its CTU was
   released keeps a table of the candidate buffer for good, so P jobs with candidate packets can stall and
   are not tested at the top level.
+- An inter candidate of the next 8x8 CU that decision issues before the current CU's decision, as the
+  split-path schedule allows, deadlocks `gve_rate`. It waits at the head of the in-order rate queue for the
+  current CU's luma replay, and that CU's record waits for its chroma cost, whose job is queued behind it
+  (`make test-unit_rate_inter_ahead`). Such candidates can go in only after the current CU's chroma job.
 - `gve_fetch` reports a malformed packet and an AXI read error from a register, so the abort starts one
   edge after the edge that accepts the failing beat, and `STATUS.ABORTING` rises a cycle later than the
   interface specification states. No candidate beat is accepted in between.
@@ -183,14 +187,14 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 17 of `gve_cabac`, `gve_xfm`,
-  `gve_inv`, `gve_nbr`, `gve_intra` and `gve_regs`, which their units' testbenches
-  kill, apart from M16, which eqy proves equivalent (`make mutant-eqy MUTANT_ID=M16`). The other 13 run
-  only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11, M15 and
-  M31 are killed by `top_partial_ctu`, and M09 and M23 by `unit_fetch` in a run outside CI. M17 (expected
-  equivalent, eqy did not finish) and M19 (a reset value of `gve_rate_cost`) survive and are the two
-  waivers allowed. M21, M22, M25 and M26 have not finished a run. The mutant step of `make test` took 529 s
-  of a 30-minute `.ci/run` on 8 cores, two rows at a time.
+- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 21 of `gve_cabac`, `gve_xfm`,
+  `gve_inv`, `gve_nbr`, `gve_intra`, `gve_regs` and `gve_rate`, which their units' testbenches
+  kill, apart from M16, which eqy proves equivalent (`make mutant-eqy MUTANT_ID=M16`). The other 9 run
+  only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07 and M11 are
+  killed by `top_partial_ctu`, and M09 and M23 by `unit_fetch` in a run outside CI. M17 (expected
+  equivalent, eqy did not finish) survives and is the one waiver. M21, M25 and M26 have not finished a run.
+  The mutant step of `make test` took 529 s of a 30-minute `.ci/run` on 8 cores, two rows at a time, before
+  the four rows of `gve_rate` joined it (152 to 177 s a row with `unit_rate`, in a run of those rows alone).
 - `gve_top` misses 3,125 ps at the slow corner before layout on the CTU split total of `gve_dec_choice`
   (-395.1 ps over nine endpoints, `make synth-timing` on commit 65a0b7a), which must be pipelined. The
   same run holds 86,009 flip-flops, the largest groups being the prediction cores of `gve_intra` (8,190),
