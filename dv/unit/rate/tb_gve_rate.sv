@@ -342,15 +342,18 @@ module tb_gve_rate #(
   endtask
 
   // Late jobs that reach the engine with or without their hand-over
-  logic waiting_r = 1'b0;
+  logic head_waited_r = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && !flush) begin
-      if (u_dut.job_valid && u_dut.mvp_wait && !waiting_r) late_waited++;
-      if (u_dut.freeze && u_dut.mvp_late && !waiting_r) late_found++;
-      waiting_r <= u_dut.job_valid && u_dut.mvp_wait;
+    if (!rst_n || flush) begin
+      head_waited_r <= 1'b0;
     end else begin
-      waiting_r <= 1'b0;
+      if (u_dut.job_valid && u_dut.mvp_wait && !head_waited_r) begin
+        late_waited   <= late_waited + 1;
+        head_waited_r <= 1'b1;
+      end
+      if (u_dut.freeze && u_dut.mvp_late && !head_waited_r) late_found <= late_found + 1;
+      if (u_dut.job_pop) head_waited_r <= 1'b0;
     end
   end
 
