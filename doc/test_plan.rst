@@ -721,12 +721,13 @@ whether a test has landed.
      - The ``gve_rate`` testbench, which plays the part of ``gve_dec``. It issues the candidates of random
        CTUs as decision does: 8x8, 16x16 and 32x32 luma jobs, intra and inter, with their chroma jobs, the
        gates, snapshots, restores and slice resets of the bank channel, 16x16 and 32x32 regenerations, and
-       each CU's record to the replay once its chroma cost is back. Inter jobs of odd 8x8 CUs are issued
-       with ``mvp_late`` and a wrong ``mvd``, some ahead of the previous CU's record, and their hand-over
-       comes either at the previous CU's decision or up to 200 cycles after that record. Every result is
-       compared with the rate that the reference model's bins give on its copy of the banks. Runs start
-       with a job in the first cycle after a reset or a flush, three of them cut by the next flush or
-       reset with jobs in flight, and one run passes 256 records so the record count wraps.
+       each CU's record to the replay once its chroma cost is back. Most inter jobs of odd 8x8 CUs are
+       issued with ``mvp_late`` and a wrong ``mvd``, some ahead of the previous CU's record, and their
+       hand-over comes either at the previous CU's decision or up to 200 cycles after that record. The
+       level, replay and result ports stall at random. Every result is compared with the rate that the
+       reference model's bins give on its copy of the banks. Runs start with a job in the first cycle after
+       a reset or a flush, three of them are cut by the next flush or reset with jobs in flight, and one
+       passes 256 records so the record count wraps.
      - landed, passes
    * - ``unit_rate_inter_ahead``
      - As ``unit_rate``, but the inter candidates of the next 8x8 CU are issued before the current CU's
