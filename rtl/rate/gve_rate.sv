@@ -45,10 +45,21 @@ module gve_rate
                           i_job_table[4], i_job_table[5], i_job_table[6], i_job_table[7]};
 
   // Descriptors
+  // A late job does not use its mvd field, so it carries its motion vector
+  // there and the queue holds no mv field.
   logic job_valid;
   logic job_pop;
+  rdo_job_t job_in;
   rdo_job_t job;
   logic [2:0] job_count;
+
+  always_comb begin
+    job_in = i_job;
+    if (i_job.mvp_late && !i_job.intra && !i_job.chroma) begin
+      job_in.mvd.x = mvd_comp_t'(i_job.mv.x);
+      job_in.mvd.y = mvd_comp_t'(i_job.mv.y);
+    end
+  end
 
   gve_fifo #(
       .WIDTH($bits(rdo_job_t)),
@@ -59,7 +70,7 @@ module gve_rate
       .i_flush     (i_flush),
       .i_push_valid(i_job_push),
       .o_push_ready(o_job_ready),
-      .i_push_data (i_job),
+      .i_push_data (job_in),
       .o_pop_valid (job_valid),
       .i_pop_ready (job_pop),
       .o_pop_data  (job),
@@ -330,8 +341,8 @@ module gve_rate
   always_comb begin
     cost_job = job;
     if (mvp_late) begin
-      cost_job.mvd.x = mvd_comp_t'(job.mv.x) - mvd_comp_t'(mvp_r.x);
-      cost_job.mvd.y = mvd_comp_t'(job.mv.y) - mvd_comp_t'(mvp_r.y);
+      cost_job.mvd.x = job.mvd.x - mvd_comp_t'(mvp_r.x);
+      cost_job.mvd.y = job.mvd.y - mvd_comp_t'(mvp_r.y);
     end
   end
 
