@@ -108,8 +108,9 @@ it may receive none.
 Each candidate is sent by ``gve_dec`` into the RDO pipe as a job, and jobs never overtake one another in the
 pipe. The predicted block is produced by the intra forward core, or read from the candidate buffer for an
 inter candidate. ``gve_xfm`` forms the residual against the source, transforms it and quantizes it. Its
-levels feed ``gve_rate`` and ``gve_inv``, and also ``gve_dec`` for jobs whose levels are kept. In
-``gve_inv`` the levels are dequantized and inverse-transformed, the same prediction is added back (now from
+levels feed ``gve_rate``, and also ``gve_dec`` for jobs whose levels are kept, as level groups. ``gve_inv``
+reads them from the quantizer's level block in ``gve_xfm`` (section RAMs). In ``gve_inv`` the levels are
+dequantized and inverse-transformed, the same prediction is added back (now from
 the intra reconstruction core or the candidate buffer), the sum is clipped, and the SSD with the source is
 accumulated. ``gve_dec`` writes a job descriptor into a FIFO in front of each pipe unit when it issues the
 job, and each unit pops its own. Rate and distortion arrive at ``gve_dec`` tagged and in the order of
@@ -568,12 +569,18 @@ units (measured by ``make test-unit_xfm`` and ``make test-unit_inv``).
   over.
 
 The quantizer's level block holds the levels of one 16x16 block or of four smaller blocks, one in each 8x8
-quarter. A smaller block therefore waits for its quarter while a 16x16 block is being sent. The second pass of
-a 16x16 or 32x32 block in ``gve_xfm`` may start while the levels of the previous block are still being sent,
-which the scan does from the last coefficient group down. To make room in that order, the second pass reads
-the columns from the last one down and computes outputs 8 to 15 of each column before outputs 0 to 7. Each
-half column of a group of four columns waits until the scan has sent every coefficient group in it. The
-table gives the lowest of these groups in diagonal order.
+quarter. The scan sends them to ``gve_rate`` and ``gve_dec`` as level groups, and ``gve_inv`` reads them
+from the same block, a column of 16 levels per cycle, in the first pass of its inverse transform, so
+``gve_inv`` has no level store of its own. A block is offered to ``gve_inv`` once the scan has found its
+last position, and levels past that position read as zero. A quarter is free again once the scan has sent
+its block and ``gve_inv`` has read it, so a smaller block waits for its quarter while a 16x16 block is held.
+
+The second pass of a 16x16 or 32x32 block in ``gve_xfm`` may start writing the level block while the
+previous block is still held. It reads the columns from the first one up and computes outputs 8 to 15 of
+each column before outputs 0 to 7. Each half column of a group of four columns waits until the scan has
+sent every coefficient group in it and ``gve_inv`` has read those columns in the last phase of its first
+pass, which also runs from the first column up. The table gives the lowest of these groups in diagonal
+order.
 
 .. list-table::
    :header-rows: 1
@@ -595,7 +602,7 @@ table gives the lowest of these groups in diagonal order.
      - 0
 
 The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all),
-the level slots (3 Kbit), the quantizer's level block (3 Kbit), the job queue and the reference lines of the
+the level slots (3 Kbit), the quantizer's level block (3 Kbit, shared by ``gve_xfm`` and ``gve_inv``), the job queue and the reference lines of the
 two intra prediction cores (a plain and a smoothed line of 129 samples each, about 2 Kbit per core).
 
 Candidate stream

@@ -9,6 +9,8 @@ module gve_top
   import gve_rate_pkg::bank_op_t;
   import gve_nbr_pkg::ref_req_t;
   import gve_nbr_pkg::ref_beat_t;
+  import gve_xfm_pkg::store_column_t;
+  import gve_xfm_pkg::level_column_t;
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -180,8 +182,16 @@ module gve_top
   logic                                          level_push;
   level_group_t                                  level;
   logic                                          level_ready_rate;
-  logic                                          level_ready_inv;
   logic                                          level_ready_dec;
+  logic                                          store_valid;
+  logic                                          store_empty;
+  tag_t                                          store_tag;
+  comp_e                                         store_comp;
+  store_column_t                                 store_column;
+  logic                                          store_pair;
+  logic                                          store_final;
+  logic                                          store_release;
+  level_column_t                                 store_levels;
   logic                                          dist_valid;
   dist_result_t                                  distortion;
   logic                                          dist_ready;
@@ -460,8 +470,16 @@ module gve_top
       .o_level_push      (level_push),
       .o_level           (level),
       .i_level_ready_rate(level_ready_rate),
-      .i_level_ready_inv (level_ready_inv),
-      .i_level_ready_dec (level_ready_dec)
+      .i_level_ready_dec (level_ready_dec),
+      .o_store_valid     (store_valid),
+      .o_store_empty     (store_empty),
+      .o_store_tag       (store_tag),
+      .o_store_comp      (store_comp),
+      .i_store_column    (store_column),
+      .i_store_pair      (store_pair),
+      .i_store_final     (store_final),
+      .i_store_release   (store_release),
+      .o_store_levels    (store_levels)
   );
 
   // Inverse path
@@ -472,9 +490,15 @@ module gve_top
       .i_job_push        (rdo_push),
       .o_job_ready       (rdo_ready_inv),
       .i_job             (rdo_job),
-      .i_level_push      (level_push),
-      .o_level_ready     (level_ready_inv),
-      .i_level           (level),
+      .i_store_valid     (store_valid),
+      .i_store_empty     (store_empty),
+      .i_store_tag       (store_tag),
+      .i_store_comp      (store_comp),
+      .o_store_column    (store_column),
+      .o_store_pair      (store_pair),
+      .o_store_final     (store_final),
+      .o_store_release   (store_release),
+      .i_store_levels    (store_levels),
       .i_pred_intra_valid(pred_inv_valid),
       .o_pred_intra_ready(pred_inv_ready),
       .i_pred_intra      (pred_inv),

@@ -86,7 +86,6 @@ int unsigned issue_wait_cycles;
 int unsigned issue_block_pipe;
 int unsigned issue_block_cost_only;
 int unsigned level_stall_rate;
-int unsigned level_stall_inv;
 int unsigned level_stall_dec;
 int unsigned cost_only_in_pipe;
 int unsigned profile_ctus;
@@ -124,7 +123,6 @@ function automatic void profile_reset();
   issue_block_pipe = 0;
   issue_block_cost_only = 0;
   level_stall_rate = 0;
-  level_stall_inv = 0;
   level_stall_dec = 0;
   cost_only_in_pipe = 0;
   profile_ctus = 0;
@@ -257,7 +255,6 @@ function automatic void profile_sample();
   // Level broadcast stalls by consumer
   if (g_instance[0].u_top.u_xfm.level_valid) begin
     if (!g_instance[0].u_top.level_ready_rate) level_stall_rate++;
-    if (!g_instance[0].u_top.level_ready_inv) level_stall_inv++;
     if (!g_instance[0].u_top.level_ready_dec) level_stall_dec++;
   end
 endfunction
@@ -329,9 +326,8 @@ function automatic void profile_report(string label);
   text = {
     text,
     $sformatf(
-        "\n  per CTU: level stalls by rate %0d, inverse %0d, decision %0d",
+        "\n  per CTU: level stalls by rate %0d, decision %0d",
         level_stall_rate / profile_ctus,
-        level_stall_inv / profile_ctus,
         level_stall_dec / profile_ctus
     )
   };

@@ -4,30 +4,36 @@ module gve_inv
   import gve_pkg::*;
   import gve_inv_pkg::*;
 (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  logic         i_flush,
-    input  logic         i_job_push,
-    output logic         o_job_ready,
-    input  rdo_job_t     i_job,
-    input  logic         i_level_push,
-    output logic         o_level_ready,
-    input  level_group_t i_level,
-    input  logic         i_pred_intra_valid,
-    output logic         o_pred_intra_ready,
-    input  row_beat_t    i_pred_intra,
-    input  logic         i_pred_cand_valid,
-    output logic         o_pred_cand_ready,
-    input  row_beat_t    i_pred_cand,
-    input  logic         i_src_valid,
-    output logic         o_src_ready,
-    input  row_beat_t    i_src,
-    output logic         o_recon_valid,
-    input  logic         i_recon_ready,
-    output row_beat_t    o_recon,
-    output logic         o_dist_valid,
-    input  logic         i_dist_ready,
-    output dist_result_t o_dist
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_flush,
+    input  logic               i_job_push,
+    output logic               o_job_ready,
+    input  rdo_job_t           i_job,
+    input  logic               i_store_valid,
+    input  logic               i_store_empty,
+    input  tag_t               i_store_tag,
+    input  comp_e              i_store_comp,
+    output logic         [3:0] o_store_column,
+    output logic               o_store_pair,
+    output logic               o_store_final,
+    output logic               o_store_release,
+    input  level_vec_t         i_store_levels,
+    input  logic               i_pred_intra_valid,
+    output logic               o_pred_intra_ready,
+    input  row_beat_t          i_pred_intra,
+    input  logic               i_pred_cand_valid,
+    output logic               o_pred_cand_ready,
+    input  row_beat_t          i_pred_cand,
+    input  logic               i_src_valid,
+    output logic               o_src_ready,
+    input  row_beat_t          i_src,
+    output logic               o_recon_valid,
+    input  logic               i_recon_ready,
+    output row_beat_t          o_recon,
+    output logic               o_dist_valid,
+    input  logic               i_dist_ready,
+    output dist_result_t       o_dist
 );
 
   localparam int unsigned JOB_DEPTH = 4;
@@ -55,7 +61,6 @@ module gve_inv
   logic store_full;
   blk_t store_blk;
   logic store_release;
-  level_vec_t store_col;
 
   op_t issue_op;
   op_t dp_op;
@@ -91,7 +96,7 @@ module gve_inv
       .o_count     (job_count)
   );
 
-  // Level intake
+  // Block intake
   gve_inv_fill u_fill (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -99,19 +104,26 @@ module gve_inv
       .i_job_valid    (job_valid),
       .o_job_ready    (job_ready),
       .i_job          (job),
-      .i_level_valid  (i_level_push),
-      .o_level_ready  (o_level_ready),
-      .i_level        (i_level),
+      .i_block_valid  (i_store_valid),
+      .i_block_empty  (i_store_empty),
+      .i_block_tag    (i_store_tag),
+      .i_block_comp   (i_store_comp),
+      .o_block_release(o_store_release),
       .o_blk_valid    (fill_blk_valid),
       .i_blk_ready    (fill_blk_ready),
       .o_blk          (fill_blk),
       .o_store_full   (store_full),
       .o_store_blk    (store_blk),
-      .i_store_release(store_release),
-      .i_col_index    ((issue_op.size == TB_4) ? {issue_op.vec[3:0], 1'b0} : issue_op.vec),
-      .i_col_pair     (issue_op.size == TB_4),
-      .o_col          (store_col)
+      .i_store_release(store_release)
   );
+
+  // Level columns of the first pass, read from the transform unit's level block
+  assign o_store_column = (issue_op.size == TB_4) ? {issue_op.vec[2:0], 1'b0} : issue_op.vec[3:0];
+  assign o_store_pair = (issue_op.size == TB_4);
+  assign o_store_final = issue_op.valid && (issue_op.pass == PASS_COL)
+      && (issue_op.phase == last_phase_of(
+      issue_op.size
+  ));
 
   // Block records in coding order
   gve_fifo #(
@@ -152,7 +164,7 @@ module gve_inv
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_op       (issue_op),
-      .i_col      (store_col),
+      .i_col      (i_store_levels),
       .i_ff_vec   (ff_vec),
       .i_ram_rdata(ram_rdata),
       .o_op       (dp_op),
@@ -272,8 +284,9 @@ module gve_inv
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_job_push |-> o_job_ready)
   else $error("gve_inv: job pushed without room");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_level_push |-> o_level_ready)
-  else $error("gve_inv: level group pushed without room");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      issue_op.valid && (issue_op.pass == PASS_COL) |-> store_full)
+  else $error("gve_inv: first pass without a held level block");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       recon_blk_valid && i_src_valid |-> i_src.tag == recon_blk.tag)

@@ -17,6 +17,7 @@ package gve_inv_pkg;
   localparam int unsigned QP_DIV_W = 4;
   localparam int unsigned QP_MOD_W = 3;
   localparam int unsigned VEC_IDX_W = 5;
+  localparam int unsigned COLUMN_W = 4;
   localparam int unsigned PHASE_W = 2;
 
   // Transpose slots: four flip-flop halves and the banked RAM. The RAM goes by

@@ -6,26 +6,34 @@ module gve_xfm
 #(
     parameter int JOB_DEPTH = 4
 ) (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  logic         i_flush,
-    input  logic         i_job_push,
-    output logic         o_job_ready,
-    input  rdo_job_t     i_job,
-    input  logic         i_src_valid,
-    output logic         o_src_ready,
-    input  row_beat_t    i_src,
-    input  logic         i_pred_intra_valid,
-    output logic         o_pred_intra_ready,
-    input  row_beat_t    i_pred_intra,
-    input  logic         i_pred_cand_valid,
-    output logic         o_pred_cand_ready,
-    input  row_beat_t    i_pred_cand,
-    output logic         o_level_push,
-    output level_group_t o_level,
-    input  logic         i_level_ready_rate,
-    input  logic         i_level_ready_inv,
-    input  logic         i_level_ready_dec
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic          i_flush,
+    input  logic          i_job_push,
+    output logic          o_job_ready,
+    input  rdo_job_t      i_job,
+    input  logic          i_src_valid,
+    output logic          o_src_ready,
+    input  row_beat_t     i_src,
+    input  logic          i_pred_intra_valid,
+    output logic          o_pred_intra_ready,
+    input  row_beat_t     i_pred_intra,
+    input  logic          i_pred_cand_valid,
+    output logic          o_pred_cand_ready,
+    input  row_beat_t     i_pred_cand,
+    output logic          o_level_push,
+    output level_group_t  o_level,
+    input  logic          i_level_ready_rate,
+    input  logic          i_level_ready_dec,
+    output logic          o_store_valid,
+    output logic          o_store_empty,
+    output tag_t          o_store_tag,
+    output comp_e         o_store_comp,
+    input  store_column_t i_store_column,
+    input  logic          i_store_pair,
+    input  logic          i_store_final,
+    input  logic          i_store_release,
+    output level_column_t o_store_levels
 );
 
   // Level broadcast and prediction source
@@ -118,7 +126,7 @@ module gve_xfm
   assign unused_row_last = ^{i_src.last, i_pred_intra.last, i_pred_cand.last};
 
   // Push levels only when every consumer has room
-  assign level_ready = i_level_ready_rate && i_level_ready_inv && i_level_ready_dec;
+  assign level_ready = i_level_ready_rate && i_level_ready_dec;
   assign o_level_push = level_valid && level_ready;
 
   // Form residual rows
@@ -251,21 +259,30 @@ module gve_xfm
 
   // Trim and send level groups
   gve_xfm_scan u_scan (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_alloc      (level_alloc),
-      .i_alloc_id   (level_id),
-      .i_alloc_meta (level_meta),
-      .o_free       (level_free),
-      .o_large_ok   (large_ok),
-      .o_column_free(column_free),
-      .i_level_valid(quant_valid),
-      .i_levels     (quant_levels),
-      .i_level_meta (quant_meta),
-      .o_group_valid(level_valid),
-      .i_group_ready(level_ready),
-      .o_group      (o_level)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_alloc        (level_alloc),
+      .i_alloc_id     (level_id),
+      .i_alloc_meta   (level_meta),
+      .o_free         (level_free),
+      .o_large_ok     (large_ok),
+      .o_column_free  (column_free),
+      .i_level_valid  (quant_valid),
+      .i_levels       (quant_levels),
+      .i_level_meta   (quant_meta),
+      .o_group_valid  (level_valid),
+      .i_group_ready  (level_ready),
+      .o_group        (o_level),
+      .o_store_valid  (o_store_valid),
+      .o_store_empty  (o_store_empty),
+      .o_store_tag    (o_store_tag),
+      .o_store_comp   (o_store_comp),
+      .i_store_column (i_store_column),
+      .i_store_pair   (i_store_pair),
+      .i_store_final  (i_store_final),
+      .i_store_release(i_store_release),
+      .o_store_levels (o_store_levels)
   );
 
   // Assertions

@@ -137,12 +137,12 @@ module gve_xfm_mac
   // eight rows of four columns then wait until the scan has sent them.
   assign column_gate = !column_large || i_column_free[{i_column_meta.line[3:2], column_group}];
 
-  // Pick a line: the rest of a block in pass 1, then columns once their levels have room, then
-  // the first row of a block once a transpose slot is free. Finishing a started block early frees
-  // its slot sooner.
+  // Pick a line: the rest of a block in pass 2, the rest of a block in pass 1, then the first
+  // column of a block once its levels have room, then the first row of a block once a transpose
+  // slot is free. Finishing a started block early frees its slot and its levels sooner.
   assign column_go = i_column_valid && (!i_column_meta.first_line || level_ok) && column_gate;
   assign row_continue = i_row_valid && !i_row_meta.first_line && (!bank_point || i_bank_ok);
-  assign column_sel = busy_r ? column_sel_r : column_go && !row_continue;
+  assign column_sel = busy_r ? column_sel_r : column_go && (!row_continue || !i_column_meta.first_line);
   assign row_go = i_row_valid
       && (busy_r || ((!i_row_meta.first_line || i_slot_ok) && (!bank_point || i_bank_ok)));
   assign issue = column_sel ? i_column_valid && column_gate : row_go;

@@ -40,6 +40,11 @@ package gve_xfm_pkg;
   typedef logic [LANES-1:0][COEF_W-1:0] coef_beat_t;
   typedef logic [LANES-1:0][LEVEL_W-1:0] level_beat_t;
 
+  // Level column read by the inverse path
+  localparam int unsigned STORE_COLUMN_W = 4;
+  typedef logic [STORE_COLUMN_W-1:0] store_column_t;
+  typedef logic [2*LANES-1:0][LEVEL_W-1:0] level_column_t;
+
   // Block parameters carried along the pipe
   typedef struct packed {
     tag_t                tag;

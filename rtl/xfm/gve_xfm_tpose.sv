@@ -264,10 +264,10 @@ module gve_xfm_tpose
   assign read_issue = read_active && read_credit && !(read_large && write_large);
   assign read_last_line = (read_line == last_line_of(read_block.size, 1'b1));
 
-  // Read large blocks from the last column down. The scan sends the previous
-  // block's levels from the last group down, so its right-hand columns are
-  // the first ones free for the new block.
-  assign read_column = read_large ? last_line_of(read_block.size, 1'b1) - read_line : read_line;
+  // Read columns from the first one up. The inverse path reads the previous
+  // block's levels in that order, so its left-hand columns are the first ones
+  // free for the new block.
+  assign read_column = read_line;
   assign read_last_beat = (read_beat == last_beat_of(read_block.size));
   assign read_end = read_last_line && read_last_beat;
 

@@ -64,9 +64,15 @@ module tb_gve_inv;
       .i_job_push        (job_valid && job_ready),
       .o_job_ready       (job_ready),
       .i_job             (job_data),
-      .i_level_push      (level_valid && level_ready),
-      .o_level_ready     (level_ready),
-      .i_level           (level_data),
+      .i_store_valid     (store_valid),
+      .i_store_empty     (store_empty),
+      .i_store_tag       (store_tag),
+      .i_store_comp      (store_comp),
+      .o_store_column    (store_column),
+      .o_store_pair      (store_pair),
+      .o_store_final     (store_final),
+      .o_store_release   (store_release),
+      .i_store_levels    (store_levels),
       .i_pred_intra_valid(pred_valid && pred_intra),
       .o_pred_intra_ready(pred_intra_ready),
       .i_pred_intra      ('{tag: pred_tag, samples: pred_data, last: 1'b0}),
@@ -160,6 +166,87 @@ module tb_gve_inv;
   int dist_seen;
   int dist_wanted;
   bit abort;
+
+  // Level block of the transform unit: up to four whole blocks, taken from the
+  // level groups and read by the design one column at a time
+  localparam int STORE_BLOCKS = 4;
+
+  logic store_valid;
+  logic store_empty;
+  tag_t store_tag;
+  comp_e store_comp;
+  logic [3:0] store_column;
+  logic store_pair;
+  logic store_final;
+  logic store_release;
+  logic [15:0][LEVEL_W-1:0] store_levels;
+
+  level_t store_level[STORE_BLOCKS][16][16];
+  logic store_block_empty[STORE_BLOCKS];
+  tag_t store_block_tag[STORE_BLOCKS];
+  comp_e store_block_comp[STORE_BLOCKS];
+  int store_head;
+  int store_fill;
+  int store_count;
+
+  assign level_ready = store_count < STORE_BLOCKS;
+  assign store_valid = store_count > 0;
+  assign store_empty = store_block_empty[store_head];
+  assign store_tag   = store_block_tag[store_head];
+  assign store_comp  = store_block_comp[store_head];
+
+  always_comb begin
+    for (int k = 0; k < 16; k++) begin
+      int x;
+      int y;
+      x = int'(store_column);
+      y = k;
+      if (store_pair && k >= 8) begin
+        x = x + 1;
+        y = k - 8;
+      end
+      store_levels[k] = store_level[store_head][y][x];
+    end
+  end
+
+  // Place each group in raster order and count the block once its last group is in
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      store_head  <= 0;
+      store_fill  <= 0;
+      store_count <= 0;
+    end else begin
+      if (level_valid && level_ready) begin
+        int coded_log2;
+        int n;
+        coded_log2 = int'(level_data.coded_size) + 2;
+        n = 1 << coded_log2;
+        if (level_data.first) begin
+          for (int y = 0; y < 16; y++) begin
+            for (int x = 0; x < 16; x++) begin
+              store_level[store_fill][y][x] <= '0;
+            end
+          end
+          store_block_empty[store_fill] <= level_data.empty;
+          store_block_tag[store_fill]   <= level_data.tag;
+          store_block_comp[store_fill]  <= level_data.comp;
+        end
+        if (!level_data.empty) begin
+          for (int p = 0; p < 16; p++) begin
+            int index;
+            index = scan_table[coded_log2-2][16*int'(level_data.group)+p];
+            store_level[store_fill][index/n][index%n] <= level_data.levels[p];
+          end
+        end
+      end
+      store_fill <= (level_valid && level_ready && level_data.last) ? (store_fill + 1) % STORE_BLOCKS :
+          store_fill;
+      store_head <= store_release ? (store_head + 1) % STORE_BLOCKS : store_head;
+      store_count <= store_count + int'(level_valid && level_ready && level_data.last)
+          - int'(store_release);
+    end
+  end
+
 
   // Build one block: dense levels from the model's quantizer or sparse ones
   function automatic void build_block(inv_block b, int log2n, comp_e comp, int qp, int intra,

@@ -4,6 +4,8 @@ module tb_gve_xfm;
 
   import gve_pkg::*;
   import gve_dpi_pkg::*;
+  import gve_xfm_pkg::STORE_COLUMN_W;
+  import gve_xfm_pkg::level_column_t;
 
   parameter int SEED = 1;
   parameter int RANDOM_JOBS = 600;
@@ -63,6 +65,17 @@ module tb_gve_xfm;
   logic level_ready;
   level_group_t level;
 
+  // Level block port of the inverse path
+  logic store_valid;
+  logic store_empty;
+  tag_t store_tag;
+  comp_e store_comp;
+  logic [STORE_COLUMN_W-1:0] store_column;
+  logic store_pair;
+  logic store_final;
+  logic store_release;
+  level_column_t store_levels;
+
   assign pred_ready = pred_intra ? pred_intra_ready : pred_cand_ready;
 
   gve_xfm u_dut (
@@ -84,8 +97,16 @@ module tb_gve_xfm;
       .o_level_push      (level_push),
       .o_level           (level),
       .i_level_ready_rate(level_ready),
-      .i_level_ready_inv (level_ready),
-      .i_level_ready_dec (level_ready)
+      .i_level_ready_dec (level_ready),
+      .o_store_valid     (store_valid),
+      .o_store_empty     (store_empty),
+      .o_store_tag       (store_tag),
+      .o_store_comp      (store_comp),
+      .i_store_column    (store_column),
+      .i_store_pair      (store_pair),
+      .i_store_final     (store_final),
+      .i_store_release   (store_release),
+      .o_store_levels    (store_levels)
   );
 
   // Stimulus and expected beats
@@ -96,6 +117,18 @@ module tb_gve_xfm;
   tag_t src_tag_queue[$];
   tag_t pred_tag_queue[$];
   level_group_t expect_queue[$];
+
+  // Trimmed levels of each block in raster order, as the inverse path reads them
+  typedef struct {
+    tag_t  tag;
+    comp_e comp;
+    int    log2n;
+    bit    empty;
+    int    levels[256];
+  } store_block_t;
+
+  store_block_t store_queue[$];
+  int store_blocks_read;
 
   int input_stall;
   int output_stall;
@@ -165,6 +198,123 @@ module tb_gve_xfm;
         check_beat(level);
         last_progress <= cycle;
       end
+    end
+  end
+
+  // Read each block as the inverse path does: every column once per phase,
+  // phase by phase, with the release on the last read. Each read is checked
+  // against the model's levels.
+  typedef enum int {
+    STORE_IDLE,
+    STORE_READ,
+    STORE_AFTER
+  } store_state_e;
+
+  store_state_e store_state;
+  store_block_t store_block;
+  int store_step;
+  int store_steps;
+  int store_wait;
+  logic store_checking;
+
+  function automatic int store_phases(int log2n);
+    return (log2n == 5) ? 4 : (log2n == 4) ? 2 : 1;
+  endfunction
+
+  function automatic int store_columns(int log2n);
+    return (log2n >= 4) ? 16 : (log2n == 3) ? 8 : 2;
+  endfunction
+
+  task automatic check_store_column(store_block_t block, logic [STORE_COLUMN_W-1:0] column,
+                                    logic pair, level_column_t actual);
+    int coded;
+    coded = 1 << ((block.log2n > 4) ? 4 : block.log2n);
+    for (int k = 0; k < 2 * LANES; k++) begin
+      int x;
+      int y;
+      level_t expected;
+      x = int'(column);
+      y = k;
+      if (pair && k >= LANES) begin
+        x = x + 1;
+        y = k - LANES;
+      end
+      expected = (x < coded && y < coded) ? LEVEL_W'(block.levels[y*coded+x]) : '0;
+      if (actual[k] != expected) begin
+        errors++;
+        if (errors <= 10) begin
+          $display("ERROR xfm: cycle %0d tag %0d column read (%0d,%0d) expected %0d actual %0d",
+                   cycle, block.tag, x, y, $signed(expected), $signed(actual[k]));
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      store_state    <= STORE_IDLE;
+      store_release  <= 1'b0;
+      store_final    <= 1'b0;
+      store_checking <= 1'b0;
+      store_column   <= '0;
+      store_pair     <= 1'b0;
+      store_wait     <= 0;
+    end else begin
+      if (store_checking) begin
+        check_store_column(store_block, store_column, store_pair, store_levels);
+      end
+      store_release  <= 1'b0;
+      store_final    <= 1'b0;
+      store_checking <= 1'b0;
+      case (store_state)
+        STORE_IDLE: begin
+          if (store_valid && store_wait > 0) begin
+            store_wait <= store_wait - 1;
+          end else if (store_valid) begin
+            if (store_queue.size() == 0) begin
+              $display("ERROR xfm: level block offered to the inverse path, none expected");
+              errors++;
+            end else begin
+              store_block = store_queue.pop_front();
+              if (store_tag != store_block.tag || store_comp != store_block.comp
+                  || store_empty != store_block.empty) begin
+                $display(
+                    "ERROR xfm: cycle %0d block tag %0d comp %0d empty %0d, expected %0d %0d %0d",
+                    cycle, store_tag, store_comp, store_empty, store_block.tag, store_block.comp,
+                    store_block.empty);
+                errors++;
+              end
+              store_blocks_read++;
+              if (store_empty) begin
+                store_release <= 1'b1;
+                store_state   <= STORE_AFTER;
+              end else begin
+                store_steps = store_phases(store_block.log2n) * store_columns(store_block.log2n);
+                store_step  = 0;
+                store_state <= STORE_READ;
+              end
+            end
+          end
+        end
+        STORE_READ: begin
+          int columns;
+          columns = store_columns(store_block.log2n);
+          store_pair <= (store_block.log2n == 2);
+          store_column   <= (store_block.log2n == 2) ? STORE_COLUMN_W'(2 * (store_step % columns))
+              : STORE_COLUMN_W'(store_step % columns);
+          store_final <= (store_step >= store_steps - columns);
+          store_checking <= 1'b1;
+          if (store_step == store_steps - 1) begin
+            store_release <= 1'b1;
+            store_state   <= STORE_AFTER;
+          end
+          store_step = store_step + 1;
+        end
+        default: begin
+          store_state <= STORE_IDLE;
+          store_wait  <= stall_draw(3, output_stall) ? 2 : 0;
+        end
+      endcase
     end
   end
 
@@ -320,6 +470,18 @@ module tb_gve_xfm;
       errors++;
     end
 
+    begin
+      store_block_t block;
+      block.tag   = tag;
+      block.comp  = comp;
+      block.log2n = log2n;
+      block.empty = (last < 0);
+      for (int index = 0; index < 256; index++) begin
+        block.levels[index] = (index < coded * coded) ? levels[index] : 0;
+      end
+      store_queue.push_back(block);
+    end
+
     if (last < 0) begin
       level_group_t beat;
       beat            = '0;
@@ -375,7 +537,7 @@ module tb_gve_xfm;
 
   task automatic wait_drained(string name);
     while (job_queue.size() > 0 || src_queue.size() > 0 || pred_queue.size() > 0
-           || expect_queue.size() > 0) begin
+           || expect_queue.size() > 0 || store_queue.size() > 0 || store_state != STORE_IDLE) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
@@ -443,6 +605,7 @@ module tb_gve_xfm;
     src_tag_queue.delete();
     pred_tag_queue.delete();
     expect_queue.delete();
+    store_queue.delete();
     last_progress = cycle;
 
     for (int index = 0; index < 40; index++) begin
@@ -465,6 +628,7 @@ module tb_gve_xfm;
     cycle = 0;
     last_progress = 0;
     errors = 0;
+    store_blocks_read = 0;
     beats_checked = 0;
     blocks_checked = 0;
     jobs_queued = 0;
@@ -537,8 +701,8 @@ module tb_gve_xfm;
     measure("back-to-back 32x32 luma with level stalls", CU_32, 1'b0, 64, rate);
 
     if (errors == 0 && blocks_checked > 0) begin
-      $display("PASS xfm: %0d blocks, %0d level groups, %0d cycles", blocks_checked, beats_checked,
-               cycle);
+      $display("PASS xfm: %0d blocks, %0d level groups, %0d blocks read by column, %0d cycles",
+               blocks_checked, beats_checked, store_blocks_read, cycle);
     end else begin
       $display("FAIL xfm: %0d errors in %0d blocks", errors, blocks_checked);
     end

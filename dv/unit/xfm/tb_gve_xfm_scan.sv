@@ -41,24 +41,52 @@ module tb_gve_xfm_scan;
   logic group_valid;
   logic group_ready;
   level_group_t group;
+  logic store_valid;
+  logic store_empty;
+  tag_t store_tag;
+  comp_e store_comp;
+  logic store_release;
+  level_column_t store_levels;
 
   gve_xfm_scan u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_flush      (1'b0),
-      .i_alloc      (alloc),
-      .i_alloc_id   (alloc_id),
-      .i_alloc_meta (alloc_meta),
-      .o_free       (free),
-      .o_large_ok   (large_ok),
-      .o_column_free(column_free),
-      .i_level_valid(level_valid),
-      .i_levels     (levels),
-      .i_level_meta (level_meta),
-      .o_group_valid(group_valid),
-      .i_group_ready(group_ready),
-      .o_group      (group)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_flush        (1'b0),
+      .i_alloc        (alloc),
+      .i_alloc_id     (alloc_id),
+      .i_alloc_meta   (alloc_meta),
+      .o_free         (free),
+      .o_large_ok     (large_ok),
+      .o_column_free  (column_free),
+      .i_level_valid  (level_valid),
+      .i_levels       (levels),
+      .i_level_meta   (level_meta),
+      .o_group_valid  (group_valid),
+      .i_group_ready  (group_ready),
+      .o_group        (group),
+      .o_store_valid  (store_valid),
+      .o_store_empty  (store_empty),
+      .o_store_tag    (store_tag),
+      .o_store_comp   (store_comp),
+      .i_store_column ('0),
+      .i_store_pair   (1'b0),
+      .i_store_final  (1'b0),
+      .i_store_release(store_release),
+      .o_store_levels (store_levels)
   );
+
+  // Let the inverse path go of each block at once, so that only the sender
+  // holds the columns of the block being sent
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_release <= 1'b0;
+    end else begin
+      store_release <= store_valid && !store_release;
+    end
+  end
+
+  logic unused_store;
+  assign unused_store = ^{store_empty, store_tag, store_comp, store_levels};
 
   // Diagonal scan of a 4x4 square, written out here from its definition
   int diag_x[16];
