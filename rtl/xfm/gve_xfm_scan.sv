@@ -110,7 +110,8 @@ module gve_xfm_scan
   // Emission
   emit_state_e emit_state_r;
   emit_state_e emit_state_nxt;
-  logic [SCAN_SIZE-1:0] candidate_r;
+  logic [GROUPS-1:0] group_any_r;
+  logic [GROUPS-1:0][3:0] group_top_r;
   logic [SCAN_W-1:0] last_r;
   logic coded_r;
   logic first_r;
@@ -409,23 +410,25 @@ module gve_xfm_scan
     end
   end
 
-  // Find the trimmed last position, sixteen positions at a time
+  // Find the last kept position of each group, then the trimmed last position
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      group_any[group] = |candidate_r[16*group+:16];
+      group_any[group] = |candidate[16*group+:16];
       group_top[group] = '0;
       for (int position = 0; position < GROUP_SIZE; position++) begin
-        if (candidate_r[16*group+position]) begin
+        if (candidate[16*group+position]) begin
           group_top[group] = 4'(position);
         end
       end
     end
+  end
 
-    any  = |group_any;
+  always_comb begin
+    any  = |group_any_r;
     last = '0;
     for (int group = 0; group < GROUPS; group++) begin
-      if (group_any[group]) begin
-        last = {4'(group), group_top[group]};
+      if (group_any_r[group]) begin
+        last = {4'(group), group_top_r[group]};
       end
     end
   end
@@ -477,7 +480,8 @@ module gve_xfm_scan
 
   always_ff @(posedge i_clk) begin
     if (emit_state_r == EMIT_IDLE) begin
-      candidate_r <= candidate;
+      group_any_r <= group_any;
+      group_top_r <= group_top;
     end
     if (emit_state_r == EMIT_ENCODE) begin
       last_r                      <= last;
