@@ -81,8 +81,10 @@ module gve_xfm_tpose
   logic rd_valid_r;
   logic rd_large_r;
   logic rd_head_r;
-  logic [2:0] rd_column_r;
-  coef_beat_t rd_small_r;
+  logic [3:0] rd_column_r;
+  logic rd_wide_r;
+  logic rd_pair_r;
+  logic rd_slot_r;
   beat_meta_t rd_meta_r;
   coef_beat_t small_column;
   coef_beat_t read_data;
@@ -325,19 +327,6 @@ module gve_xfm_tpose
     end
   end
 
-  // Read a column of a flip-flop slot, or the first rows of a 32x32 column
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (read_wide) begin
-        small_column[lane] = small_r[read_slot[0]][{2'(lane), read_column[3]}][read_column[2:0]];
-      end else if (read_block.size == TB_4) begin
-        small_column[lane] = small_r[read_slot[0]][lane%4][2*read_line[0]+lane/4];
-      end else begin
-        small_column[lane] = small_r[read_slot[0]][lane][read_line[2:0]];
-      end
-    end
-  end
-
   // Address rows 8j to 8j + 7 of column c
   always_comb begin
     for (int bank = 0; bank < LANES; bank++) begin
@@ -389,9 +378,26 @@ module gve_xfm_tpose
     if (read_issue) begin
       rd_large_r  <= read_large;
       rd_head_r   <= read_head;
-      rd_column_r <= read_column[2:0];
-      rd_small_r  <= small_column;
+      rd_column_r <= read_column[3:0];
+      rd_wide_r   <= read_wide;
+      rd_pair_r   <= (read_block.size == TB_4);
+      rd_slot_r   <= read_slot[0];
       rd_meta_r   <= read_meta;
+    end
+  end
+
+  // Read a column of a flip-flop slot, or the first rows of a 32x32 column, in
+  // the cycle after the issue. The slot cannot be written again before then,
+  // because its next rows are still in the datapath.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rd_wide_r) begin
+        small_column[lane] = small_r[rd_slot_r][{2'(lane), rd_column_r[3]}][rd_column_r[2:0]];
+      end else if (rd_pair_r) begin
+        small_column[lane] = small_r[rd_slot_r][lane%4][2*rd_column_r[0]+lane/4];
+      end else begin
+        small_column[lane] = small_r[rd_slot_r][lane][rd_column_r[2:0]];
+      end
     end
   end
 
@@ -399,11 +405,11 @@ module gve_xfm_tpose
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [2:0] bank;
-      bank = 3'(lane) + rd_column_r;
+      bank = 3'(lane) + rd_column_r[2:0];
       if (rd_large_r && !(rd_head_r && lane < HEAD_ROWS)) begin
         read_data[lane] = bank_rdata[bank][COEF_W-1:0];
       end else begin
-        read_data[lane] = rd_small_r[lane];
+        read_data[lane] = small_column[lane];
       end
     end
   end
@@ -443,6 +449,15 @@ module gve_xfm_tpose
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_alloc |-> o_bank_ok)
   else $error("gve_xfm_tpose: banks taken while a block holds them");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_valid_r && (rd_wide_r || !rd_large_r) && i_write_valid
+      && (is_head(
+      i_write_meta.line.block.size, i_write_meta.line.line
+  ) || !is_large(
+      i_write_meta.line.block.size
+  )) |-> i_write_meta.line.slot[0] != rd_slot_r)
+  else $error("gve_xfm_tpose: flip-flop slot written before its column was read");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> column_push_ready)
   else $error("gve_xfm_tpose: column FIFO overflow");
