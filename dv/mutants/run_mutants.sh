@@ -23,6 +23,7 @@ unit_tests() {
     regs) echo "unit_regs" ;;
     bin) echo "unit_bin" ;;
     fetch) echo "unit_fetch" ;;
+    pack) echo "unit_pack" ;;
     *) echo "" ;;
   esac
 }
@@ -41,6 +42,7 @@ source_variable() {
     unit_regs) echo "REGS_RTL" ;;
     unit_bin) echo "BIN_RTL" ;;
     unit_fetch) echo "FETCH_RTL" ;;
+    unit_pack) echo "PACK_RTL" ;;
   esac
 }
 

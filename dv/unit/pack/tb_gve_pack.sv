@@ -217,6 +217,10 @@ module tb_gve_pack #(
   int flush_wait;
   bit flushing;
   int stop_release = -1;
+  int recon_bursts[4];
+  int recon_splits;
+  int ring_bursts[16];
+  int ring_wraps;
   int next_round = -1;
   int next_position;
 
@@ -687,6 +691,8 @@ module tb_gve_pack #(
              ));
       burst.position = issue_position;
       issue_position += bytes;
+      ring_bursts[burst.beats-1]++;
+      if (burst.addr + bytes == RING_BASE + RING_SIZE) ring_wraps++;
     end else begin
       int row;
       if (!recon_row.exists(burst.addr / 8))
@@ -699,6 +705,13 @@ module tb_gve_pack #(
       if (burst.beats > ((row / 65536) % 4 == 0 ? 4 : 2))
         fail($sformatf("recon burst of %0d beats at %h", burst.beats, awaddr));
       burst.job = row / (65536 * 4);
+
+      // Count the row segments cut at a 4 KB boundary
+      recon_bursts[burst.beats-1]++;
+      if ((burst.addr + bytes) % 4096 == 0 && recon_row.exists(
+              burst.addr / 8 + burst.beats
+          ) && recon_row[burst.addr/8+burst.beats] == row)
+        recon_splits++;
     end
     aw_queue.push_back(burst);
   endtask
@@ -959,6 +972,14 @@ module tb_gve_pack #(
       return;
     end
     $display("tb_gve_pack: %0d cycles, %0d rounds", cycle, ROUNDS);
+    $display("tb_gve_pack: recon bursts of 1 to 4 beats: %0d %0d %0d %0d, %0d cut at 4 KB",
+             recon_bursts[0], recon_bursts[1], recon_bursts[2], recon_bursts[3], recon_splits);
+    $display(
+        "tb_gve_pack: bitstream bursts of 1, 2 to 15 and 16 beats: %0d %0d %0d, %0d ending at the ring end",
+        ring_bursts[0], ring_bursts.sum() - ring_bursts[0] - ring_bursts[15], ring_bursts[15],
+        ring_wraps);
+    if (recon_splits == 0 || ring_wraps == 0 || recon_bursts[1] == 0)
+      fail("no recon row cut at 4 KB, no ring wrap or no two-beat recon burst in the run");
     $display("PASS tb_gve_pack");
     $finish;
   endtask
