@@ -143,11 +143,11 @@ test-unit_pack: unit-pack
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
 MUTANT_DRAW_COUNT ?= 30
-MUTANT_UNITS_CI := cabac xfm inv common nbr intra regs
+MUTANT_UNITS_CI := cabac xfm inv common nbr intra regs pack
 MUTANT_UNITS_TOP := dec rate fetch regs bin pack
 MUTANT_ID ?= M16
 
-.PHONY: mutants-draw mutants mutants-top mutant-eqy test-mutants_units
+.PHONY: mutants-draw mutants mutants-top mutant-eqy mutant-seq test-mutants_units
 
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --count $(MUTANT_DRAW_COUNT) --table dv/mutants/mutants.tsv
@@ -164,6 +164,10 @@ mutants-top:
 
 mutant-eqy:
 	@dv/mutants/eqy_mutant.sh $(MUTANT_ID) $(BUILD)/mutants/eqy
+
+# Sequential equivalence of one row from equal initial states, for faults that eqy's register matching cannot take
+mutant-seq:
+	@dv/mutants/seq_mutant.sh $(MUTANT_ID) $(BUILD)/mutants/seq
 
 # Build what several tests share, so that the tests can run side by side
 test-prebuild:

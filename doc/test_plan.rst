@@ -798,20 +798,25 @@ Rows by where they run
 ^^^^^^^^^^^^^^^^^^^^^^
 
 ``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv``, the common library, ``gve_nbr``,
-``gve_intra`` with its pre-selection core, and ``gve_regs`` (``make test-mutants_units``), except the listed
-survivors. These units have testbenches of their own that pass, and each of their rows except M16 is
-killed by one of them.
+``gve_intra`` with its pre-selection core, ``gve_regs`` and ``gve_pack`` (``make test-mutants_units``), except
+the listed survivors. These units have testbenches of their own that pass, and each of their rows except M16
+and M25 is killed by one of them.
 
-The rows of ``gve_dec``, ``gve_rate``, ``gve_fetch``, ``gve_bin`` and ``gve_pack`` run outside CI, with
-``make mutants-top``. ``gve_dec``, ``gve_rate`` and ``gve_pack`` have no testbench of their own, so each of
-their rows needs its own build of the whole top-level testbench for ``top_partial_ctu``. ``unit_fetch``
-compiles only the candidate path of ``gve_fetch``, so its rows in the source walk and the AXI port need a
-top-level build too, and ``gve_bin`` has no row left. Such builds would take CI well past its half hour, so
-these rows stay out of it until their units have testbenches that reach them.
+The rows of ``gve_dec``, ``gve_rate``, ``gve_fetch`` and ``gve_bin`` run outside CI, with ``make mutants-top``,
+which also runs the rows of ``gve_regs`` and ``gve_pack``. ``gve_dec`` and ``gve_rate`` have no testbench of
+their own, so each of their rows needs its own build of the whole top-level testbench for ``top_partial_ctu``.
+``unit_fetch`` compiles only the candidate path of ``gve_fetch``, so its rows in the source walk and the AXI
+port need a top-level build too, and ``gve_bin`` has no row left. Such builds would take CI well past its half
+hour, so these rows stay out of it until their units have testbenches that reach them.
 
 ``make mutants`` runs every row, listed survivors included, and ``make mutant-eqy MUTANT_ID=<id>`` runs the
 equivalence check of one row with eqy (``dv/mutants/mutant.eqy``). The check fails unless every partition
-is proved.
+is proved. eqy pairs the registers of both sides by name, so it cannot prove a row that changes a reset
+value. For such a row, ``make mutant-seq MUTANT_ID=<id>`` builds a miter of the module and its mutant in
+Yosys, with memories mapped to flip-flops and every register of both sides starting from zero, and proves
+with ABC (``scorr``, then ``pdr``) that the outputs stay equal under every input sequence, resets included.
+Both sides start from the same power-up state, so the proof does not cover a fault that shows only from
+differing power-up contents.
 
 Results
 ^^^^^^^

@@ -84,6 +84,7 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
 | `make mutants-top` | the mutant rows of the units without a testbench of their own, against `top_partial_ctu`, outside `make test` |
 | `make mutant-eqy MUTANT_ID=<id>` | the eqy equivalence check of one mutant row |
+| `make mutant-seq MUTANT_ID=<id>` | the sequential equivalence check of one mutant row from equal initial states, for a changed reset value |
 | `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
 
 The reference model's command-line tool (`build/model/gve_model`, built by `make model`) encodes and decodes
