@@ -428,8 +428,11 @@ The units below have testbenches of their own. The other units are tested at the
   with its length and offset and only after every byte of its slice and its recon has been answered. In a
   full round the host stops reading until the ring is full and the recon of the last two jobs has been
   written behind it, and the last recon beat of two jobs waits until their slice has been taken. One round
-  is cut short by a stop, the drain of every open burst, ``o_idle`` and a flush, and another by a reset,
-  each followed by a round that must start at the right ring offset.
+  is cut short by a SLVERR or DECERR on a recon burst, which must be reported on ``o_err_write_*`` with its
+  job, response and burst address, followed by a stop, the drain of every open burst, ``o_idle`` and a
+  flush. Another is cut short by a reset. Each is followed by a round that must start at the right ring
+  offset. The run fails if no recon row is cut at 4 KB, the ring never wraps or no two-beat recon burst
+  is seen.
 * ``gve_regs``: every register and field of the register map against a model written from the interface
   specification, through an APB4 driver that varies the address bits 1:0, ``PPROT`` and the idle gaps and
   also runs back-to-back transfers. It checks reset values, read-only and reserved bits, partial strobes,

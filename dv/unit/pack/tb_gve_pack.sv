@@ -53,6 +53,10 @@ module tb_gve_pack #(
   localparam logic [1:0] ID_RECON = 2'd1;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_EXOKAY = 2'd1;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam logic [1:0] RESP_DECERR = 2'd3;
+  localparam int ERROR_REPORT = 16;
+  localparam int ERROR_WAIT = 2000;
 
   // Picture sizes of the eight jobs, chosen for partial CTUs and 4-sample chroma segments
   localparam int PICTURE_W[SLICES] = '{40, 64, 104, 72, 48, 8, 96, 200};
@@ -74,6 +78,7 @@ module tb_gve_pack #(
     int due;
     int bytes;
     int job;
+    int addr;
   } response_t;
 
   // Clock and reset
@@ -217,6 +222,13 @@ module tb_gve_pack #(
   int flush_wait;
   bit flushing;
   int stop_release = -1;
+  bit error_armed;
+  bit error_sent;
+  bit error_seen;
+  int error_cycle;
+  int error_job;
+  int error_addr;
+  logic [1:0] error_resp;
   int recon_bursts[4];
   int recon_splits;
   int ring_bursts[16];
@@ -446,6 +458,9 @@ module tb_gve_pack #(
     end_wait = 0;
     idle_cycles = 0;
     stop_state = 0;
+    error_armed = 1'b0;
+    error_sent = 1'b0;
+    error_seen = 1'b0;
     interrupt_at = ROUND_KIND[next] == ROUND_FULL ? -1 : cycle + $urandom_range(300, 3000);
     $display("tb_gve_pack: cycle %0d, round %0d (%s) starts at ring offset %0d", cycle, next,
              ROUND_KIND[next].name(), position % RING_SIZE);
@@ -583,6 +598,13 @@ module tb_gve_pack #(
 
     case (stop_state)
       0: begin
+        // Start the abort from a write error on a recon burst, or plainly if no recon burst is left
+        if (!error_armed) begin
+          error_armed = 1'b1;
+          return;
+        end
+        if (error_sent && !error_seen) return;
+        if (!error_sent && cycle < interrupt_at + ERROR_WAIT) return;
         $display("tb_gve_pack: cycle %0d, stop with %0d of %0d runs and %0d of %0d beats taken",
                  cycle, run_index, runs.size(), beat_index, beats.size());
         stop <= 1'b1;
@@ -619,7 +641,23 @@ module tb_gve_pack #(
   // Check the constant fields, the handshake rules and the write pointer
   task automatic check_outputs();
     if (!bready) fail("o_axi_bready low outside reset");
-    if (err_write_valid) fail("write error reported without an error response");
+    if (err_write_valid) begin
+      if (!error_sent || error_seen) fail("write error reported without an error response");
+      if (int'(err_write_job) != error_job || err_write_resp != error_resp || err_write_addr != error_addr)
+        fail($sformatf(
+             "write error of job %0d, response %0d, address %h, expected %0d, %0d, %h",
+             err_write_job,
+             err_write_resp,
+             err_write_addr,
+             error_job,
+             error_resp,
+             error_addr
+             ));
+      error_seen = 1'b1;
+      $display("tb_gve_pack: cycle %0d, write error reported", cycle);
+    end
+    if (error_sent && !error_seen && cycle > error_cycle + ERROR_REPORT)
+      fail($sformatf("write error not reported within %0d cycles", ERROR_REPORT));
     if (ring_wrptr != acked_position % RING_SIZE)
       fail($sformatf("o_ring_wrptr %0d, expected %0d", ring_wrptr, acked_position % RING_SIZE));
     if (awvalid) begin
@@ -764,6 +802,7 @@ module tb_gve_pack #(
           ($urandom_range(0, 9) == 0 ? $urandom_range(20, 80) : $urandom_range(0, 6));
       response.bytes = aw_queue[0].id == int'(ID_BITSTREAM) ? 8 * aw_queue[0].beats : aw_queue[0].bytes;
       response.job = aw_queue[0].job;
+      response.addr = aw_queue[0].addr;
       responses[aw_queue[0].id].push_back(response);
       void'(aw_queue.pop_front());
     end
@@ -792,6 +831,18 @@ module tb_gve_pack #(
           bid <= 2'(id);
           bresp <= $urandom_range(0, 4) == 0 ? RESP_EXOKAY : RESP_OKAY;
           sent = 1'b1;
+
+          // Fail the first recon burst answered once the error is armed
+          if (error_armed && !error_sent && id == int'(ID_RECON)) begin
+            error_sent  = 1'b1;
+            error_cycle = cycle;
+            error_job   = responses[id][0].job;
+            error_addr  = responses[id][0].addr;
+            error_resp  = $urandom_range(0, 1) == 0 ? RESP_SLVERR : RESP_DECERR;
+            bresp <= error_resp;
+            $display("tb_gve_pack: cycle %0d, %s on the recon burst at %h of job %0d", cycle,
+                     error_resp == RESP_SLVERR ? "SLVERR" : "DECERR", error_addr, error_job);
+          end
         end
       end
     end
@@ -802,6 +853,12 @@ module tb_gve_pack #(
     int job;
     if (!done_valid) return;
     idle_cycles = 0;
+    if (error_sent) begin
+      $display(
+          "tb_gve_pack: cycle %0d, job %0d done with status %0d after the write error, not checked",
+          cycle, done_job, done_status);
+      return;
+    end
     if (slices_done >= SLICES) fail("completion after the last slice");
     job = slice_job[slices_done];
     if (int'(done_job) != job)

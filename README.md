@@ -180,6 +180,12 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   interrupts eight cycles after a completion report and after the flush of an abort, not in the cycles in
   between, and it reports every job done in push order with status `OK`.
 - The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
+- `gve_pack` relies on `i_stop` staying high through the flush of an abort, as `gve_regs` drives it. With
+  the stop low in the flush cycle, the packer presents a stale 16-beat bitstream AW in the cycle after the
+  flush, and its assertion "write data not buffered for its burst" fires. `make test-unit_pack` therefore
+  keeps the stop up through the flush. It also allows one cycle from an AW handshake to the burst's first W
+  beat, which the packer takes, although the interface specification says that W beats wait for nothing
+  but `i_axi_wready`.
 - `gve_dec_tree.sv` has about 620 lines of logic, a little over the size at which a module is split.
   Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
