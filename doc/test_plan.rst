@@ -416,6 +416,23 @@ The units below have testbenches of their own. The other units are tested at the
   the middle of a slice must leave no bin behind, and the next slice must follow from the first cycle.
   The run fails if any of its coverage items (CU sizes, MPM cases, split increments, motion vector
   difference classes, residual sizes and densities, slice ends) or any of the 93 contexts is never hit.
+* ``gve_pack``: eight jobs per round, each a slice of byte runs (single bytes, runs of pending 0xFF bytes, long
+  zero runs) and the recon of one to three CTUs sent quadrant by quadrant, on pictures with partial CTUs and
+  4-sample chroma segments. The testbench builds each slice's header from the job table as the format
+  specification lays it out and expects the ring to hold the slices back to back with their padding. A
+  memory model with random AW and W ready and B responses in random order between the two IDs checks
+  every burst as it is written: the next ring position for the bitstream, recon bursts inside one picture
+  row and 4 KB, the strobes, the data, W beats in AW order with no gap but ``WREADY`` after the first, at
+  most four bursts per ID, ``o_ring_wrptr`` after each response and the space left below the host read
+  pointer. The host reads the ring behind the write pointer at random. Each completion must come in order
+  with its length and offset and only after every byte of its slice and its recon has been answered. In a
+  full round the host stops reading until the ring is full and the recon of the last two jobs has been
+  written behind it, and the last recon beat of two jobs waits until their slice has been taken. One round
+  is cut short by a SLVERR or DECERR on a recon burst, which must be reported on ``o_err_write_*`` with its
+  job, response and burst address, followed by a stop, the drain of every open burst, ``o_idle`` and a
+  flush. Another is cut short by a reset. Each is followed by a round that must start at the right ring
+  offset. The run fails if no recon row is cut at 4 KB, the ring never wraps or no two-beat recon burst
+  is seen.
 * ``gve_regs``: every register and field of the register map against a model written from the interface
   specification, through an APB4 driver that varies the address bits 1:0, ``PPROT`` and the idle gaps and
   also runs back-to-back transfers. It checks reset values, read-only and reserved bits, partial strobes,
@@ -735,6 +752,10 @@ whether a test has landed.
        in-order rate queue for the current CU's luma replay, and the current CU's chroma job, without
        whose cost the record is never written, is behind it.
      - landed, fails: the run stops on the watchdog with the late job of CU 1 waiting for record 0
+   * - ``unit_pack``
+     - The ``gve_pack`` testbench against the slices, ring positions and recon bytes that it draws, with
+       a ring stall, an abort and a reset described above.
+     - landed, passes
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes
@@ -798,20 +819,25 @@ Rows by where they run
 ^^^^^^^^^^^^^^^^^^^^^^
 
 ``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv``, the common library, ``gve_nbr``,
-``gve_intra`` with its pre-selection core, ``gve_regs`` and ``gve_rate`` (``make test-mutants_units``),
-except the listed survivors. These units have testbenches of their own that pass, and each of their rows
-except M16 is killed by one of them.
+``gve_intra`` with its pre-selection core, ``gve_regs``, ``gve_rate`` and ``gve_pack`` (``make
+test-mutants_units``), except the listed survivors. These units have testbenches of their own that pass, and
+each of their rows except M16 and M25 is killed by one of them.
 
-The rows of ``gve_dec``, ``gve_fetch``, ``gve_bin`` and ``gve_pack`` run outside CI, with
-``make mutants-top``. ``gve_dec`` and ``gve_pack`` have no testbench of their own, so each of their rows
-needs its own build of the whole top-level testbench for ``top_partial_ctu``. ``unit_fetch``
-compiles only the candidate path of ``gve_fetch``, so its rows in the source walk and the AXI port need a
-top-level build too, and ``gve_bin`` has no row left. Such builds would take CI well past its half hour, so
-these rows stay out of it until their units have testbenches that reach them.
+The rows of ``gve_dec``, ``gve_fetch`` and ``gve_bin`` run outside CI, with ``make mutants-top``, which also
+runs the rows of ``gve_regs`` and ``gve_pack``. ``gve_dec`` has no testbench of its own, so each of its rows
+needs its own build of the whole top-level testbench for ``top_partial_ctu``. ``unit_fetch`` compiles only
+the candidate path of ``gve_fetch``, so its rows in the source walk and the AXI port need a top-level build
+too, and ``gve_bin`` has no row left. Such builds would take CI well past its half hour, so these rows stay
+out of it until their units have testbenches that reach them.
 
 ``make mutants`` runs every row, listed survivors included, and ``make mutant-eqy MUTANT_ID=<id>`` runs the
 equivalence check of one row with eqy (``dv/mutants/mutant.eqy``). The check fails unless every partition
-is proved.
+is proved. eqy pairs the registers of both sides by name, so it cannot prove a row that changes a reset
+value. For such a row, ``make mutant-seq MUTANT_ID=<id>`` builds a miter of the module and its mutant in
+Yosys, with memories mapped to flip-flops and every register of both sides starting from zero, and proves
+with ABC (``scorr``, then ``pdr``) that the outputs stay equal under every input sequence, resets included.
+Both sides start from the same power-up state, so the proof does not cover a fault that shows only from
+differing power-up contents.
 
 Results
 ^^^^^^^

@@ -24,6 +24,7 @@ unit_tests() {
     bin) echo "unit_bin" ;;
     fetch) echo "unit_fetch" ;;
     rate) echo "unit_rate" ;;
+    pack) echo "unit_pack" ;;
     *) echo "" ;;
   esac
 }
@@ -43,6 +44,7 @@ source_variable() {
     unit_bin) echo "BIN_RTL" ;;
     unit_fetch) echo "FETCH_RTL" ;;
     unit_rate) echo "RATE_RTL" ;;
+    unit_pack) echo "PACK_RTL" ;;
   esac
 }
 
