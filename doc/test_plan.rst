@@ -222,14 +222,21 @@ model's full-decision J only where the block is bit-exact with the model, which 
 checks. Its encodes take more than two minutes in all, about half a minute on four cores, so it runs
 outside ``make test``.
 
-The check then encodes the same clips as an intra frame followed by two P frames, each P frame with two
-candidates per CU from the model's motion search against that encode's own reconstruction of the frame
-before. The ratio of the P slices alone is printed per clip and QP, and its mean on a line of its own with
-the same limit. The P encodes add about as much encoder time again as the intra encodes, and ``make
-rd-check`` prints the sum.
+For P frames the check first codes each clip and QP as an intra frame followed by two P frames with the
+default full decision, which gives the reference of each P frame (the recon of the frame before). Then each
+of the two P frames is coded alone from that reference, once with the full decision and once with the
+exhaustive search. Both take two candidates per CU from the model's motion search against that reference,
+so both cost the same inter candidates, which the exhaustive search tries beside all 35 intra modes as the
+format specification's section Candidates and decision lists them. Because both searches start from the same
+reference, the P ratio measures the decision of the P frame and not the quality of the frame before it.
+The full decision of each P frame coded alone must give the slice of the three-frame encode, and the check
+fails if either search codes no inter CU in its P frames. The ratio of the P slices is printed per clip and
+QP with the inter CU count of each search, and its mean on a line of its own with the same limit. The P
+encodes add about as much encoder time again as the intra encodes, and ``make rd-check`` prints the sum.
 
-The exhaustive search runs once per frame type, clip and QP, and each full-decision variant is then
-compared with it.
+The exhaustive search runs once per intra clip and per P frame at each QP, and each full-decision variant is
+then compared with it on the same inputs. The default decision always runs, because its P references come
+from it.
 ``make rd-check RD_ARGS="--variant children16=3"`` compares the default decision with a variant of the
 reference model's candidate lists, and ``RD_ARGS="--size 200x120 --hold-out"`` measures the clips at
 another size without judging the target. A variant names, per CU size, the modes kept (``keep``), the
@@ -272,6 +279,41 @@ The full decision of the format specification gives these ratios at 256x144 (``m
 
 The mean is 1.0713, above the limit of 1.04, and most of the excess is on gradient. At 200x120, which is not
 the target's size, the mean is 1.0596 (``make rd-check RD_ARGS="--size 200x120 --hold-out"``).
+
+On P frames the same check gives these ratios (``make rd-check``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - QP 22
+     - QP 27
+     - QP 32
+     - QP 37
+   * - testsrc2
+     - 1.0289
+     - 1.0361
+     - 1.0372
+     - 1.0359
+   * - gradient
+     - 1.0091
+     - 1.0295
+     - 1.0402
+     - 1.1188
+   * - noise
+     - 1.0131
+     - 1.0033
+     - 1.0046
+     - 1.0030
+   * - scroll
+     - 1.0271
+     - 1.0035
+     - 1.0097
+     - 1.0047
+
+The mean is 1.0253, within the limit. The full decision codes 2,002 inter CUs in these P frames and the
+exhaustive search 1,937, none of them on noise. Per CTU the P frames take 89.60 luma cost jobs against 52.00
+on intra frames, because every CU adds its two inter candidates.
 
 The variants below were measured with the same target. Pre-selection blocks and cost jobs are per CTU,
 averaged over the clips at 256x144, where the bottom CTU row is partial. The row in bold is the current
@@ -668,8 +710,9 @@ whether a test has landed.
      - landed, fails: P slices differ from the model. Without inter costs the worst figure is 5,128
        (testsrc2, QP 22)
    * - ``make rd-check``
-     - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04.
-     - landed, fails: the mean ratio on the model is 1.0713, above the limit
+     - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
+       on each frame type.
+     - landed, fails on I frames: the mean ratio on the model is 1.0713, above the limit. P frames give 1.0253
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
      - landed, passes

@@ -6,25 +6,27 @@ import concurrent.futures
 import re
 import subprocess
 import sys
+import tempfile
 import time
 
 CLIPS = ["testsrc2", "gradient", "noise", "scroll"]
 QPS = [22, 27, 32, 37]
 LIMIT = 1.04
-SLICE_LINE = re.compile(r"^frame (\d+) ([IP]) slice CTU \d+\+(\d+): (\d+) bytes, .* ssd (\d+), J (\d+)$")
+P_FRAMES = [1, 2]
+SLICE_LINE = re.compile(r"^frame (\d+) ([IP]) slice CTU \d+\+(\d+): (\d+) bytes, .*, (\d+) inter, .* ssd (\d+), J (\d+)$")
 STATS_LINE = re.compile(r"^decision: presel blocks (\d+), luma jobs (\d+)/(\d+)/(\d+), "
                         r"chroma jobs (\d+)/(\d+)/(\d+) \(8/16/32\)$")
 # Forward transform cycles of one luma job and one chroma job (both components) per CU size
 LUMA_CYCLES = (16, 64, 192)
 CHROMA_CYCLES = (8, 32, 128)
-FRAME_TYPES = {"I": [], "P": ["-t", "P", "--me", "search"]}
+P_ARGS = ["-t", "P", "--me", "search"]
 
 
-def encode(tool, path, width, height, qp, mode, variant, frame_type):
-    """Encode one clip and return the slices of the frame type as (frame, CTUs, bytes, ssd, J) and the
-    decision counts of the whole encode"""
+def encode(tool, path, width, height, qp, mode, variant, frame_type, extra=()):
+    """Encode a clip and return the slices of the frame type as (frame, CTUs, bytes, inter CUs, ssd, J) and
+    the decision counts of the whole encode"""
     command = [tool, "encode", "-i", path, "-w", str(width), "-h", str(height), "-q", str(qp),
-               "--mode", mode, "-o", "/dev/null", "--stats", "1"] + FRAME_TYPES[frame_type]
+               "--mode", mode, "-o", "/dev/null", "--stats", "1"] + list(extra)
     if variant:
         command += ["--variant", variant]
     result = subprocess.run(command, capture_output=True, text=True, check=False)
@@ -37,52 +39,94 @@ def encode(tool, path, width, height, qp, mode, variant, frame_type):
         stats = STATS_LINE.match(line)
         if match:
             if match.group(2) == frame_type:
-                slices.append(tuple(int(match.group(i)) for i in (1, 3, 4, 5, 6)))
+                slices.append(tuple(int(match.group(i)) for i in (1, 3, 4, 5, 6, 7)))
         elif stats:
             counts = [total + int(value) for total, value in zip(counts, stats.groups())]
         else:
             raise RuntimeError(f"unparsed line from {mode} encode of {path}: {line}")
     if not slices:
-        raise RuntimeError(f"{mode} encode of {path} at QP {qp} wrote no slice")
+        raise RuntimeError(f"{mode} encode of {path} at QP {qp} wrote no {frame_type} slice")
     return slices, counts
 
 
-def run_exhaustive(tool, cases, frame_type, clip, size, qp):
-    width, height = size
-    path = f"{cases}/{clip}_{width}x{height}.yuv"
-    start = time.monotonic()
-    slices, _ = encode(tool, path, width, height, qp, "exhaustive", "", frame_type)
-    return {"type": frame_type, "clip": clip, "qp": qp, "slices": slices, "seconds": time.monotonic() - start}
+def frame_bytes(size):
+    return size[0] * size[1] * 3 // 2
 
 
-def run_full(tool, cases, frame_type, clip, size, qp, variant, exhaustive):
-    width, height = size
-    path = f"{cases}/{clip}_{width}x{height}.yuv"
+def clip_path(cases, clip, size):
+    return f"{cases}/{clip}_{size[0]}x{size[1]}.yuv"
+
+
+def write_frame(source, index, size, target):
+    """Copy one frame of a raw clip into a file of its own"""
+    length = frame_bytes(size)
+    with open(source, "rb") as handle:
+        handle.seek(index * length)
+        data = handle.read(length)
+    if len(data) != length:
+        raise RuntimeError(f"{source} has no frame {index}")
+    with open(target, "wb") as handle:
+        handle.write(data)
+
+
+def run_chain(tool, cases, work, clip, size, qp):
+    """Encode the clip as an intra frame and P frames with the default full decision, and keep each P frame's
+    source and reference in files of their own, so that every P encode after it sees the same inputs"""
+    path = clip_path(cases, clip, size)
+    recon = f"{work}/{clip}_{qp}_recon.yuv"
     start = time.monotonic()
-    full, counts = encode(tool, path, width, height, qp, "full", variant, frame_type)
-    seconds = time.monotonic() - start
-    if [s[0] for s in full] != [s[0] for s in exhaustive["slices"]]:
-        raise RuntimeError(f"{clip} QP {qp}: the two encodes wrote different slices")
+    slices, _ = encode(tool, path, size[0], size[1], qp, "full", "", "P", P_ARGS + ["-r", recon])
+    inputs = {}
+    for frame in P_FRAMES:
+        source = f"{work}/{clip}_{qp}_{frame}_source.yuv"
+        reference = f"{work}/{clip}_{qp}_{frame}_ref.yuv"
+        write_frame(path, frame, size, source)
+        write_frame(recon, frame - 1, size, reference)
+        inputs[frame] = (source, reference)
+    return {"clip": clip, "qp": qp, "slices": slices, "inputs": inputs, "seconds": time.monotonic() - start}
+
+
+def run_encode(tool, cases, frame_type, clip, size, qp, mode, variant, chain, frame):
+    """One encode of a clip's intra frames, or of one P frame from the chain's reference"""
+    start = time.monotonic()
+    if frame_type == "I":
+        slices, counts = encode(tool, clip_path(cases, clip, size), size[0], size[1], qp, mode, variant, "I")
+    else:
+        source, reference = chain["inputs"][frame]
+        slices, counts = encode(tool, source, size[0], size[1], qp, mode, variant, "P",
+                                P_ARGS + ["--ref", reference])
+        slices = [(frame,) + s[1:] for s in slices]
+    return {"slices": slices, "counts": counts, "seconds": time.monotonic() - start}
+
+
+def combine(parts):
+    slices = [s for part in parts for s in part["slices"]]
+    counts = [sum(values) for values in zip(*(part["counts"] for part in parts))]
+    return slices, counts
+
+
+def summarize(full_parts, exhaustive_parts):
+    full, counts = combine(full_parts)
+    exhaustive, _ = combine(exhaustive_parts)
+    if [s[0] for s in full] != [s[0] for s in exhaustive]:
+        raise RuntimeError("the two encodes wrote different slices")
     return {
-        "type": frame_type,
-        "clip": clip,
-        "qp": qp,
-        "full": sum(s[4] for s in full),
-        "exhaustive": sum(s[4] for s in exhaustive["slices"]),
+        "full": sum(s[5] for s in full),
+        "exhaustive": sum(s[5] for s in exhaustive),
         "full_bytes": sum(s[2] for s in full),
-        "exhaustive_bytes": sum(s[2] for s in exhaustive["slices"]),
+        "exhaustive_bytes": sum(s[2] for s in exhaustive),
+        "full_inter": sum(s[3] for s in full),
+        "exhaustive_inter": sum(s[3] for s in exhaustive),
         "slices": len(full),
         "ctus": sum(s[1] for s in full),
         "counts": counts,
-        "full_seconds": seconds,
-        "exhaustive_seconds": exhaustive["seconds"],
     }
 
 
 def report(variant, frame_type, results, cases, size):
     """Print the table of one variant and frame type and return its mean ratio"""
     print(f"rd-check: variant '{variant or 'default'}', {frame_type} frames")
-    print(f"{'clip':10} {'QP':>3} {'slices':>6} {'full bytes':>10} {'exh. bytes':>10} "
+    print(f"{'clip':10} {'QP':>3} {'slices':>6} {'full bytes':>10} {'exh. bytes':>10} {'inter CUs':>11} "
           f"{'J full':>16} {'J exhaustive':>16} {'ratio':>7}")
     ratios = []
     counts = [0] * 7
@@ -93,22 +137,30 @@ def report(variant, frame_type, results, cases, size):
         ratios.append(ratio)
         counts = [total + value for total, value in zip(counts, result["counts"])]
         ctus += result["ctus"]
+        inter = f"{result['full_inter']}/{result['exhaustive_inter']}"
         print(f"{clip:10} {qp:>3} {result['slices']:>6} {result['full_bytes']:>10} {result['exhaustive_bytes']:>10} "
-              f"{result['full']:>16} {result['exhaustive']:>16} {ratio:>7.4f}")
+              f"{inter:>11} {result['full']:>16} {result['exhaustive']:>16} {ratio:>7.4f}")
     mean = sum(ratios) / len(ratios)
     luma = counts[1:4]
     chroma = counts[4:7]
     transform = sum(n * c for n, c in zip(luma, LUMA_CYCLES)) + sum(n * c for n, c in zip(chroma, CHROMA_CYCLES))
-    if frame_type == "I":
-        print(f"rd-check: per CTU, {counts[0] / ctus:.1f} pre-selection 8x8 SATD blocks "
-              f"({8 * counts[0] / ctus:.0f} core cycles), "
-              f"{sum(luma) / ctus:.2f} luma and {sum(chroma) / ctus:.2f} chroma cost jobs, "
-              f"{transform / ctus:.0f} forward transform cycles without regeneration")
-    else:
-        print("rd-check: no job counts per CTU, because the counts of a P encode include its intra frame")
-    print(f"rd-check: {frame_type} frames: mean ratio {mean:.4f} over {len(ratios)} clip and QP pairs at {size[0]}x{size[1]}, "
-          f"worst {max(ratios):.4f}, limit {LIMIT}")
+    print(f"rd-check: {frame_type} frames per CTU, {counts[0] / ctus:.1f} pre-selection 8x8 SATD blocks "
+          f"({8 * counts[0] / ctus:.0f} core cycles), "
+          f"{sum(luma) / ctus:.2f} luma and {sum(chroma) / ctus:.2f} chroma cost jobs, "
+          f"{transform / ctus:.0f} forward transform cycles without regeneration")
+    print(f"rd-check: {frame_type} frames: mean ratio {mean:.4f} over {len(ratios)} clip and QP pairs at "
+          f"{size[0]}x{size[1]}, worst {max(ratios):.4f}, limit {LIMIT}")
     return mean
+
+
+def check_chain(chains, results, cases):
+    """The default full decision of each P frame alone must give the chain's slice, which shows that the P
+    encodes saw the chain's source and reference"""
+    for clip, qp in cases:
+        chain = [(s[0],) + s[1:] for s in chains[(clip, qp)]["slices"]]
+        alone = [s for frame in P_FRAMES for s in results[("P", clip, qp, frame)]["slices"]]
+        if chain != alone:
+            raise RuntimeError(f"{clip} QP {qp}: P frames coded alone differ from the chain ({alone} against {chain})")
 
 
 def main():
@@ -124,6 +176,8 @@ def main():
     args = parser.parse_args()
     size = tuple(int(value) for value in args.size.split("x"))
     variants = args.variant or [""]
+    if "" not in variants:
+        variants = [""] + variants
     if not args.hold_out and (size[0] < 256 or size[1] < 144):
         print(f"FAIL rd-check: pictures of {args.size} are below 256x144")
         return 1
@@ -134,40 +188,77 @@ def main():
     print("rd-check: ratio = J(full decision) / J(exhaustive search), both from the reference model")
     print("rd-check: the block's J equals the model's full-decision J only where the block is bit-exact")
     print("rd-check: with the model, which the top-level test top_full_decision checks")
-    print("rd-check: I line: three intra frames; P line: an intra frame then two P frames, whose slices")
-    print("rd-check: alone are summed, with two candidates per CU from the model's motion search")
-    print("rd-check: (plus or minus 8 samples, full pel, SAD) against each encode's own previous recon")
+    print("rd-check: I line: three intra frames")
+    print("rd-check: P line: P frames 1 and 2 of the clip, each coded alone by both searches from the same")
+    print("rd-check: reference (the default full decision's recon of the frame before, in an encode of an")
+    print("rd-check: intra frame and two P frames) and with the same two candidates per CU from the model's")
+    print("rd-check: motion search (plus or minus 8 samples, full pel, SAD) against that reference")
+    print("rd-check: inter CUs: inter CUs coded by the full decision / by the exhaustive search")
 
-    # Encode every frame type, clip and QP exhaustively once, then with each variant
     cases = [(clip, qp) for clip in CLIPS for qp in QPS]
-    keys = [(frame_type, clip, qp) for frame_type in FRAME_TYPES for clip, qp in cases]
     exhaustive = {}
-    results = {variant: {} for variant in variants}
+    full = {variant: {} for variant in variants}
+    seconds = 0.0
     try:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            futures = [pool.submit(run_exhaustive, args.tool, args.cases, frame_type, clip, size, qp)
-                       for frame_type, clip, qp in keys]
+        with tempfile.TemporaryDirectory(prefix="rd_check_") as work, \
+                concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            # Code the reference chains of the P frames
+            futures = [pool.submit(run_chain, args.tool, args.cases, work, clip, size, qp) for clip, qp in cases]
+            chains = {}
             for future in concurrent.futures.as_completed(futures):
-                result = future.result()
-                exhaustive[(result["type"], result["clip"], result["qp"])] = result
-                print(f"rd-check: {result['type']} {result['clip']} QP {result['qp']} exhaustive done "
-                      f"({result['seconds']:.1f} s)", flush=True)
-            futures = {pool.submit(run_full, args.tool, args.cases, frame_type, clip, size, qp, variant,
-                                   exhaustive[(frame_type, clip, qp)]): variant
-                       for variant in variants for frame_type, clip, qp in keys}
+                chain = future.result()
+                chains[(chain["clip"], chain["qp"])] = chain
+                seconds += chain["seconds"]
+
+            # Encode every case exhaustively once, then with each variant
+            keys = [("I", clip, qp, 0) for clip, qp in cases]
+            keys += [("P", clip, qp, frame) for clip, qp in cases for frame in P_FRAMES]
+            futures = {}
+            for frame_type, clip, qp, frame in keys:
+                chain = chains[(clip, qp)]
+                key = (frame_type, clip, qp, frame)
+                futures[pool.submit(run_encode, args.tool, args.cases, frame_type, clip, size, qp, "exhaustive", "",
+                                    chain, frame)] = (None, key)
+                for variant in variants:
+                    futures[pool.submit(run_encode, args.tool, args.cases, frame_type, clip, size, qp, "full",
+                                        variant, chain, frame)] = (variant, key)
             for future in concurrent.futures.as_completed(futures):
+                variant, key = futures[future]
                 result = future.result()
-                results[futures[future]][(result["type"], result["clip"], result["qp"])] = result
+                seconds += result["seconds"]
+                if variant is None:
+                    exhaustive[key] = result
+                    print(f"rd-check: {key[0]} {key[1]} QP {key[2]}"
+                          f"{f' frame {key[3]}' if key[0] == 'P' else ''} exhaustive done "
+                          f"({result['seconds']:.1f} s)", flush=True)
+                else:
+                    full[variant][key] = result
+        check_chain(chains, full[""], cases)
+
+        # Sum each clip and QP over its encodes
+        results = {variant: {} for variant in variants}
+        for variant in variants:
+            for clip, qp in cases:
+                for frame_type in ("I", "P"):
+                    frames = [0] if frame_type == "I" else P_FRAMES
+                    parts = [full[variant][(frame_type, clip, qp, f)] for f in frames]
+                    baseline = [exhaustive[(frame_type, clip, qp, f)] for f in frames]
+                    results[variant][(frame_type, clip, qp)] = summarize(parts, baseline)
     except RuntimeError as error:
         print(f"FAIL rd-check: {error}")
         return 1
 
     # Print each variant's table and mean
     means = {(variant, frame_type): report(variant, frame_type, results[variant], cases, size)
-             for variant in variants for frame_type in FRAME_TYPES}
-    seconds = sum(r["seconds"] for r in exhaustive.values())
-    seconds += sum(r["full_seconds"] for variant in variants for r in results[variant].values())
+             for variant in variants for frame_type in ("I", "P")}
     print(f"rd-check: {seconds:.1f} s of encoder run time summed over the encodes")
+
+    # The P line means nothing unless both searches coded inter CUs
+    for variant in variants:
+        p_results = [results[variant][("P", clip, qp)] for clip, qp in cases]
+        if sum(r["full_inter"] for r in p_results) == 0 or sum(r["exhaustive_inter"] for r in p_results) == 0:
+            print(f"FAIL rd-check: variant '{variant or 'default'}' coded no inter CU in its P frames")
+            return 1
     if args.hold_out:
         print(f"rd-check: {args.size} is a hold-out size, so no verdict on the target is given")
         return 0

@@ -103,7 +103,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
-| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | I frames 1.0713, missed (worst gradient at QP 37, 1.248); P frames with the model's motion search 1.0763, missed (worst gradient at QP 32, 1.260); per clip and QP in the verification plan | `make rd-check` |
+| Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | I frames 1.0713, missed (worst gradient at QP 37, 1.248); P frames with the model's motion search, both searches from the same reference and candidates, 1.0253, met (worst gradient at QP 37, 1.119); per clip and QP in the verification plan | `make rd-check` |
 | SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 65a0b7a | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 116,492 um2, 873,408 cells, 86,009 flip-flops, commit 65a0b7a | `make synth` |
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | -896.1 ps, 17 failing endpoints, commit 65a0b7a; see below | `make synth-timing` |
@@ -129,7 +129,7 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   it in `gve_rate` (about 1,550 cycles of gate wait per CTU at QP 22, measured with `+cycle_profile` on
   `top_cycles_qp_sweep`). Writing the luma part of a record at the decision and a lane of two context bins
   per cycle are the remedies left to try.
-- The rate-distortion target is missed on the reference model itself (`make rd-check`, mean 1.0713, worst
+- The rate-distortion target is missed on intra frames of the reference model itself (`make rd-check`, mean 1.0713, worst
   gradient at QP 37 with 1.248). The decision keeps 2 candidates at 16x16 and 32x32, offers these CUs
   planar, DC and the two best modes of each child, ranks candidates by luma cost alone and costs chroma
   for the luma winner only, as the requirements ask. The variants that reach 1.04 in the verification
