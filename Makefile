@@ -51,6 +51,7 @@ TOP_TESTS += top_full_decision top_cycles_qp_sweep top_slow_fetch_preselect top_
 TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inter_stream_timing \
 	top_inter_regen_quadrant top_cycles_inter top_queued_packet_held top_abort_during_hold \
 	top_reset_mid_packet top_malformed_packet
+TOP_TESTS += top_two_instances_inter top_ring_full_inter
 MUTANT_TESTS := mutants_units
 # Start the mutant step first, so that its builds overlap the other tests
 TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)

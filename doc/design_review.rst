@@ -69,7 +69,9 @@ Findings
      - high
      - The recon leaves the plane one quadrant at a time, and the following CTU may reuse a quadrant once it
        has been read out. Ring space never gates a recon write.
-     - ``top_ring_full`` and ``top_two_instances``, both passing on I frames with the full decision
+     - ``top_ring_full`` and ``top_two_instances``, both passing on I frames with the full decision.
+       ``top_ring_full_inter`` and ``top_two_instances_inter`` queue P jobs among the I jobs, landed,
+       fail: P slices differ from the model because ``gve_dec`` has no inter path
    * - Parser restart mid-packet
      - An abort during the 32x32 chroma hold, a reset or a malformed packet stops the parser mid-packet. It
        restarts expecting a first beat, reads a chroma beat as job tag and CTU address, and may match the

@@ -129,7 +129,8 @@ model.
        bursts of 16 beats, late packets (300 to 3,000 idle cycles before each) and throttled, drawn from
        the seed or set by the test. A packet is offered as soon as its job is pushed, so packets of queued
        jobs arrive early. The source can corrupt a packet with each malformed cause, send packets for I
-       jobs and unknown tags, and count the cycles in which the block waited on the stream.
+       jobs and unknown tags, count the cycles in which the block waited on the stream, and count the cycles in
+       which a beat inside a packet waited for the block.
    * - Host ring model
      - Reads the ring for each instance and moves the host read pointer, at full speed, at a throttled rate
        or not at all.
@@ -586,10 +587,23 @@ whether a test has landed.
      - A small ring whose read pointer the host holds. The pipeline stalls back to the stream, nothing is
        lost after release, and the reference frame in memory matches the decoder.
      - landed for intra frames, passes
+   * - ``top_ring_full_inter``
+     - A 4 KB ring that the host holds for 120,000 cycles and then releases slowly, while a P job of noise
+       at 200x120 and QP 22 runs. Its slice is about four times the ring. An intra job and a P job of
+       scroll follow in the queue. The test fails unless the ring fills and a beat inside a packet waits
+       while the ring is held. The bytes match the model, and the reference frames match the decoder.
+     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
    * - ``top_two_instances``
      - Two instances on one memory model with heavy write backpressure. Both streams and both reference
        frames match.
      - landed for intra frames, passes
+   * - ``top_two_instances_inter``
+     - As ``top_two_instances``, with a queue of intra and P jobs on each instance: an intra frame, a P
+       frame, an intra frame of another clip and a second P frame. Instance 0 codes scroll at 72x40 with a
+       back-to-back stream and its last P frame in two slices, and instance 1 codes testsrc2 at 96x64 with
+       random gaps in its stream. The candidates come from the model's motion search. Both streams match
+       the model, and both reference frames match the decoder.
+     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
    * - ``top_abort_mid_frame``
      - A host abort in mid-frame with a full queue of eight intra jobs, two of them in flight. In one round
        ``CTRL.ENABLE`` is cleared before the abort, so the queued jobs are known exactly, and in the other it

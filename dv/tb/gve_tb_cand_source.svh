@@ -171,6 +171,7 @@ class gve_tb_cand_source;
   int current_beat = -1;
   int unsigned beat_wait;
   int unsigned held_cycles;
+  int unsigned inside_held_cycles;
   int unsigned starved_cycles;
   int unsigned first_beat_holds;
 
@@ -259,6 +260,7 @@ class gve_tb_cand_source;
       if (vif.tready === 1'b1) break;
       beat_wait++;
       held_cycles++;
+      if (!beat.user) inside_held_cycles++;
     end
     if (beat.user && beat_wait > 0) first_beat_holds++;
     beats_sent++;

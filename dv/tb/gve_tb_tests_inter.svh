@@ -542,3 +542,104 @@ task automatic test_malformed_packet();
   env.check_idle();
   gve_tb_log::info("top_malformed_packet: good job after the malformed packets checked");
 endtask
+
+// Intra and P jobs of one instance in one queue, the intra frame of each
+// clip coded by the block
+task automatic mixed_inter_queue(gve_tb_env env, string clip, int width, int height,
+                                 string filler_clip, int job_qps[4], int last_slices[$] = {});
+  gve_tb_picture pictures[$];
+  gve_tb_picture filler;
+  inter_sequence(env, clip, width, height, 3, 0, job_qps[0], pictures);
+  filler = env.new_picture(filler_clip, width, height, 1, FRAME_I);
+  env.push_picture(pictures[0], job_qps[0]);
+  env.push_picture(pictures[1], job_qps[1]);
+  env.push_picture(filler, job_qps[2]);
+  env.push_picture(pictures[2], job_qps[3], last_slices);
+  env.drain();
+  gve_tb_log::info($sformatf(
+                   "%s: %0d slices matched the model of %0d checked; %s",
+                   env.name,
+                   env.scoreboard.slices_matched,
+                   env.scoreboard.records_checked,
+                   inter_stats(
+                       env
+                   )
+                   ));
+endtask
+
+// Two instances on one memory with heavy write backpressure, each with a
+// queue of intra and P jobs
+task automatic test_two_instances_inter();
+  if (envs.size() < 2) begin
+    gve_tb_log::error("top_two_instances_inter needs the two-instance build");
+    return;
+  end
+  foreach (envs[i]) begin
+    envs[i].decision = DECISION_FULL;
+    set_profile(envs[i].port, "write_heavy");
+    envs[i].configure(32'h0010_0000);
+  end
+  envs[0].cand.set_timing("back_to_back");
+  envs[1].cand.set_timing("random_gaps");
+  arm_inter_watchdog(2 * 4 * 6);
+  fork
+    mixed_inter_queue(envs[0], "scroll", 72, 40, "gradient", '{27, 27, 22, 32}, '{1, 2});
+    mixed_inter_queue(envs[1], "testsrc2", 96, 64, "noise", '{32, 32, 37, 27});
+  join
+  foreach (envs[i]) begin
+    envs[i].check_idle();
+    if (!envs[i].cand.empty())
+      gve_tb_log::error($sformatf("%s: packets were left in the stream", envs[i].name));
+    if (envs[i].model_stats[STAT_INTER] + envs[i].model_stats[STAT_INTER+1] +
+        envs[i].model_stats[STAT_INTER+2] == 0)
+      gve_tb_log::error($sformatf("%s: the model coded no inter CU", envs[i].name));
+  end
+endtask
+
+// A 4 KB ring held by the host while a P job fills it, then released slowly
+task automatic test_ring_full_inter();
+  gve_tb_env env = envs[0];
+  gve_tb_picture noise[$];
+  gve_tb_picture scroll[$];
+  gve_tb_picture intra;
+  int unsigned held_before;
+  int unsigned held_during;
+  env.decision = DECISION_FULL;
+  env.configure(32'h1000);
+  env.cand.set_timing("back_to_back");
+  inter_sequence(env, "noise", 200, 120, 2, 1, 22, noise);
+  inter_sequence(env, "scroll", 72, 40, 2, 1, 32, scroll);
+  intra = env.new_picture("testsrc2", 96, 64, 1, FRAME_I);
+  arm_inter_watchdog(2 * 28 + 2 * 6 + 12);
+
+  // Hold the ring while the noise P job, whose slice is four times the ring,
+  // runs, so that decision stops with most of its packets still to come
+  env.ring_mode = RING_HOLD;
+  env.hold_until = gve_tb_cycle() + 120000;
+  env.ring_mode_after_hold = RING_THROTTLED;
+  env.throttle_bytes = 512;
+  env.throttle_cycles = 800;
+  watchdog.paused = 1;
+  held_before = env.cand.inside_held_cycles;
+  env.push_picture(noise[1], 22);
+  env.push_picture(intra, 27);
+  env.push_picture(scroll[1], 32);
+  while (env.ring_mode == RING_HOLD && !gve_tb_log::finished) @(posedge clk);
+  held_during = env.cand.inside_held_cycles - held_before;
+
+  env.drain();
+  env.check_idle();
+  if (!env.cand.empty()) gve_tb_log::error("packets were left in the stream");
+  gve_tb_log::info($sformatf("unread bytes at most %0d of %0d", env.max_unread, env.ring_size));
+  gve_tb_log::info($sformatf(
+                   "beats inside packets waited %0d cycles while the ring was held", held_during));
+  if (env.max_unread < env.ring_size - 8 - 8 * AXI_MAX_BITSTREAM_BEATS)
+    gve_tb_log::error(
+        $sformatf(
+        "the ring never filled: at most %0d of %0d bytes unread", env.max_unread, env.ring_size));
+  if (held_during == 0)
+    gve_tb_log::error("the stream was never held inside a packet while the ring was held");
+  if (env.model_stats[STAT_INTER] + env.model_stats[STAT_INTER+1] + env.model_stats[STAT_INTER+2] == 0)
+    gve_tb_log::error("the model coded no inter CU, so the test shows nothing");
+  gve_tb_log::info($sformatf("top_ring_full_inter: %s", inter_stats(env)));
+endtask

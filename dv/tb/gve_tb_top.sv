@@ -862,6 +862,8 @@ module gve_tb_top;
       "top_abort_during_hold": test_abort_during_hold();
       "top_reset_mid_packet": test_reset_mid_packet();
       "top_malformed_packet": test_malformed_packet();
+      "top_two_instances_inter": test_two_instances_inter();
+      "top_ring_full_inter": test_ring_full_inter();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -24,7 +24,7 @@ TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0
 	--timescale 1ns/1ps \
 	--top-module gve_tb_top -I$(TB_DIR) -CFLAGS "$(TB_OPTIMIZE) -I$(CURDIR)/dv/model"
 
-# Tests, each printing PASS or FAIL; top_two_instances runs on the two-instance build
+# Tests, each printing PASS or FAIL; the top_two_instances tests run on the two-instance build
 TB_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write \
 	top_coder_rate top_carry_chain top_reset_mid_read top_reset_mid_write
@@ -33,6 +33,7 @@ TB_TESTS += top_full_decision top_cycles_qp_sweep top_slow_fetch_preselect top_s
 TB_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inter_stream_timing \
 	top_inter_regen_quadrant top_cycles_inter top_queued_packet_held top_abort_during_hold \
 	top_reset_mid_packet top_malformed_packet
+TB_TESTS += top_two_instances_inter top_ring_full_inter
 TB_TARGETS := $(subst _,-,$(TB_TESTS))
 
 .PHONY: tb-build tb-cases $(TB_TARGETS)
@@ -68,12 +69,13 @@ $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_
 		|| { tail -n 40 $(TB_BUILD)/$*/build.log; echo "FAIL tb build ($*): see $(TB_BUILD)/$*/build.log"; exit 1; }
 
 # Run one test; the simulator prints PASS or FAIL, and anything else is a failure
-$(filter-out top-two-instances,$(TB_TARGETS)): $(TB_BUILD)/one/sim
-top-two-instances: $(TB_BUILD)/two/sim
+TB_TWO_TARGETS := top-two-instances top-two-instances-inter
+$(filter-out $(TB_TWO_TARGETS),$(TB_TARGETS)): $(TB_BUILD)/one/sim
+$(TB_TWO_TARGETS): $(TB_BUILD)/two/sim
 
 $(TB_TARGETS): top-%: $(TB_CASES)/done
 	@test=top_$(subst -,_,$*); \
-	sim=$(TB_BUILD)/$(if $(filter top-two-instances,$@),two,one)/sim; \
+	sim=$(TB_BUILD)/$(if $(filter $(TB_TWO_TARGETS),$@),two,one)/sim; \
 	log=$(TB_BUILD)/$$test.log; \
 	echo "$$test: running (seed $(TB_SEED), log $$log)"; \
 	( $$sim +test=$$test +cases=$(TB_CASES) +decision=$(TB_DECISION) \
