@@ -45,8 +45,8 @@ Findings
      - high
      - The pipe never looks ahead across a quadrant or CTU boundary. Cost-only 16x16 and 32x32 jobs are the
        only filler while a boundary is pending.
-     - ``top_inter_regen_quadrant``, landed, fails: no inter path, and the throttled run stops on the
-       assertion of ``gve_fetch_cand_buf`` on a write to a released table
+     - ``top_inter_regen_quadrant``, landed, fails: P slices differ from the model because ``gve_dec`` has
+       no inter path
    * - Job parameters across jobs
      - Job A (intra, QP 22) covers CTUs up to 59, job B (inter, QP 37) starts at 60, and job C follows. With
        CTU 59 in the coder, CTU 60 in decision and C in fetch, the packer takes the QP of B's header from C.
@@ -60,8 +60,7 @@ Findings
        pushed job after an abort or an AXI error with two jobs in flight. All pass on I frames.
        ``top_full_decision`` runs such a queue with the full decision, bit-exact.
        ``top_inter_decision`` mixes P frames into such a queue, landed, fails: P slices differ from the
-       model because ``gve_dec`` has no inter path, and a P job whose records carry 0 to 2 candidates
-       stalls
+       model because ``gve_dec`` has no inter path
    * - Recon plane overwritten
      - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
        its first quadrant lands in the single recon plane over data that was not yet written out. Memory
@@ -80,7 +79,8 @@ Findings
      - The first beat of a packet carries ``i_cand_tuser``. A parser coming out of a flush, a reset or a bad
        packet skips beats up to the next marked one and checks its tag before accepting the packet.
      - ``top_abort_during_hold``, ``top_reset_mid_packet`` and ``top_malformed_packet``, landed. The parser
-       finds each malformed cause and restarts after a reset and after each malformed packet. All three fail
+       restarts after a reset and after each malformed packet, and finds causes 2 to 7, but reports cause 2
+       for a ``TUSER`` fault and neither flags nor takes a packet sent after the job's last. All three fail
        on P slices without inter CUs, and the stream is never held at the 32x32 chroma, so the abort during
        the hold is not reached
    * - Chroma lost in a snapshot
@@ -105,7 +105,7 @@ Findings
      - medium
      - The candidate buffer is managed as 48 blocks of 64 bytes through a free list, and a candidate's
        blocks return to the list as soon as nothing can read them.
-     - ``top_cycles_inter``, landed, fails: P slices differ from the model, so its figures (worst 5,128
+     - ``top_cycles_inter``, landed, fails: P slices differ from the model, so its figures (worst 4,358
        cycles per CTU) do not yet include inter candidates
    * - Replay load
      - Dense residuals make a CTU replay as many as 6,771 context bins. A single lane at one bin per cycle,

@@ -548,8 +548,8 @@ whether a test has landed.
        cut into slices that start mid-row, mixed with intra jobs in one queue of changing QP. testsrc2 sends
        0 to 2 candidates per record, drawn from the seed. The stream timing is drawn from the seed. The bytes
        equal the model's and the C decoder rebuilds the recon in memory.
-     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path, and a P job
-       whose records carry 0 to 2 candidates stalls
+     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path. No job stalls
+       at seed 1
    * - ``top_partial_ctu``
      - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
        the picture, unavailable samples past the edge.
@@ -631,7 +631,8 @@ whether a test has landed.
        after the job's last. Each round checks ``ERR_STATUS``, ``ERR_JOB`` with the cause, the
        ``MALFORMED`` record and the interrupts, and the model's parser must find the same cause in the
        corrupted packet. A good job follows, so the parser resynchronizes on the next first beat.
-     - landed, fails: every cause is found as specified, but P slices differ from the model
+     - landed, fails: P slices differ from the model, the ``TUSER`` round reports cause 2, and the packet
+       after the job's last gets no error and is never taken, so the watchdog stops the run
    * - ``top_reset_first_cycle``
      - Registers read in the first cycle after reset ends, after several resets, then a job encodes
        bit-exactly.
@@ -682,8 +683,7 @@ whether a test has landed.
    * - ``top_inter_regen_quadrant``
      - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
        quadrants 0 to 2. The test fails if the model shows no such node.
-     - landed, fails: P slices differ from the model, and the throttled run stops on an assertion of
-       ``gve_fetch_cand_buf``
+     - landed, fails: P slices differ from the model
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. Inter content
@@ -721,8 +721,8 @@ whether a test has landed.
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
        counter and the stall counters of the buffer ports are not built.
-     - landed, fails: P slices differ from the model. Without inter costs the worst figure is 5,128
-       (testsrc2, QP 22)
+     - landed, fails: P slices differ from the model. Without inter costs the worst figure is 4,358
+       (testsrc2, QP 22 and 27)
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.
