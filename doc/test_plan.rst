@@ -129,7 +129,8 @@ model.
        bursts of 16 beats, late packets (300 to 3,000 idle cycles before each) and throttled, drawn from
        the seed or set by the test. A packet is offered as soon as its job is pushed, so packets of queued
        jobs arrive early. The source can corrupt a packet with each malformed cause, send packets for I
-       jobs and unknown tags, and count the cycles in which the block waited on the stream.
+       jobs and unknown tags, count the cycles in which the block waited on the stream, and count the cycles in
+       which a beat inside a packet waited for the block.
    * - Host ring model
      - Reads the ring for each instance and moves the host read pointer, at full speed, at a throttled rate
        or not at all.
@@ -222,14 +223,21 @@ model's full-decision J only where the block is bit-exact with the model, which 
 checks. Its encodes take more than two minutes in all, about half a minute on four cores, so it runs
 outside ``make test``.
 
-The check then encodes the same clips as an intra frame followed by two P frames, each P frame with two
-candidates per CU from the model's motion search against that encode's own reconstruction of the frame
-before. The ratio of the P slices alone is printed per clip and QP, and its mean on a line of its own with
-the same limit. The P encodes add about as much encoder time again as the intra encodes, and ``make
-rd-check`` prints the sum.
+For P frames the check first codes each clip and QP as an intra frame followed by two P frames with the
+default full decision, which gives the reference of each P frame (the recon of the frame before). Then each
+of the two P frames is coded alone from that reference, once with the full decision and once with the
+exhaustive search. Both take two candidates per CU from the model's motion search against that reference,
+so both cost the same inter candidates, which the exhaustive search tries beside all 35 intra modes as the
+format specification's section Candidates and decision lists them. Because both searches start from the same
+reference, the P ratio measures the decision of the P frame and not the quality of the frame before it.
+The full decision of each P frame coded alone must give the slice of the three-frame encode, and the check
+fails if either search codes no inter CU in its P frames. The ratio of the P slices is printed per clip and
+QP with the inter CU count of each search, and its mean on a line of its own with the same limit. The P
+encodes add about as much encoder time again as the intra encodes, and ``make rd-check`` prints the sum.
 
-The exhaustive search runs once per frame type, clip and QP, and each full-decision variant is then
-compared with it.
+The exhaustive search runs once per intra clip and per P frame at each QP, and each full-decision variant is
+then compared with it on the same inputs. The default decision always runs, because its P references come
+from it.
 ``make rd-check RD_ARGS="--variant children16=3"`` compares the default decision with a variant of the
 reference model's candidate lists, and ``RD_ARGS="--size 200x120 --hold-out"`` measures the clips at
 another size without judging the target. A variant names, per CU size, the modes kept (``keep``), the
@@ -272,6 +280,41 @@ The full decision of the format specification gives these ratios at 256x144 (``m
 
 The mean is 1.0713, above the limit of 1.04, and most of the excess is on gradient. At 200x120, which is not
 the target's size, the mean is 1.0596 (``make rd-check RD_ARGS="--size 200x120 --hold-out"``).
+
+On P frames the same check gives these ratios (``make rd-check``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - QP 22
+     - QP 27
+     - QP 32
+     - QP 37
+   * - testsrc2
+     - 1.0289
+     - 1.0361
+     - 1.0372
+     - 1.0359
+   * - gradient
+     - 1.0091
+     - 1.0295
+     - 1.0402
+     - 1.1188
+   * - noise
+     - 1.0131
+     - 1.0033
+     - 1.0046
+     - 1.0030
+   * - scroll
+     - 1.0271
+     - 1.0035
+     - 1.0097
+     - 1.0047
+
+The mean is 1.0253, within the limit. The full decision codes 2,002 inter CUs in these P frames and the
+exhaustive search 1,937, none of them on noise. Per CTU the P frames take 89.60 luma cost jobs against 52.00
+on intra frames, because every CU adds its two inter candidates.
 
 The variants below were measured with the same target. Pre-selection blocks and cost jobs are per CTU,
 averaged over the clips at 256x144, where the bottom CTU row is partial. The row in bold is the current
@@ -522,8 +565,8 @@ whether a test has landed.
        cut into slices that start mid-row, mixed with intra jobs in one queue of changing QP. testsrc2 sends
        0 to 2 candidates per record, drawn from the seed. The stream timing is drawn from the seed. The bytes
        equal the model's and the C decoder rebuilds the recon in memory.
-     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path, and a P job
-       whose records carry 0 to 2 candidates stalls
+     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path. No job stalls
+       at seed 1
    * - ``top_partial_ctu``
      - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
        the picture, unavailable samples past the edge.
@@ -561,10 +604,23 @@ whether a test has landed.
      - A small ring whose read pointer the host holds. The pipeline stalls back to the stream, nothing is
        lost after release, and the reference frame in memory matches the decoder.
      - landed for intra frames, passes
+   * - ``top_ring_full_inter``
+     - A 4 KB ring that the host holds for 120,000 cycles and then releases slowly, while a P job of noise
+       at 200x120 and QP 22 runs. Its slice is about four times the ring. An intra job and a P job of
+       scroll follow in the queue. The test fails unless the ring fills and a beat inside a packet waits
+       while the ring is held. The bytes match the model, and the reference frames match the decoder.
+     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
    * - ``top_two_instances``
      - Two instances on one memory model with heavy write backpressure. Both streams and both reference
        frames match.
      - landed for intra frames, passes
+   * - ``top_two_instances_inter``
+     - As ``top_two_instances``, with a queue of intra and P jobs on each instance: an intra frame, a P
+       frame, an intra frame of another clip and a second P frame. Instance 0 codes scroll at 72x40 with a
+       back-to-back stream and its last P frame in two slices, and instance 1 codes testsrc2 at 96x64 with
+       random gaps in its stream. The candidates come from the model's motion search. Both streams match
+       the model, and both reference frames match the decoder.
+     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
    * - ``top_abort_mid_frame``
      - A host abort in mid-frame with a full queue of eight intra jobs, two of them in flight. In one round
        ``CTRL.ENABLE`` is cleared before the abort, so the queued jobs are known exactly, and in the other it
@@ -592,7 +648,8 @@ whether a test has landed.
        after the job's last. Each round checks ``ERR_STATUS``, ``ERR_JOB`` with the cause, the
        ``MALFORMED`` record and the interrupts, and the model's parser must find the same cause in the
        corrupted packet. A good job follows, so the parser resynchronizes on the next first beat.
-     - landed, fails: every cause is found as specified, but P slices differ from the model
+     - landed, fails: P slices differ from the model, the ``TUSER`` round reports cause 2, and the packet
+       after the job's last gets no error and is never taken, so the watchdog stops the run
    * - ``top_reset_first_cycle``
      - Registers read in the first cycle after reset ends, after several resets, then a job encodes
        bit-exactly.
@@ -643,8 +700,7 @@ whether a test has landed.
    * - ``top_inter_regen_quadrant``
      - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
        quadrants 0 to 2. The test fails if the model shows no such node.
-     - landed, fails: P slices differ from the model, and the throttled run stops on an assertion of
-       ``gve_fetch_cand_buf``
+     - landed, fails: P slices differ from the model
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. Inter content
@@ -682,11 +738,12 @@ whether a test has landed.
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
        counter and the stall counters of the buffer ports are not built.
-     - landed, fails: P slices differ from the model. Without inter costs the worst figure is 5,128
-       (testsrc2, QP 22)
+     - landed, fails: P slices differ from the model. Without inter costs the worst figure is 4,358
+       (testsrc2, QP 22 and 27)
    * - ``make rd-check``
-     - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04.
-     - landed, fails: the mean ratio on the model is 1.0713, above the limit
+     - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
+       on each frame type.
+     - landed, fails on I frames: the mean ratio on the model is 1.0713, above the limit. P frames give 1.0253
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
      - landed, passes
