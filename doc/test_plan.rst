@@ -852,6 +852,17 @@ its file, when the replay lanes of ``gve_rate`` stopped using the residual engin
 M32 was drawn in its place. M16 survives and is proved equivalent, so it is listed in
 ``dv/mutants/survivors.txt`` but is not a waiver.
 
+The last four rows of ``make mutants-top`` ran one at a time, each with its own top-level build. M21
+(the recon address of ``gve_pack_recon`` with a subtraction) was killed by ``top_partial_ctu`` in 1,911 s,
+and with ``unit_pack`` in place it is killed by that testbench in 31 to 53 s, so the rows of ``gve_pack``
+joined CI. M22 (the rate update of ``gve_rate_lane`` never valid) was killed by ``top_partial_ctu`` in
+1,702 s through a bitstream and recon that differ from the model. M26 (the read beat count of
+``gve_fetch_axi`` with ``||``) was killed in 77 s by the assertion on read beats with a foreign ID. M25
+survived ``unit_pack`` and ``top_partial_ctu`` (890 s). It resets ``pending_job_last_r`` of
+``gve_pack_recon`` to one, but that register is loaded from the beat before any burst reads it, and
+``make mutant-seq MUTANT_ID=M25`` proves the mutant equivalent in 516 s. Like M16 it is listed but not
+waived. The same check finds a difference for M21 in frame 9.
+
 M17 and M19 survive and are the two waivers that the rules allow. M17's extra loop pass writes bit 4 of the
 four-bit ``coded16_r`` of ``gve_dec_tree``, past the vector, so it is expected to be equivalent like M16.
 Its eqy check proved 281 of 282 partitions and did not finish the last one, the multiplier product
@@ -900,9 +911,19 @@ a testbench of the rate estimator that checks its first result after a reset, wh
      - survived, waived
      - ``top_partial_ctu`` in ``make mutants-top`` and ``top_reset_mid_traffic`` outside CI; needs a
        testbench of the rate estimator
-   * - M21, M22, M25, M26
-     - not finished
-     - ``top_partial_ctu``, ``make mutants-top``
+   * - M21
+     - killed
+     - ``unit_pack``, ``make test-mutants_units``, and ``top_partial_ctu``, ``make mutants-top``
+   * - M22
+     - killed
+     - ``top_partial_ctu`` (bitstream and recon differ from the model), ``make mutants-top``
+   * - M25
+     - survived, proved equivalent
+     - ``unit_pack`` and ``top_partial_ctu`` in ``make mutants-top``; ``make mutant-seq MUTANT_ID=M25``
+       proves it equivalent in 516 s
+   * - M26
+     - killed
+     - ``top_partial_ctu`` (assertion in ``gve_fetch_axi``), ``make mutants-top``
    * - M29
      - killed
      - ``unit_regs``, ``make test-mutants_units``

@@ -190,14 +190,15 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 17 of `gve_cabac`, `gve_xfm`,
-  `gve_inv`, `gve_nbr`, `gve_intra` and `gve_regs`, which their units' testbenches
-  kill, apart from M16, which eqy proves equivalent (`make mutant-eqy MUTANT_ID=M16`). The other 13 run
-  only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11, M15 and
-  M31 are killed by `top_partial_ctu`, and M09 and M23 by `unit_fetch` in a run outside CI. M17 (expected
-  equivalent, eqy did not finish) and M19 (a reset value of `gve_rate_cost`) survive and are the two
-  waivers allowed. M21, M22, M25 and M26 have not finished a run. The mutant step of `make test` took 529 s
-  of a 30-minute `.ci/run` on 8 cores, two rows at a time.
+- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 19 of `gve_cabac`, `gve_xfm`,
+  `gve_inv`, `gve_nbr`, `gve_intra`, `gve_regs` and `gve_pack`, which their units' testbenches kill, apart
+  from M16, which eqy proves equivalent (`make mutant-eqy MUTANT_ID=M16`), and M25, a reset value that
+  `make mutant-seq MUTANT_ID=M25` proves equivalent. The other 11 run only in `make mutants-top`, because
+  each needs its own top-level build. Of these, M06, M07, M11, M15, M22, M26 and M31 are killed by
+  `top_partial_ctu`, and M09 and M23 by `unit_fetch` in a run outside CI. M17 (expected equivalent, eqy did
+  not finish) and M19 (a reset value of `gve_rate_cost`) survive and are the two waivers allowed. The mutant
+  step of `make test` took 529 s of a 30-minute `.ci/run` on 8 cores, two rows at a time, before the rows of
+  `gve_pack` joined it.
 - `gve_top` misses 3,125 ps at the slow corner before layout on the CTU split total of `gve_dec_choice`
   (-395.1 ps over nine endpoints, `make synth-timing` on commit 65a0b7a), which must be pipelined. The
   same run holds 86,009 flip-flops, the largest groups being the prediction cores of `gve_intra` (8,190),
