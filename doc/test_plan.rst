@@ -854,7 +854,7 @@ M32 was drawn in its place. M16 survives and is proved equivalent, so it is list
 
 The last four rows of ``make mutants-top`` ran one at a time, each with its own top-level build. M21
 (the recon address of ``gve_pack_recon`` with a subtraction) was killed by ``top_partial_ctu`` in 1,911 s,
-and with ``unit_pack`` in place it is killed by that testbench in 31 to 53 s, so the rows of ``gve_pack``
+and with ``unit_pack`` in place it is killed by that testbench in 24 to 53 s, so the rows of ``gve_pack``
 joined CI. M22 (the rate update of ``gve_rate_lane`` never valid) was killed by ``top_partial_ctu`` in
 1,702 s through a bitstream and recon that differ from the model. M26 (the read beat count of
 ``gve_fetch_axi`` with ``||``) was killed in 77 s by the assertion on read beats with a foreign ID. M25
