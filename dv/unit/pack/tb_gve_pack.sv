@@ -27,7 +27,7 @@ module tb_gve_pack #(
   localparam int FULL_ROOM = 128;
   localparam int TRAIL = 300;
 
-  // Rounds of eight jobs; an abort and a reset each cut one short
+  // Rounds of eight jobs, two of them cut short by an abort and a reset
   typedef enum int {
     ROUND_FULL,
     ROUND_ABORT,
@@ -926,7 +926,7 @@ module tb_gve_pack #(
     return TRAILING[job] && (slice_taken[job] < 0 || cycle < slice_taken[job] + TRAIL);
   endfunction
 
-  // Offer the recon beats with random gaps; the stall slice's recon waits for a full ring
+  // Offer the recon beats with random gaps, holding the stall slice's recon until the ring is full
   task automatic drive_beats();
     if (flushing) return;
     if (!flush) begin
