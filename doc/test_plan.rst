@@ -860,7 +860,7 @@ joined CI. M22 (the rate update of ``gve_rate_lane`` never valid) was killed by 
 ``gve_fetch_axi`` with ``||``) was killed in 77 s by the assertion on read beats with a foreign ID. M25
 survived ``unit_pack`` and ``top_partial_ctu`` (890 s). It resets ``pending_job_last_r`` of
 ``gve_pack_recon`` to one, but that register is loaded from the beat before any burst reads it, and
-``make mutant-seq MUTANT_ID=M25`` proves the mutant equivalent in 516 s. Like M16 it is listed but not
+``make mutant-seq MUTANT_ID=M25`` proves the mutant equivalent in 328 s. Like M16 it is listed but not
 waived. The same check finds a difference for M21 in frame 9.
 
 M17 and M19 survive and are the two waivers that the rules allow. M17's extra loop pass writes bit 4 of the
@@ -920,7 +920,7 @@ a testbench of the rate estimator that checks its first result after a reset, wh
    * - M25
      - survived, proved equivalent
      - ``unit_pack`` and ``top_partial_ctu`` in ``make mutants-top``; ``make mutant-seq MUTANT_ID=M25``
-       proves it equivalent in 516 s
+       proves it equivalent in 328 s
    * - M26
      - killed
      - ``top_partial_ctu`` (assertion in ``gve_fetch_axi``), ``make mutants-top``
