@@ -839,7 +839,7 @@ from the model's.
 
 The rows of ``gve_rate`` (M15, M19, M22 and M31) joined CI with ``unit_rate``. A run of the runner on these
 rows alone (``MUTANT_UNITS=rate dv/mutants/run_mutants.sh``), two at a time, killed all four with
-``unit_rate`` in 331 s, 152 to 177 s a row. M15 and M22 give rates that differ from the model's, and M31
+``unit_rate`` in 224 s, 105 to 116 s a row. M15 and M22 give rates that differ from the model's, and M31
 gives zero rates and then stops the testbench on its cycle watchdog. M19 sets ``valid1_r`` of
 ``gve_rate_cost`` to one instead of zero on reset and flush, so a stale item of the cost pipeline adds its
 cost to the first job after the reset or flush. It survived ``top_partial_ctu`` and

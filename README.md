@@ -194,7 +194,7 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   killed by `top_partial_ctu`, and M09 and M23 by `unit_fetch` in a run outside CI. M17 (expected
   equivalent, eqy did not finish) survives and is the one waiver. M21, M25 and M26 have not finished a run.
   The mutant step of `make test` took 529 s of a 30-minute `.ci/run` on 8 cores, two rows at a time, before
-  the four rows of `gve_rate` joined it (152 to 177 s a row with `unit_rate`, in a run of those rows alone).
+  the four rows of `gve_rate` joined it (105 to 116 s a row with `unit_rate`, in a run of those rows alone).
 - `gve_top` misses 3,125 ps at the slow corner before layout on the CTU split total of `gve_dec_choice`
   (-395.1 ps over nine endpoints, `make synth-timing` on commit 65a0b7a), which must be pipelined. The
   same run holds 86,009 flip-flops, the largest groups being the prediction cores of `gve_intra` (8,190),
