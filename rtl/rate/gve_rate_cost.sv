@@ -154,17 +154,16 @@ module gve_rate_cost
   // Stage 1: significance, last position and coded group flag bins
   level_group_t group0;
   logic chroma0;
+  coding_order_t order0;
+  logic unused_signs0;
   logic [GROUP_SIZE-1:0] sig0;
-  logic [GROUP_SIZE-1:0][ABS_W-1:0] abs0;
-  logic [GROUP_SIZE-1:0][4:0] rank0;
   logic [GROUP_SIZE-1:0][ABS_W-1:0] packed0;
   logic [4:0] sig_count0;
   logic [GROUP_IDX_W-1:0] last_group0;
   logic [3:0] last_pos0;
   pos4_t group_xy0;
   logic [3:0] raster0;
-  logic csbf_right0;
-  logic csbf_below0;
+  logic [1:0] csbf_next0;
   logic [15:0] csbf_map0;
   logic group_coded0;
   cost_bin_t [COST_BINS-1:0] bins1_nxt;
@@ -180,32 +179,14 @@ module gve_rate_cost
   assign group_xy0 = group_pos(group0.group, group0.coded_size);
   assign raster0 = {group_xy0.y, group_xy0.x};
   assign csbf_map0 = group0.first ? 16'd0 : csbf_map_r;
-  assign csbf_right0 = (group_xy0.x < groups_max(
-      group0.coded_size
-  )) ? csbf_map0[raster0+4'd1] : 1'b0;
-  assign csbf_below0 = (group_xy0.y < groups_max(
-      group0.coded_size
-  )) ? csbf_map0[raster0+4'd4] : 1'b0;
+  assign csbf_next0 = csbf_neighbours(csbf_map0, group0.group, group0.coded_size);
   assign mvd0 = {item0_r.mvd.y, item0_r.mvd.x};
 
-  always_comb begin
-    for (int n = 0; n < GROUP_SIZE; n++) begin
-      sig0[n] = (group0.levels[n] != '0);
-      abs0[n] = group0.levels[n][LEVEL_W-1] ? ABS_W'(-$signed(group0.levels[n])) :
-          group0.levels[n][ABS_W-1:0];
-    end
-    for (int n = 0; n < GROUP_SIZE; n++) begin
-      rank0[n] = '0;
-      for (int m = n + 1; m < GROUP_SIZE; m++) rank0[n] = rank0[n] + 5'(sig0[m]);
-    end
-    packed0 = '0;
-    for (int k = 0; k < GROUP_SIZE; k++) begin
-      for (int n = 0; n < GROUP_SIZE; n++) begin
-        if (sig0[n] && rank0[n] == 5'(k)) packed0[k] = abs0[n];
-      end
-    end
-    sig_count0 = 5'($countones(sig0));
-  end
+  assign order0 = coding_order(group0.levels);
+  assign sig0 = order0.sig;
+  assign packed0 = order0.abs;
+  assign sig_count0 = order0.count;
+  assign unused_signs0 = ^order0.neg;
 
   // Only the length of a codeword is counted, so its bits stay unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -229,7 +210,7 @@ module gve_rate_cost
     code = '0;
     coded = 1'b0;
     group_coded0 = 1'b0;
-    prev_csbf = {csbf_below0, csbf_right0};
+    prev_csbf = csbf_next0;
     x_prefix = last_prefix(group0.last_x);
     y_prefix = last_prefix(group0.last_y);
     cmax = last_cmax(group0.coded_size);
@@ -302,14 +283,7 @@ module gve_rate_cost
         group_coded0 = !csbf_coded || (sig0 != '0);
         bins1_nxt[BIN_CSBF] = '{
             valid: csbf_coded,
-            ctx:
-            (
-            chroma0 ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA
-            ) +
-            ctx_idx_t
-            '(
-            {csbf_right0 | csbf_below0}
-            ),
+            ctx: (chroma0 ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA) + ctx_idx_t'(|csbf_next0),
             value: (sig0 != '0)
         };
 
