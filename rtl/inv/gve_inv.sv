@@ -199,8 +199,10 @@ module gve_inv
       .i_head_pop   (rob_pop)
   );
 
-  // Take the prediction of the head block from its own source
-  assign pred_valid = recon_blk.intra ? i_pred_intra_valid : i_pred_cand_valid;
+  // Take the prediction of the head block from its own source. With no block
+  // at the head the other source may already offer a beat, which must not
+  // count as offered, or it would seem withdrawn when an intra block arrives.
+  assign pred_valid = recon_blk_valid && (recon_blk.intra ? i_pred_intra_valid : i_pred_cand_valid);
   assign pred = recon_blk.intra ? i_pred_intra.samples : i_pred_cand.samples;
   assign o_pred_intra_ready = recon_blk_valid && recon_blk.intra && pred_ready;
   assign o_pred_cand_ready = recon_blk_valid && !recon_blk.intra && pred_ready;

@@ -107,8 +107,10 @@ module gve_xfm
       .o_count     (job_count)
   );
 
-  // Take the prediction of the job at the head from its own source
-  assign pred_valid = job.intra ? i_pred_intra_valid : i_pred_cand_valid;
+  // Take the prediction of the job at the head from its own source. With no
+  // job at the head the other source may already offer a beat, which must not
+  // count as offered.
+  assign pred_valid = job_valid && (job.intra ? i_pred_intra_valid : i_pred_cand_valid);
   assign pred = job.intra ? i_pred_intra.samples : i_pred_cand.samples;
   assign o_pred_intra_ready = job_valid && job.intra && pred_ready;
   assign o_pred_cand_ready = job_valid && !job.intra && pred_ready;
