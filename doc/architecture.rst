@@ -138,9 +138,15 @@ What a job keeps depends on its mode.
        for luma and chroma. This time the levels are written to the syntax FIFO and the samples to the recon
        plane.
 
+A CU's luma jobs are issued in rank order (intra modes in rank order, then inter candidates in stream
+order), and each result is compared with the best one so far as it comes back. The lower cost wins, and on
+equal cost the earlier candidate.
+
 There are four or more level slots and as many recon slots. ``gve_dec`` does not issue a store job until one
-slot of each kind is free. A losing candidate returns its slots at once, and a winner returns them after
-the commit.
+slot of each kind is free. A candidate returns its slots as soon as a later one of its CU has been costed
+and one of the two has lost, and a winner returns them after the commit. With four slots and the previous
+winner holding one until its record is written, an 8x8 CU with two inter candidates has five store jobs
+for three slots, so its last jobs wait for slots that the previous CU and the CU itself free.
 
 Split-path schedule
 -------------------
@@ -157,13 +163,18 @@ Whenever several jobs have their inputs ready, the scheduler takes the first one
 
 #. chroma of a CU already decided
 #. regeneration
-#. a candidate of the 8x8 CU now in decision
-#. an inter candidate of the 8x8 CU after it
+#. a candidate of the 8x8 CU now in decision, intra modes before inter candidates
 #. a 16x16 candidate of the quadrant now in decision
 #. a 32x32 candidate
 
-The pipe is in order, so a job stuck in it blocks every job behind it. Two rules prevent a cycle of such
-waits. If you change the scheduler, keep both.
+Inter candidates come last in a CU because they pass through the pipe fastest (no reference fetch and no
+prediction core), so the job that waits for a slot delays the decision least. The last intra candidate of
+an 8x8 CU waits for the CU's candidate entry, which tells whether it is the CU's last luma job, and so does
+the second intra candidate of a 16x16 or 32x32 CU. In an I slice every CU counts as having an entry with no
+candidates.
+
+The pipe is in order, so a job stuck in it blocks every job behind it. Three rules prevent a cycle of such
+waits. If you change the scheduler, keep all three.
 
 * Split-path luma goes into the pipe in coding order. Until every luma job of one 8x8 CU has been issued, no
   luma job of the next 8x8 CU is issued, and chroma jobs are issued in the order in which their CUs were
@@ -172,6 +183,10 @@ waits. If you change the scheduler, keep both.
   until quadrant q has its decision and any regeneration jobs have been issued, and CTU n+1 gets none until
   CTU n has its 32x32 decision and regeneration. Only cost-only 16x16 and 32x32 jobs of the current quadrant
   and CTU can be issued while such a boundary is pending.
+* No luma job of an 8x8 CU goes into the pipe ahead of the chroma job of the CU before it. ``gve_rate``
+  holds the luma job until that CU's luma replay is done, the replay needs the CU's record, and the record
+  is written only once the chroma cost is back. Inter candidates of the next CU are therefore never issued
+  before the decision of the CU in front of them.
 
 An 8x8 winner is committed to the neighbor store in two parts. The luma commit goes out at the decision,
 since the winner's luma recon is already in its slot, and the chroma commit in the cycle after the CU's
@@ -185,11 +200,12 @@ decision of the CTU, and takes them when it releases the CTU's source slot. Most
 flag context increments come from the decided CUs of the CTU, which ``gve_dec`` keeps per 8x8 block, and from
 one neighbor query for each 8x8 block along the CTU's top row and left column, made when the CTU starts.
 
-Some cost fields depend on neighbors that are known only once the previous CU is decided (the motion vector
-predictor and the context increments of the split flag). ``gve_dec`` hands those fields for the following
-CU to ``gve_rate`` at each CU decision, and ``gve_rate`` applies them to that CU's candidates, which are held
-there anyway until the previous CU's replay is done. An inter candidate thus gets the same cost whether the
-stream delivers it early or late.
+The motion vector predictor of a CU comes from the same per-block state and neighbor queries, with the
+motion vector of each inter winner added to it. Because of the third rule above, every inter candidate is
+issued after the decision of the CU before it, so ``gve_dec`` always knows the predictor and puts
+``mvd = mv - mvp`` into the job. It never sets ``mvp_late`` and keeps the predictor hand-over to
+``gve_rate`` (``o_mvp_valid``) low. An inter candidate thus gets the same cost whether the stream delivers
+it early or late.
 
 Early stop
 ~~~~~~~~~~
@@ -662,6 +678,12 @@ cycles from it. The entry queue holds two entries, and the stream is held while 
 should therefore take each entry as it comes and keep the entries of the CTU (21 at most) until it has
 decided their CUs. CUs that lie partly outside the picture have no record and no entry.
 
+``gve_dec`` takes an entry whose job and CTU address are those of the CTU in decision, and leaves an entry of
+the next CTU in the queue until that CTU starts. It keeps the count and both motion vectors of each entry
+in a table of 21 places found by size and ``zidx``, where a count of 3 marks an entry that has not arrived.
+In a P slice a CU is decided only once its entry is in, so every entry of a CTU is taken before the CTU
+ends.
+
 ``gve_dec`` sends the frees as follows.
 
 .. list-table::
@@ -678,6 +700,12 @@ decided their CUs. CUs that lie partly outside the picture have no record and no
      - At the node's decision if the split wins, or after its regeneration's chroma job has been pushed
    * - Candidates of a CU that a cancel skips
      - At the cancel, with both bits of ``cands`` set
+
+``gve_dec`` holds one free of each of the first three rows until the port takes it, and takes them one at a
+time in the order of the rows. The event that raises a free of a row waits while that row's free is still
+held, so a free may leave a few cycles after its event, which never lets a job read a freed block. The
+32x32 luma winner is named in the cycle after the last 32x32 luma result is taken, which is at least one
+cycle before its chroma job can be pushed. Early stop, and with it the cancel, is not built.
 
 A free takes effect once both candidate read ports have finished every job that was pushed before it or in
 the same cycle, so a free may follow the job that reads the blocks for the last time at once. A free of a
@@ -777,7 +805,7 @@ a quadrant the four 8x8 CUs run one after the other, and each adds 48 cycles of 
 80 cycles from first prediction sample to cost, and whatever remains of its luma replay after the 40 or so
 cycles until the next CU's first candidate arrives at ``gve_rate``. A quadrant then adds its decision and,
 if 16x16 wins, a regeneration followed by its luma replay. At the end of the CTU, the 32x32 decision and a
-possible regeneration come on top. Inter candidates of the next CU and cost-only 16x16 and 32x32 jobs fill
-the gaps. With the dense residuals of low QP the chain is longer than the period, so the target is stated for
+possible regeneration come on top. An 8x8 CU with inter candidates adds them to its chain, and cost-only
+16x16 and 32x32 jobs fill the gaps. With the dense residuals of low QP the chain is longer than the period, so the target is stated for
 QP 22 to 37 only. Should measurement show the chain too long, the remedies to try first are a
 two-bin-per-cycle luma replay lane and early stop.

@@ -57,6 +57,7 @@ rtl/dec/gve_dec_slots.sv
 rtl/dec/gve_dec_record.sv
 rtl/dec/gve_dec_sfifo.sv
 rtl/dec/gve_dec_mpm.sv
+rtl/dec/gve_dec_cand.sv
 rtl/dec/gve_dec_issue.sv
 rtl/dec/gve_dec_choice.sv
 rtl/dec/gve_dec_commit.sv

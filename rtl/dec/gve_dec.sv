@@ -74,15 +74,8 @@ module gve_dec
     output cand_winner_t       o_cand_winner
 );
 
-  // Inter candidates: not costed yet. Each entry is taken and dropped, and no
-  // free or 32x32 winner is named; the CTU release frees every block.
-  logic unused_cand;
-  assign unused_cand = ^{i_cu_cand_valid, i_cu_cand, i_cand_free_ready};
-  assign o_cu_cand_ready = 1'b1;
-  assign o_cand_free_valid = 1'b0;
-  assign o_cand_free = '0;
-  assign o_cand_winner_valid = 1'b0;
-  assign o_cand_winner = '0;
+  // Inter candidates of a CU are issued only after the CU before it has
+  // pushed its chroma job, when its predictor is known, so no job is late
   assign o_mvp_valid = 1'b0;
   assign o_mvp = '0;
 
@@ -112,52 +105,60 @@ module gve_dec
   region_op_e region_op;
 
   gve_dec_tree u_tree (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_flush           (i_flush),
-      .i_job_table       (i_job_table),
-      .i_ctu_valid       (i_ctu_valid),
-      .o_ctu_ready       (o_ctu_ready),
-      .i_ctu             (i_ctu),
-      .o_src_release     (o_src_release),
-      .i_presel_valid    (i_presel_valid),
-      .o_presel_ready    (o_presel_ready),
-      .i_presel          (i_presel),
-      .o_job_push        (o_job_push),
-      .o_job             (o_job),
-      .i_job_ready       (job_ready),
-      .o_bank_valid      (o_bank_valid),
-      .o_bank_op         (o_bank_op),
-      .i_bank_ready      (i_bank_ready),
-      .o_info_valid      (info_valid),
-      .i_info_ready      (info_ready),
-      .o_info            (info),
-      .o_info_tag        (info_tag),
-      .o_clear_valid     (clear_valid),
-      .o_clear_slot      (clear_slot),
-      .i_dist_valid      (i_dist_valid),
-      .o_dist_ready      (o_dist_ready),
-      .i_dist            (i_dist),
-      .i_rate_valid      (i_rate_valid),
-      .o_rate_ready      (o_rate_ready),
-      .i_rate            (i_rate),
-      .o_query_valid     (o_query_valid),
-      .i_query_ready     (i_query_ready),
-      .o_query           (o_query),
-      .i_info_nbr_valid  (i_info_valid),
-      .o_info_nbr_ready  (o_info_ready),
-      .i_info_nbr        (i_info),
-      .o_commit_valid    (o_commit_valid),
-      .i_commit_ready    (i_commit_ready),
-      .o_commit          (o_commit),
-      .o_record_valid    (record_valid),
-      .i_record_ready    (record_ready),
-      .o_record          (record),
-      .i_record_done     (record_done),
-      .i_record_done_slot(record_done_slot),
-      .i_record_idle     (record_idle),
-      .o_region_valid    (region_valid),
-      .o_region_op       (region_op)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (i_flush),
+      .i_job_table        (i_job_table),
+      .i_ctu_valid        (i_ctu_valid),
+      .o_ctu_ready        (o_ctu_ready),
+      .i_ctu              (i_ctu),
+      .o_src_release      (o_src_release),
+      .i_presel_valid     (i_presel_valid),
+      .o_presel_ready     (o_presel_ready),
+      .i_presel           (i_presel),
+      .o_job_push         (o_job_push),
+      .o_job              (o_job),
+      .i_job_ready        (job_ready),
+      .o_bank_valid       (o_bank_valid),
+      .o_bank_op          (o_bank_op),
+      .i_bank_ready       (i_bank_ready),
+      .o_info_valid       (info_valid),
+      .i_info_ready       (info_ready),
+      .o_info             (info),
+      .o_info_tag         (info_tag),
+      .o_clear_valid      (clear_valid),
+      .o_clear_slot       (clear_slot),
+      .i_dist_valid       (i_dist_valid),
+      .o_dist_ready       (o_dist_ready),
+      .i_dist             (i_dist),
+      .i_rate_valid       (i_rate_valid),
+      .o_rate_ready       (o_rate_ready),
+      .i_rate             (i_rate),
+      .o_query_valid      (o_query_valid),
+      .i_query_ready      (i_query_ready),
+      .o_query            (o_query),
+      .i_info_nbr_valid   (i_info_valid),
+      .o_info_nbr_ready   (o_info_ready),
+      .i_info_nbr         (i_info),
+      .o_commit_valid     (o_commit_valid),
+      .i_commit_ready     (i_commit_ready),
+      .o_commit           (o_commit),
+      .o_record_valid     (record_valid),
+      .i_record_ready     (record_ready),
+      .o_record           (record),
+      .i_record_done      (record_done),
+      .i_record_done_slot (record_done_slot),
+      .i_record_idle      (record_idle),
+      .o_region_valid     (region_valid),
+      .o_region_op        (region_op),
+      .i_cu_cand_valid    (i_cu_cand_valid),
+      .o_cu_cand_ready    (o_cu_cand_ready),
+      .i_cu_cand          (i_cu_cand),
+      .o_cand_free_valid  (o_cand_free_valid),
+      .o_cand_free        (o_cand_free),
+      .i_cand_free_ready  (i_cand_free_ready),
+      .o_cand_winner_valid(o_cand_winner_valid),
+      .o_cand_winner      (o_cand_winner)
   );
 
   // Level slots

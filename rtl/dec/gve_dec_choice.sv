@@ -22,6 +22,8 @@ module gve_dec_choice
     // A chroma result of an 8x8 CU or of a regeneration waits for these
     input  logic                                  i_chroma8_room,
     input  logic                                  i_regen_room,
+    // The last luma result of a CU waits for room to free its losers
+    input  logic                                  i_free_room,
     // Quadrant and CTU starts
     input  logic                                  i_quad_start,
     input  logic                                  i_ctu_start,
@@ -32,16 +34,18 @@ module gve_dec_choice
     output logic                                  o_decide8,
     output logic                                  o_chroma8,
     output logic                                  o_regen_chroma,
-    output logic         [       1:0]             o_winner_index,
+    output logic         [       2:0]             o_winner_index,
     output logic                                  o_winner_cbf,
     output logic                                  o_cbf,
     output logic                                  o_cbf_cr,
     output logic                                  o_pend_valid,
+    output logic                                  o_loser8_valid,
+    output logic         [       2:0]             o_loser8_index,
     // Winners of the quadrant and the CTU
-    output logic                                  o_best16_index,
+    output logic         [       1:0]             o_best16_index,
     output logic                                  o_best16_cbf,
     output logic         [       1:0]             o_chroma16_cbf,
-    output logic                                  o_best32_index,
+    output logic         [       1:0]             o_best32_index,
     output logic                                  o_best32_cbf,
     output logic         [       1:0]             o_chroma32_cbf,
     // Chroma jobs of the winners
@@ -51,6 +55,7 @@ module gve_dec_choice
     input  logic         [       1:0][MODE_W-1:0] i_modes16,
     input  logic         [       1:0][MODE_W-1:0] i_modes32,
     input  logic         [       2:0][SLOT_W-1:0] i_cand_slot,
+    input  logic         [       1:0][SLOT_W-1:0] i_inter_slot,
     input  seq_t                                  i_cu_seq,
     input  seq_t                                  i_quad_seq,
     input  seq_t                                  i_ctu_seq,
@@ -95,17 +100,17 @@ module gve_dec_choice
 
   // Candidates and winners of the CU, quadrant and CTU
   logic [COST_W-1:0] best8_cost_r;
-  logic [1:0] best8_index_r;
+  logic [2:0] best8_index_r;
   logic best8_cbf_r;
   logic [COST_W-1:0] best16_cost_r;
-  logic best16_index_r;
+  logic [1:0] best16_index_r;
   logic best16_cbf_r;
   logic [COST_W-1:0] flag16_cost_r;
   logic [COST_W-1:0] chroma16_cost_r;
   logic [1:0] chroma16_cbf_r;
   logic done16_r;
   logic [COST_W-1:0] best32_cost_r;
-  logic best32_index_r;
+  logic [1:0] best32_index_r;
   logic best32_cbf_r;
   logic [COST_W-1:0] flag32_cost_r;
   logic [COST_W-1:0] chroma32_cost_r;
@@ -119,34 +124,39 @@ module gve_dec_choice
   logic [2:0] done8_r;
   logic [COST_W-1:0] ctu_split_r;
 
-  // Winner of the result at the head, the earlier on equal cost
+  // Winner of the result at the head, the earlier on equal cost. Results of a
+  // CU come back in rank order, intra modes before inter candidates.
   logic better;
+  logic first;
+  logic [2:0] rank;
   logic [COST_W-1:0] winner_cost;
-  logic [1:0] winner_index;
+  logic [2:0] winner_index;
   logic winner_cbf;
 
+  assign rank  = {i_result.inter, i_result.index};
+  assign first = !i_result.inter && (i_result.index == 2'd0);
+
   always_comb begin
-    better = (i_result.index == 2'd0);
-    winner_cost = best8_cost_r;
+    winner_cost  = best8_cost_r;
     winner_index = best8_index_r;
-    winner_cbf = best8_cbf_r;
+    winner_cbf   = best8_cbf_r;
     case (i_result.kind)
       RESULT_LUMA_16: begin
         winner_cost  = best16_cost_r;
-        winner_index = {1'b0, best16_index_r};
+        winner_index = {best16_index_r[1], 1'b0, best16_index_r[0]};
         winner_cbf   = best16_cbf_r;
       end
       RESULT_LUMA_32: begin
         winner_cost  = best32_cost_r;
-        winner_index = {1'b0, best32_index_r};
+        winner_index = {best32_index_r[1], 1'b0, best32_index_r[0]};
         winner_cbf   = best32_cbf_r;
       end
       default: ;
     endcase
-    if (cost < winner_cost) better = 1'b1;
+    better = first || (cost < winner_cost);
     if (better) begin
       winner_cost  = cost;
-      winner_index = i_result.index;
+      winner_index = rank;
       winner_cbf   = cost_cbf;
     end
   end
@@ -160,9 +170,10 @@ module gve_dec_choice
 
   assign cost_take = cost_valid && i_result_valid &&
       (i_result.kind != RESULT_CHROMA_8 || i_chroma8_room) &&
-      (i_result.kind != RESULT_REGEN || i_regen_room);
+      (i_result.kind != RESULT_REGEN || i_regen_room) &&
+      (!i_result.last || i_free_room);
   assign take_luma8 = cost_take && i_result.kind == RESULT_LUMA_8;
-  assign o_decide8 = take_luma8 && i_result.index == 2'd2;
+  assign o_decide8 = take_luma8 && i_result.last;
   assign o_chroma8 = cost_take && i_result.kind == RESULT_CHROMA_8;
   assign take_luma16 = cost_take && i_result.kind == RESULT_LUMA_16;
   assign take_chroma16 = cost_take && i_result.kind == RESULT_CHROMA_16;
@@ -175,6 +186,8 @@ module gve_dec_choice
   assign o_cbf = cost_cbf;
   assign o_cbf_cr = cost_cbf_cr;
   assign o_pend_valid = pend_valid_r;
+  assign o_loser8_valid = take_luma8 && !first;
+  assign o_loser8_index = better ? best8_index_r : rank;
 
   // Chroma of decided CUs, in the order of their decisions
   logic chroma_push;
@@ -183,19 +196,22 @@ module gve_dec_choice
   logic [2:0] chroma_count;
 
   always_comb begin
-    chroma_push = o_decide8 || ((take_luma16 || take_luma32) && i_result.index == 2'd1);
+    chroma_push = o_decide8 || ((take_luma16 || take_luma32) && i_result.last);
     chroma_in = '0;
     chroma_in.chroma = 1'b1;
+    chroma_in.inter = winner_index[2];
+    chroma_in.cand = winner_index[0];
     chroma_in.run = RUN_COST;
     if (i_result.kind == RESULT_LUMA_8) begin
       chroma_in.kind = RESULT_CHROMA_8;
       chroma_in.size = CU_8;
       chroma_in.zidx = i_zidx;
-      chroma_in.mode = i_modes8[winner_index];
-      chroma_in.run  = RUN_STORE;
-      chroma_in.slot = i_cand_slot[winner_index];
+      chroma_in.mode = i_modes8[winner_index[1:0]];
+      chroma_in.run = RUN_STORE;
+      chroma_in.slot = winner_index[2] ? i_inter_slot[winner_index[0]] :
+          i_cand_slot[winner_index[1:0]];
       chroma_in.bank = BANK_WORK;
-      chroma_in.seq  = i_cu_seq;
+      chroma_in.seq = i_cu_seq;
     end else if (i_result.kind == RESULT_LUMA_16) begin
       chroma_in.kind = RESULT_CHROMA_16;
       chroma_in.size = CU_16;
@@ -281,9 +297,9 @@ module gve_dec_choice
     if (o_decide8) pend_cost_r <= winner_cost;
     if (take_luma16) begin
       best16_cost_r  <= winner_cost;
-      best16_index_r <= winner_index[0];
+      best16_index_r <= {winner_index[2], winner_index[0]};
       best16_cbf_r   <= winner_cbf;
-      if (i_result.index == 2'd0) flag16_cost_r <= split_cost;
+      if (first) flag16_cost_r <= split_cost;
     end
     if (take_chroma16) begin
       chroma16_cost_r <= cost;
@@ -291,9 +307,9 @@ module gve_dec_choice
     end
     if (take_luma32) begin
       best32_cost_r  <= winner_cost;
-      best32_index_r <= winner_index[0];
+      best32_index_r <= {winner_index[2], winner_index[0]};
       best32_cbf_r   <= winner_cbf;
-      if (i_result.index == 2'd0) flag32_cost_r <= split_cost;
+      if (first) flag32_cost_r <= split_cost;
     end
     if (take_chroma32) begin
       chroma32_cost_r <= cost;
@@ -313,7 +329,7 @@ module gve_dec_choice
   a_chosen_cost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (take_luma8 || take_luma16 || take_luma32) |-> winner_cost <= cost &&
-      (i_result.index == 2'd0 || winner_cost <= (i_result.kind == RESULT_LUMA_8 ? best8_cost_r :
+      (first || winner_cost <= (i_result.kind == RESULT_LUMA_8 ? best8_cost_r :
       i_result.kind == RESULT_LUMA_16 ? best16_cost_r : best32_cost_r)))
   else $error("chosen cost above an evaluated candidate");
 

@@ -22,6 +22,9 @@ module gve_dec_commit
     input  logic        [SLOT_W-1:0]             i_winner_slot,
     input  tag_t                                 i_winner_tag,
     input  logic                                 i_winner_cbf,
+    input  logic                                 i_winner_inter,
+    input  mv_t                                  i_winner_mv,
+    input  mvd_t                                 i_winner_mvd,
     input  intra_mode_t                          i_mode8,
     input  logic        [       2:0][MODE_W-1:0] i_cu_mpm,
     input  logic                                 i_chroma8_issue,
@@ -32,6 +35,9 @@ module gve_dec_commit
     // Regeneration of the quadrant (i_regen_quad) or CTU winner
     input  logic                                 i_regen_start,
     input  logic                                 i_regen_quad,
+    input  logic                                 i_regen_inter,
+    input  mv_t                                  i_regen_mv,
+    input  mvd_t                                 i_regen_mvd,
     input  intra_mode_t                          i_mode16,
     input  intra_mode_t                          i_mode32,
     input  logic        [       2:0][MODE_W-1:0] i_quad_mpm,
@@ -60,6 +66,7 @@ module gve_dec_commit
   // Decided 8x8 CU until its chroma is costed
   record_cmd_t pend_record_r;
   intra_mode_t pend_mode_r;
+  mv_t pend_mv_r;
   tag_t chroma_tag_r;
 
   always_ff @(posedge i_clk) begin
@@ -76,14 +83,16 @@ module gve_dec_commit
       pend_record_r.header.split1 <= 1'b1;
       pend_record_r.header.split1_inc <= i_quad_split_inc;
       pend_record_r.header.inter_slice <= i_inter_slice;
-      pend_record_r.header.intra <= 1'b1;
-      {pend_record_r.header.mpm_flag, pend_record_r.header.mpm_idx,
-       pend_record_r.header.rem_mode} <= mpm_code(
-          i_cu_mpm, i_mode8
-      );
+      pend_record_r.header.intra <= !i_winner_inter;
+      if (!i_winner_inter) begin
+        {pend_record_r.header.mpm_flag, pend_record_r.header.mpm_idx,
+         pend_record_r.header.rem_mode} <= mpm_code(i_cu_mpm, i_mode8);
+      end
+      if (i_winner_inter) pend_record_r.header.mvd <= i_winner_mvd;
       pend_record_r.header.cbf_luma <= i_winner_cbf;
       pend_record_r.header.ctu_end <= (i_zidx == i_last_zidx);
-      pend_mode_r <= i_mode8;
+      pend_mode_r <= i_winner_inter ? MODE_W'(MODE_DC) : i_mode8;
+      pend_mv_r <= i_winner_inter ? i_winner_mv : '0;
     end
     if (i_chroma8_issue) chroma_tag_r <= i_issue_tag;
   end
@@ -91,6 +100,7 @@ module gve_dec_commit
   // Record of a regenerated winner
   record_cmd_t regen_cmd;
   record_cmd_t regen_record_r;
+  mv_t regen_mv_r;
   tag_t regen_tag_r;
 
   always_comb begin
@@ -98,7 +108,7 @@ module gve_dec_commit
     regen_cmd.regen = 1'b1;
     regen_cmd.header.ctu = i_ctu;
     regen_cmd.header.inter_slice = i_inter_slice;
-    regen_cmd.header.intra = 1'b1;
+    regen_cmd.header.intra = !i_regen_inter;
     regen_cmd.header.split0_inc = i_ctu_split_inc;
     if (i_regen_quad) begin
       regen_cmd.header.size = CU_16;
@@ -123,10 +133,19 @@ module gve_dec_commit
       {regen_cmd.header.cbf_cb, regen_cmd.header.cbf_cr} = i_chroma32_cbf;
       regen_cmd.header.ctu_end = 1'b1;
     end
+    if (i_regen_inter) begin
+      regen_cmd.header.mpm_flag = 1'b0;
+      regen_cmd.header.mpm_idx = '0;
+      regen_cmd.header.rem_mode = '0;
+      regen_cmd.header.mvd = i_regen_mvd;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_regen_start) regen_record_r <= regen_cmd;
+    if (i_regen_start) begin
+      regen_record_r <= regen_cmd;
+      regen_mv_r <= i_regen_inter ? i_regen_mv : '0;
+    end
     if (i_regen_chroma_issue) regen_tag_r <= i_issue_tag;
   end
 
@@ -169,6 +188,14 @@ module gve_dec_commit
     if (i_decide8) winner_tag_r <= i_winner_tag;
   end
 
+  // An inter CU records DC as its mode, as the format's neighbour rule reads it
+  intra_mode_t regen_mode;
+
+  always_comb begin
+    regen_mode = (regen_record_r.header.size == CU_16) ? i_mode16 : i_mode32;
+    if (!regen_record_r.header.intra) regen_mode = MODE_W'(MODE_DC);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       commit_valid_r <= 1'b0;
@@ -204,9 +231,9 @@ module gve_dec_commit
           zidx: pend_record_r.header.zidx,
           from_slot: 1'b1,
           slot: pend_record_r.slot,
-          intra: 1'b1,
+          intra: pend_record_r.header.intra,
           mode: pend_mode_r,
-          mv: '0,
+          mv: pend_mv_r,
           part: load_luma8 ? COMMIT_PART_LUMA : COMMIT_PART_CHROMA
       };
     end else if (load_regen) begin
@@ -218,9 +245,9 @@ module gve_dec_commit
           zidx: regen_record_r.header.zidx,
           from_slot: 1'b0,
           slot: '0,
-          intra: 1'b1,
-          mode: regen_record_r.header.size == CU_16 ? i_mode16 : i_mode32,
-          mv: '0,
+          intra: regen_record_r.header.intra,
+          mode: regen_mode,
+          mv: regen_mv_r,
           part: COMMIT_PART_BOTH
       };
     end else if (load_final) begin

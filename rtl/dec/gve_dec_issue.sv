@@ -118,8 +118,11 @@ module gve_dec_issue
     job_nxt.size = request.size;
     job_nxt.zidx = request.zidx;
     job_nxt.chroma = request.chroma;
-    job_nxt.intra = 1'b1;
+    job_nxt.intra = !request.inter;
     job_nxt.mode = request.mode;
+    job_nxt.cand = request.cand;
+    job_nxt.mv = request.mv;
+    job_nxt.mvd = request.mvd;
     job_nxt.mpm_flag = request.mpm.flag;
     job_nxt.mpm_idx = request.mpm.index;
     job_nxt.rem_mode = request.mpm.remainder;
@@ -181,7 +184,12 @@ module gve_dec_issue
   result_tag_t result_in;
   logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
 
-  assign result_in = '{kind: request.kind, index: request.index};
+  assign result_in = '{
+          kind: request.kind,
+          inter: request.inter,
+          index: request.index,
+          last: request.last
+      };
 
   gve_fifo #(
       .WIDTH($bits(result_tag_t)),

@@ -22,13 +22,19 @@ module gve_dec_mpm
     input  logic                                 i_set_valid,
     input  cu_size_e                             i_set_size,
     input  logic        [ZIDX_W-1:0]             i_set_zidx,
+    input  logic                                 i_set_intra,
     input  intra_mode_t                          i_set_mode,
+    input  mv_t                                  i_set_mv,
     // Most probable modes of the 8x8 CU, the quadrant and the CTU
     input  logic        [ZIDX_W-1:0]             i_cu_zidx,
     input  logic        [       1:0]             i_quad,
     output logic        [       2:0][MODE_W-1:0] o_cu_mpm,
     output logic        [       2:0][MODE_W-1:0] o_quad_mpm,
     output logic        [       2:0][MODE_W-1:0] o_ctu_mpm,
+    // Motion vector predictors of the same CUs
+    output mv_t                                  o_cu_mvp,
+    output mv_t                                  o_quad_mvp,
+    output mv_t                                  o_ctu_mvp,
     // Split flag context increments of the quadrant and CTU nodes
     output logic        [       1:0]             o_quad_split_inc,
     output logic        [       1:0]             o_ctu_split_inc
@@ -96,7 +102,12 @@ module gve_dec_mpm
       for (int z = 0; z < BLOCKS; z++) begin
         if (i_set_size == CU_8 ? ZIDX_W'(z) == i_set_zidx :
             i_set_size == CU_16 ? ZIDX_W'(z) >> 2 == i_set_zidx >> 2 : 1'b1) begin
-          blocks_r[z] <= '{depth: 2'd2 - 2'(i_set_size), intra: 1'b1, mode: i_set_mode};
+          blocks_r[z] <= '{
+              depth: 2'd2 - 2'(i_set_size),
+              intra: i_set_intra,
+              mode: i_set_mode,
+              mv: i_set_mv
+          };
         end
       end
     end
@@ -111,7 +122,9 @@ module gve_dec_mpm
     by = zorder_y(zidx);
     if (bx == 2'd0) return left_r[by];
     inner = blocks_r[zorder_index(bx-2'd1, by)];
-    return '{available: 1'b1, intra: inner.intra, depth: inner.depth, mode: inner.mode};
+    return
+    '{available: 1'b1, intra: inner.intra, depth: inner.depth, mode: inner.mode, mv: inner.mv}
+    ;
   endfunction
 
   function automatic nbr_side_t above_of(input logic [ZIDX_W-1:0] zidx);
@@ -122,7 +135,9 @@ module gve_dec_mpm
     by = zorder_y(zidx);
     if (by == 2'd0) return above_r[bx];
     inner = blocks_r[zorder_index(bx, by-2'd1)];
-    return '{available: 1'b1, intra: inner.intra, depth: inner.depth, mode: inner.mode};
+    return
+    '{available: 1'b1, intra: inner.intra, depth: inner.depth, mode: inner.mode, mv: inner.mv}
+    ;
   endfunction
 
   // Each function reads only the fields it needs
@@ -138,6 +153,12 @@ module gve_dec_mpm
   function automatic logic [1:0] split_inc_of(input nbr_side_t left, input nbr_side_t above,
                                               input logic [1:0] depth);
     return 2'(left.available && left.depth > depth) + 2'(above.available && above.depth > depth);
+  endfunction
+
+  function automatic mv_t mvp_of(input nbr_side_t left, input nbr_side_t above);
+    if (left.available && !left.intra) return left.mv;
+    if (above.available && !above.intra) return above.mv;
+    return '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -161,6 +182,9 @@ module gve_dec_mpm
   assign o_cu_mpm = mpm_of(cu_left, cu_above);
   assign o_quad_mpm = mpm_of(quad_left, quad_above);
   assign o_ctu_mpm = mpm_of(ctu_left, ctu_above);
+  assign o_cu_mvp = mvp_of(cu_left, cu_above);
+  assign o_quad_mvp = mvp_of(quad_left, quad_above);
+  assign o_ctu_mvp = mvp_of(ctu_left, ctu_above);
   assign o_quad_split_inc = split_inc_of(quad_left, quad_above, 2'd1);
   assign o_ctu_split_inc = split_inc_of(ctu_left, ctu_above, 2'd0);
 

@@ -69,6 +69,7 @@ package gve_dec_pkg;
     logic [1:0]  depth;
     logic        intra;
     intra_mode_t mode;
+    mv_t         mv;
   } cu_state_t;
 
   // Neighbouring CU as the decision sees it
@@ -77,14 +78,36 @@ package gve_dec_pkg;
     logic        intra;
     logic [1:0]  depth;
     intra_mode_t mode;
+    mv_t         mv;
   } nbr_side_t;
 
-  // Motion vectors of neighbours are not used by intra candidates
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic nbr_side_t side_of(input nbr_cu_t cu);
-    return '{available: cu.available, intra: cu.intra, depth: cu.depth, mode: cu.mode};
+    return
+    '{available: cu.available, intra: cu.intra, depth: cu.depth, mode: cu.mode, mv: cu.mv}
+    ;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Inter candidates of one CU as the decision holds them
+  typedef struct packed {
+    logic               known;
+    logic [1:0]         count;
+    mv_t [CAND_MAX-1:0] mv;
+  } cand_set_t;
+
+  // Candidate blocks to free, in the CTU in decision
+  typedef struct packed {
+    cu_size_e            size;
+    logic [ZIDX_W-1:0]   zidx;
+    logic [CAND_MAX-1:0] cands;
+  } free_req_t;
+
+  // Difference of a motion vector and its predictor
+  function automatic mvd_t mvd_of(input mv_t mv, input mv_t mvp);
+    mvd_t mvd;
+    mvd.x = MVD_W'(mv.x) - MVD_W'(mvp.x);
+    mvd.y = MVD_W'(mv.y) - MVD_W'(mvp.y);
+    return mvd;
+  endfunction
 
   // Result kinds of issued jobs, in issue order
   typedef enum logic [2:0] {
@@ -97,9 +120,13 @@ package gve_dec_pkg;
     RESULT_REGEN     = 3'd6
   } result_kind_e;
 
+  // A luma result is ranked by {inter, index}: intra modes in rank order, then
+  // inter candidates in stream order. The last luma job of a CU closes it.
   typedef struct packed {
     result_kind_e kind;
+    logic         inter;
     logic [1:0]   index;
+    logic         last;
   } result_tag_t;
 
   // Job request from the decision sequencer; the issue stage adds the tag,
@@ -112,6 +139,11 @@ package gve_dec_pkg;
     logic               chroma;
     intra_mode_t        mode;
     mpm_code_t          mpm;
+    logic               inter;
+    logic               cand;
+    mv_t                mv;
+    mvd_t               mvd;
+    logic               last;
     run_mode_e          run;
     logic [SLOT_W-1:0]  slot;
     bank_e              bank;

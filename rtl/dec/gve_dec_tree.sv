@@ -10,7 +10,7 @@ module gve_dec_tree
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_flush,
-    input  job_desc_t                 i_job_table       [8],
+    input  job_desc_t                 i_job_table        [8],
     // CTUs with their source in a slot, and their pre-selected modes
     input  logic                      i_ctu_valid,
     output logic                      o_ctu_ready,
@@ -58,7 +58,16 @@ module gve_dec_tree
     input  logic         [SLOT_W-1:0] i_record_done_slot,
     input  logic                      i_record_idle,
     output logic                      o_region_valid,
-    output region_op_e                o_region_op
+    output region_op_e                o_region_op,
+    // Inter candidates from fetch, their frees and the 32x32 luma winner
+    input  logic                      i_cu_cand_valid,
+    output logic                      o_cu_cand_ready,
+    input  cu_cand_t                  i_cu_cand,
+    output logic                      o_cand_free_valid,
+    output cand_free_t                o_cand_free,
+    input  logic                      i_cand_free_ready,
+    output logic                      o_cand_winner_valid,
+    output cand_winner_t              o_cand_winner
 );
 
   typedef enum logic [4:0] {
@@ -88,12 +97,13 @@ module gve_dec_tree
   } state_e;
 
   localparam int unsigned BLOCKS = 16;
-  localparam int unsigned REQUESTS = 5;
+  localparam int unsigned REQUESTS = 6;
   localparam int unsigned REQ_CHROMA = 0;
   localparam int unsigned REQ_REGEN = 1;
   localparam int unsigned REQ_CAND_8 = 2;
-  localparam int unsigned REQ_CAND_16 = 3;
-  localparam int unsigned REQ_CAND_32 = 4;
+  localparam int unsigned REQ_INTER_8 = 3;
+  localparam int unsigned REQ_CAND_16 = 4;
+  localparam int unsigned REQ_CAND_32 = 5;
 
   state_e state_r;
   state_e state_nxt;
@@ -101,6 +111,7 @@ module gve_dec_tree
   // CTU geometry
   ctu_tag_t ctu_r;
   job_desc_t job;
+  logic inter_slice;
   logic [BLOCKS-1:0] in_picture;
   logic [BLOCKS-1:0] in_picture_r;
   logic [3:0] coded16_r;
@@ -108,6 +119,7 @@ module gve_dec_tree
   logic [ZIDX_W-1:0] last_z_r;
 
   assign job = i_job_table[ctu_r.job];
+  assign inter_slice = (job.frame_type == FRAME_P);
 
   always_comb begin
     logic [PIC_DIM_W:0] block_x;
@@ -124,6 +136,7 @@ module gve_dec_tree
   logic [1:0] quad_r;
   logic [ZIDX_W-1:0] zidx_r;
   logic [1:0] cand_r;
+  logic [1:0] inter8_r;
   logic [ZIDX_W-1:0] next_zidx;
   logic more_in_quad;
   logic [2:0] quad_cus;
@@ -152,7 +165,12 @@ module gve_dec_tree
   logic set_valid;
   cu_size_e set_size;
   logic [ZIDX_W-1:0] set_zidx;
+  logic set_intra;
   intra_mode_t set_mode;
+  mv_t set_mv;
+  mv_t cu_mvp;
+  mv_t quad_mvp;
+  mv_t ctu_mvp;
   logic [2:0][MODE_W-1:0] cu_mpm;
   logic [2:0][MODE_W-1:0] quad_mpm;
   logic [2:0][MODE_W-1:0] ctu_mpm;
@@ -177,12 +195,17 @@ module gve_dec_tree
       .i_set_valid     (set_valid),
       .i_set_size      (set_size),
       .i_set_zidx      (set_zidx),
+      .i_set_intra     (set_intra),
       .i_set_mode      (set_mode),
+      .i_set_mv        (set_mv),
       .i_cu_zidx       (zidx_r),
       .i_quad          (quad_r),
       .o_cu_mpm        (cu_mpm),
       .o_quad_mpm      (quad_mpm),
       .o_ctu_mpm       (ctu_mpm),
+      .o_cu_mvp        (cu_mvp),
+      .o_quad_mvp      (quad_mvp),
+      .o_ctu_mvp       (ctu_mvp),
       .o_quad_split_inc(quad_split_inc),
       .o_ctu_split_inc (ctu_split_inc)
   );
@@ -191,15 +214,15 @@ module gve_dec_tree
   logic decide8;
   logic take_chroma8;
   logic take_regen_chroma;
-  logic [1:0] winner_index;
+  logic [2:0] winner_index;
   logic winner_cbf;
   logic cost_cbf;
   logic cost_cbf_cr;
   logic pend_valid;
-  logic best16_index;
+  logic [1:0] best16_index;
   logic best16_cbf;
   logic [1:0] chroma16_cbf;
-  logic best32_index;
+  logic [1:0] best32_index;
   logic best32_cbf;
   logic [1:0] chroma32_cbf;
   logic quad_ready;
@@ -211,8 +234,12 @@ module gve_dec_tree
   result_tag_t result;
   logic [2:0][SLOT_W-1:0] cand_slot_r;
   tag_t [2:0] cand_tag_r;
-  logic [1:0] issued16_r;
-  logic [1:0] issued32_r;
+  logic [1:0][SLOT_W-1:0] inter_slot_r;
+  tag_t [1:0] inter_tag_r;
+  logic loser8_valid;
+  logic [2:0] loser8_index;
+  logic [2:0] issued16_r;
+  logic [2:0] issued32_r;
   logic active16_r;
   logic active32_r;
 
@@ -227,9 +254,120 @@ module gve_dec_tree
   intra_mode_t mode16;
   intra_mode_t mode32;
 
-  assign mode8  = i_presel.modes_8[zidx_r][winner_index];
-  assign mode16 = i_presel.modes_16[quad_r][best16_index];
-  assign mode32 = i_presel.modes_32[best32_index];
+  assign mode8  = i_presel.modes_8[zidx_r][winner_index[1:0]];
+  assign mode16 = i_presel.modes_16[quad_r][best16_index[0]];
+  assign mode32 = i_presel.modes_32[best32_index[0]];
+
+  // Inter candidates of the CTU; an I slice has none
+  cand_set_t cu_cands;
+  cand_set_t quad_cands;
+  cand_set_t ctu_cands;
+  logic cu_known;
+  logic [1:0] cu_count;
+  logic quad_known;
+  logic [1:0] quad_count;
+  logic ctu_known;
+  logic [1:0] ctu_count;
+  logic lose_valid;
+  free_req_t lose;
+  logic lose_room;
+  logic win_valid;
+  free_req_t win;
+  logic win_room;
+  logic node_valid;
+  free_req_t node;
+  logic node_room;
+  logic free_idle;
+  logic decide16;
+  logic decide32;
+  logic quad_node_free;
+  logic ctu_node_free;
+  logic quad_close;
+  logic ctu_close;
+
+  gve_dec_cand u_cand (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (i_flush),
+      .i_ctu              (ctu_r),
+      .i_start            (state_r == ST_START),
+      .i_active           (state_r != ST_IDLE && state_r != ST_START),
+      .i_cu_cand_valid    (i_cu_cand_valid),
+      .o_cu_cand_ready    (o_cu_cand_ready),
+      .i_cu_cand          (i_cu_cand),
+      .i_cu_zidx          (zidx_r),
+      .i_quad             (quad_r),
+      .o_cu               (cu_cands),
+      .o_quad             (quad_cands),
+      .o_ctu              (ctu_cands),
+      .i_lose_valid       (lose_valid),
+      .i_lose             (lose),
+      .o_lose_room        (lose_room),
+      .i_win_valid        (win_valid),
+      .i_win              (win),
+      .o_win_room         (win_room),
+      .i_node_valid       (node_valid),
+      .i_node             (node),
+      .o_node_room        (node_room),
+      .o_free_idle        (free_idle),
+      .o_cand_free_valid  (o_cand_free_valid),
+      .o_cand_free        (o_cand_free),
+      .i_cand_free_ready  (i_cand_free_ready),
+      .i_winner_valid     (decide32 && inter_slice),
+      .i_winner_inter     (winner_index[2]),
+      .i_winner_cand      (winner_index[0]),
+      .o_cand_winner_valid(o_cand_winner_valid),
+      .o_cand_winner      (o_cand_winner)
+  );
+
+  assign cu_known   = !inter_slice || cu_cands.known;
+  assign cu_count   = inter_slice ? cu_cands.count : 2'd0;
+  assign quad_known = !inter_slice || quad_cands.known;
+  assign quad_count = inter_slice ? quad_cands.count : 2'd0;
+  assign ctu_known  = !inter_slice || ctu_cands.known;
+  assign ctu_count  = inter_slice ? ctu_cands.count : 2'd0;
+
+  function automatic logic [CAND_MAX-1:0] count_mask(input logic [1:0] count);
+    return {count == 2'd2, count != 2'd0};
+  endfunction
+
+  function automatic logic [CAND_MAX-1:0] cand_bit(input logic inter, input logic cand);
+    return inter ? {cand, !cand} : 2'b00;
+  endfunction
+
+  // Winner of the 8x8 CU at its decision
+  logic winner8_inter;
+  mv_t winner8_mv;
+  mvd_t winner8_mvd;
+  logic [SLOT_W-1:0] winner8_slot;
+  tag_t winner8_tag;
+
+  assign winner8_inter = winner_index[2];
+  assign winner8_mv = cu_cands.mv[winner_index[0]];
+  assign winner8_mvd = mvd_of(winner8_mv, cu_mvp);
+  assign winner8_slot = winner8_inter ? inter_slot_r[winner_index[0]] :
+      cand_slot_r[winner_index[1:0]];
+  assign winner8_tag = winner8_inter ? inter_tag_r[winner_index[0]] : cand_tag_r[winner_index[1:0]];
+
+  // Winners of the quadrant and the CTU at their regeneration
+  logic regen_inter;
+  logic regen_cand;
+  mv_t  regen_mv;
+  mvd_t regen_mvd;
+
+  always_comb begin
+    if (state_r == ST_QUAD_REGEN) begin
+      regen_inter = best16_index[1];
+      regen_cand  = best16_index[0];
+      regen_mv    = quad_cands.mv[best16_index[0]];
+      regen_mvd   = mvd_of(regen_mv, quad_mvp);
+    end else begin
+      regen_inter = best32_index[1];
+      regen_cand  = best32_index[0];
+      regen_mv    = ctu_cands.mv[best32_index[0]];
+      regen_mvd   = mvd_of(regen_mv, ctu_mvp);
+    end
+  end
 
   // Chroma of decided CUs, in the order of their decisions
   logic chroma_valid;
@@ -254,6 +392,17 @@ module gve_dec_tree
   logic [SLOT_W-1:0] take_slot;
   logic [SLOTS-1:0] slot_release;
   logic [SLOTS-1:0] slot_busy;
+  logic [2:0] total16;
+  logic [2:0] total32;
+  mv_t inter8_mv;
+  mv_t inter16_mv;
+  mv_t inter32_mv;
+
+  assign total16 = 3'd2 + 3'(quad_count);
+  assign total32 = 3'd2 + 3'(ctu_count);
+  assign inter8_mv = cu_cands.mv[inter8_r[0]];
+  assign inter16_mv = quad_cands.mv[issued16_r[0]];
+  assign inter32_mv = ctu_cands.mv[issued32_r[0]];
 
   always_comb begin
     op_valid = 1'b0;
@@ -293,26 +442,57 @@ module gve_dec_tree
   always_comb begin
     for (int r = 0; r < REQUESTS; r++) req[r] = '0;
 
-    req_valid[REQ_CHROMA] = chroma_valid;
+    // The chroma of an inter winner may still be on the stream, and it reaches
+    // the buffer only through frees that fetch applies before this job, so
+    // the job waits until every free has left
+    req_valid[REQ_CHROMA] = chroma_valid && (free_idle || !chroma_head.inter);
     req[REQ_CHROMA] = chroma_head;
 
-    req_valid[REQ_REGEN] = regen_valid_r;
+    req_valid[REQ_REGEN] = regen_valid_r && (win_room || !(regen_r.inter && regen_r.chroma));
     req[REQ_REGEN] = regen_r;
 
-    req_valid[REQ_CAND_8] = (state_r == ST_CU_ISSUE);
+    // The last intra mode waits for the CU's entry, which tells whether it
+    // closes the CU
+    req_valid[REQ_CAND_8] = (state_r == ST_CU_ISSUE) && (cand_r != 2'd3) &&
+        (cand_r != 2'd2 || cu_known);
     req[REQ_CAND_8].kind = RESULT_LUMA_8;
     req[REQ_CAND_8].index = cand_r;
     req[REQ_CAND_8].size = CU_8;
     req[REQ_CAND_8].zidx = zidx_r;
     req[REQ_CAND_8].mode = i_presel.modes_8[zidx_r][cand_r];
     req[REQ_CAND_8].mpm = mpm_code(cu_mpm, i_presel.modes_8[zidx_r][cand_r]);
+    req[REQ_CAND_8].last = (cand_r == 2'd2) && (inter8_r == cu_count);
     req[REQ_CAND_8].run = RUN_STORE;
     req[REQ_CAND_8].bank = BANK_WORK;
     req[REQ_CAND_8].seq = cu_seq_r;
 
-    req_valid[REQ_CAND_16] = active16_r && (issued16_r != 2'd2) && mpm_ready;
+    // Inter candidates follow the intra modes. They pass through the pipe
+    // fastest, so the one that waits for a slot freed by its own CU delays the
+    // decision least.
+    req_valid[REQ_INTER_8] = (state_r == ST_CU_ISSUE) && (cand_r == 2'd3) && cu_known &&
+        (inter8_r < cu_count);
+    req[REQ_INTER_8].kind = RESULT_LUMA_8;
+    req[REQ_INTER_8].index = {1'b0, inter8_r[0]};
+    req[REQ_INTER_8].size = CU_8;
+    req[REQ_INTER_8].zidx = zidx_r;
+    req[REQ_INTER_8].inter = 1'b1;
+    req[REQ_INTER_8].cand = inter8_r[0];
+    req[REQ_INTER_8].mv = inter8_mv;
+    req[REQ_INTER_8].mvd = mvd_of(inter8_mv, cu_mvp);
+    req[REQ_INTER_8].last = (inter8_r + 2'd1 == cu_count);
+    req[REQ_INTER_8].run = RUN_STORE;
+    req[REQ_INTER_8].bank = BANK_WORK;
+    req[REQ_INTER_8].seq = cu_seq_r;
+
+    req_valid[REQ_CAND_16] = active16_r && mpm_ready &&
+        (issued16_r == 3'd0 || (quad_known && issued16_r < total16));
     req[REQ_CAND_16].kind = RESULT_LUMA_16;
-    req[REQ_CAND_16].index = issued16_r;
+    req[REQ_CAND_16].index = {1'b0, issued16_r[0]};
+    req[REQ_CAND_16].inter = issued16_r[1];
+    req[REQ_CAND_16].cand = issued16_r[0];
+    req[REQ_CAND_16].mv = inter16_mv;
+    req[REQ_CAND_16].mvd = mvd_of(inter16_mv, quad_mvp);
+    req[REQ_CAND_16].last = quad_known && (issued16_r + 3'd1 == total16);
     req[REQ_CAND_16].size = CU_16;
     req[REQ_CAND_16].zidx = {quad_r, 2'b00};
     req[REQ_CAND_16].mode = i_presel.modes_16[quad_r][issued16_r[0]];
@@ -323,9 +503,19 @@ module gve_dec_tree
     req[REQ_CAND_16].split_coded = 1'b1;
     req[REQ_CAND_16].split_inc = quad_split_inc;
 
-    req_valid[REQ_CAND_32] = active32_r && (issued32_r != 2'd2) && mpm_ready;
+    // In a P slice the last 32x32 luma job waits until every quadrant is
+    // decided, so that the frees of the quadrants go out before the 32x32
+    // luma winner and its chroma job
+    req_valid[REQ_CAND_32] = active32_r && mpm_ready &&
+        (issued32_r == 3'd0 || (ctu_known && issued32_r < total32)) &&
+        (!inter_slice || state_r == ST_CTU_WAIT || issued32_r + 3'd1 != total32);
     req[REQ_CAND_32].kind = RESULT_LUMA_32;
-    req[REQ_CAND_32].index = issued32_r;
+    req[REQ_CAND_32].index = {1'b0, issued32_r[0]};
+    req[REQ_CAND_32].inter = issued32_r[1];
+    req[REQ_CAND_32].cand = issued32_r[0];
+    req[REQ_CAND_32].mv = inter32_mv;
+    req[REQ_CAND_32].mvd = mvd_of(inter32_mv, ctu_mvp);
+    req[REQ_CAND_32].last = ctu_known && (issued32_r + 3'd1 == total32);
     req[REQ_CAND_32].size = CU_32;
     req[REQ_CAND_32].mode = i_presel.modes_32[issued32_r[0]];
     req[REQ_CAND_32].mpm = mpm_code(ctu_mpm, i_presel.modes_32[issued32_r[0]]);
@@ -393,11 +583,12 @@ module gve_dec_tree
       .o_result_pop  (result_pop),
       .i_chroma8_room(i_record_ready && !regen_record),
       .i_regen_room  (!commit_valid),
+      .i_free_room   (lose_room),
       .i_quad_start  (state_r == ST_MARK_QUAD && i_record_idle),
       .i_ctu_start   (state_r == ST_MARK_CTU),
       .i_quad_coded  (coded16_r[quad_r]),
       .i_quad_cus    (quad_cus),
-      .i_quad_close  (state_r == ST_QUAD_WAIT && quad_ready),
+      .i_quad_close  (quad_close),
       .o_decide8     (decide8),
       .o_chroma8     (take_chroma8),
       .o_regen_chroma(take_regen_chroma),
@@ -406,6 +597,8 @@ module gve_dec_tree
       .o_cbf         (cost_cbf),
       .o_cbf_cr      (cost_cbf_cr),
       .o_pend_valid  (pend_valid),
+      .o_loser8_valid(loser8_valid),
+      .o_loser8_index(loser8_index),
       .o_best16_index(best16_index),
       .o_best16_cbf  (best16_cbf),
       .o_chroma16_cbf(chroma16_cbf),
@@ -418,6 +611,7 @@ module gve_dec_tree
       .i_modes16     (i_presel.modes_16[quad_r]),
       .i_modes32     (i_presel.modes_32),
       .i_cand_slot   (cand_slot_r),
+      .i_inter_slot  (inter_slot_r),
       .i_cu_seq      (cu_seq_r),
       .i_quad_seq    (quad_seq_r),
       .i_ctu_seq     (ctu_seq_r),
@@ -431,9 +625,41 @@ module gve_dec_tree
   );
 
   // The commit of a regeneration goes out before its chroma cost, so the CTU
-  // also waits for that cost before it releases its source
+  // also waits for that cost before it releases its source. Frees name the
+  // CTU in decision, so they leave before it changes.
   assign drained = i_record_idle && !commit_due && !commit_valid && !chroma_valid &&
-      !pend_valid && !regen_valid_r && !regen_out_r;
+      !pend_valid && !regen_valid_r && !regen_out_r && free_idle;
+
+  // Decisions of the 16x16 and 32x32 CUs, and frees of inter candidates
+  assign decide16 = result_pop && result.kind == RESULT_LUMA_16 && result.last;
+  assign decide32 = result_pop && result.kind == RESULT_LUMA_32 && result.last;
+  assign quad_node_free = coded16_r[quad_r] && !quad_regen && best16_index[1];
+  assign ctu_node_free = !ctu_regen && best32_index[1];
+  assign quad_close = (state_r == ST_QUAD_WAIT) && quad_ready && (!quad_node_free || node_room);
+  assign ctu_close = (state_r == ST_CTU_WAIT) && coded32_r && ctu_ready &&
+      (!ctu_node_free || node_room);
+
+  always_comb begin
+    lose = '{size: CU_8, zidx: zidx_r, cands: count_mask(cu_count)};
+    if (decide16) lose = '{size: CU_16, zidx: {quad_r, 2'b00}, cands: count_mask(quad_count)};
+    if (decide32) lose = '{size: CU_32, zidx: '0, cands: count_mask(ctu_count)};
+    lose.cands = lose.cands & ~cand_bit(winner_index[2], winner_index[0]);
+    lose_valid = (decide8 || decide16 || decide32) && (lose.cands != '0);
+
+    win = '{size: CU_8, zidx: chroma_head.zidx, cands: cand_bit(1'b1, chroma_head.cand)};
+    win_valid = req_take[REQ_CHROMA] && chroma_head.kind == RESULT_CHROMA_8 && chroma_head.inter;
+    if (req_take[REQ_REGEN] && regen_r.chroma && regen_r.inter) begin
+      win = '{size: regen_r.size, zidx: regen_r.zidx, cands: cand_bit(1'b1, regen_r.cand)};
+      win_valid = 1'b1;
+    end
+
+    node = '{size: CU_16, zidx: {quad_r, 2'b00}, cands: cand_bit(1'b1, best16_index[0])};
+    node_valid = quad_close && quad_node_free;
+    if (ctu_close && ctu_node_free) begin
+      node = '{size: CU_32, zidx: '0, cands: cand_bit(1'b1, best32_index[0])};
+      node_valid = 1'b1;
+    end
+  end
 
   // Sequencer
   always_comb begin
@@ -444,22 +670,26 @@ module gve_dec_tree
       ST_RESET: if (op_take) state_nxt = ST_SNAP_CTU;
       ST_SNAP_CTU: if (op_take) state_nxt = ST_MARK_CTU;
       ST_MARK_CTU: state_nxt = ST_QUAD_START;
-      ST_QUAD_START: state_nxt = in_picture_r[{quad_r, 2'b00}] ? ST_SNAP_QUAD : ST_QUAD_NEXT;
+      ST_QUAD_START: begin
+        if (free_idle) state_nxt = in_picture_r[{quad_r, 2'b00}] ? ST_SNAP_QUAD : ST_QUAD_NEXT;
+      end
       ST_SNAP_QUAD: if (op_take) state_nxt = ST_MARK_QUAD;
       ST_MARK_QUAD: if (i_record_idle) state_nxt = ST_CU_START;
       ST_CU_START: if (mpm_ready && !commit_due) state_nxt = ST_CU_ISSUE;
-      ST_CU_ISSUE: if (req_take[REQ_CAND_8] && cand_r == 2'd2) state_nxt = ST_CU_WAIT;
-      ST_CU_WAIT: if (decide8) state_nxt = more_in_quad ? ST_CU_START : ST_QUAD_WAIT;
-      ST_QUAD_WAIT: begin
-        if (quad_ready) state_nxt = quad_regen ? ST_QUAD_DRAIN : ST_QUAD_NEXT;
+      ST_CU_ISSUE: begin
+        if ((req_take[REQ_CAND_8] && req[REQ_CAND_8].last) ||
+            (req_take[REQ_INTER_8] && req[REQ_INTER_8].last))
+          state_nxt = ST_CU_WAIT;
       end
+      ST_CU_WAIT: if (decide8) state_nxt = more_in_quad ? ST_CU_START : ST_QUAD_WAIT;
+      ST_QUAD_WAIT: if (quad_close) state_nxt = quad_regen ? ST_QUAD_DRAIN : ST_QUAD_NEXT;
       ST_QUAD_DRAIN: if (drained) state_nxt = ST_QUAD_REGEN;
       ST_QUAD_REGEN: if (op_take) state_nxt = ST_QUAD_REGEN_WAIT;
       ST_QUAD_REGEN_WAIT: if (!regen_valid_r && !commit_due) state_nxt = ST_QUAD_NEXT;
       ST_QUAD_NEXT: state_nxt = (quad_r == 2'd3) ? ST_CTU_WAIT : ST_QUAD_START;
       ST_CTU_WAIT: begin
         if (!coded32_r) state_nxt = ST_DRAIN;
-        else if (ctu_ready) state_nxt = ctu_regen ? ST_CTU_DRAIN : ST_DRAIN;
+        else if (ctu_close) state_nxt = ctu_regen ? ST_CTU_DRAIN : ST_DRAIN;
       end
       ST_CTU_DRAIN: if (drained) state_nxt = ST_CTU_REGEN;
       ST_CTU_REGEN: if (op_take) state_nxt = ST_CTU_REGEN_WAIT;
@@ -509,9 +739,12 @@ module gve_dec_tree
       .i_ctu_split_inc     (ctu_split_inc),
       .i_quad_split_inc    (quad_split_inc),
       .i_decide8           (decide8),
-      .i_winner_slot       (cand_slot_r[winner_index]),
-      .i_winner_tag        (cand_tag_r[winner_index]),
+      .i_winner_slot       (winner8_slot),
+      .i_winner_tag        (winner8_tag),
       .i_winner_cbf        (winner_cbf),
+      .i_winner_inter      (winner8_inter),
+      .i_winner_mv         (winner8_mv),
+      .i_winner_mvd        (winner8_mvd),
       .i_mode8             (mode8),
       .i_cu_mpm            (cu_mpm),
       .i_chroma8_issue     (req_take[REQ_CHROMA] && chroma_head.kind == RESULT_CHROMA_8),
@@ -521,6 +754,9 @@ module gve_dec_tree
       .i_cbf_cr            (cost_cbf_cr),
       .i_regen_start       (regen_start),
       .i_regen_quad        (state_r == ST_QUAD_REGEN),
+      .i_regen_inter       (regen_inter),
+      .i_regen_mv          (regen_mv),
+      .i_regen_mvd         (regen_mvd),
       .i_mode16            (mode16),
       .i_mode32            (mode32),
       .i_quad_mpm          (quad_mpm),
@@ -547,25 +783,30 @@ module gve_dec_tree
     set_valid = decide8;
     set_size  = CU_8;
     set_zidx  = zidx_r;
-    set_mode  = mode8;
+    set_intra = !winner8_inter;
+    set_mode  = winner8_inter ? MODE_W'(MODE_DC) : mode8;
+    set_mv    = winner8_inter ? winner8_mv : '0;
     if (regen_start) begin
       set_valid = 1'b1;
       set_size  = (state_r == ST_QUAD_REGEN) ? CU_16 : CU_32;
       set_zidx  = {quad_r, 2'b00};
-      set_mode  = (state_r == ST_QUAD_REGEN) ? mode16 : mode32;
+      set_intra = !regen_inter;
+      set_mode  = regen_inter ? MODE_W'(MODE_DC) : (state_r == ST_QUAD_REGEN) ? mode16 : mode32;
+      set_mv    = regen_inter ? regen_mv : '0;
     end
   end
 
-  // Slots: losers at the decision, a winner once committed and written
-  logic [SLOTS-1:0] losers;
+  // Slots: a loser as soon as a better or earlier candidate is costed, a
+  // winner once committed and written
+  logic [ SLOTS-1:0] losers;
+  logic [SLOT_W-1:0] loser_slot;
+
+  assign loser_slot = loser8_index[2] ? inter_slot_r[loser8_index[0]] :
+      cand_slot_r[loser8_index[1:0]];
 
   always_comb begin
     losers = '0;
-    if (decide8) begin
-      for (int c = 0; c < 3; c++) begin
-        if (2'(c) != winner_index) losers[cand_slot_r[c]] = 1'b1;
-      end
-    end
+    if (loser8_valid) losers[loser_slot] = 1'b1;
     slot_release = losers | winner_release;
   end
 
@@ -581,6 +822,7 @@ module gve_dec_tree
       quad_r <= '0;
       zidx_r <= '0;
       cand_r <= '0;
+      inter8_r <= '0;
       alloc_seq_r <= '0;
       ctu_seq_r <= '0;
       quad_seq_r <= '0;
@@ -622,16 +864,20 @@ module gve_dec_tree
       if (state_r == ST_CU_START && state_nxt == ST_CU_ISSUE) begin
         cu_seq_r <= alloc_seq_r;
         cand_r   <= '0;
+        inter8_r <= '0;
       end
       if (req_take[REQ_CAND_8]) cand_r <= cand_r + 2'd1;
+      if (req_take[REQ_INTER_8]) inter8_r <= inter8_r + 2'd1;
       if (state_r == ST_CU_WAIT && decide8 && more_in_quad) zidx_r <= next_zidx;
       if (state_r == ST_QUAD_NEXT) begin
         active16_r <= 1'b0;
         quad_r <= quad_r + 2'd1;
       end
-      if (state_r == ST_CTU_WAIT) active32_r <= 1'b0;
-      if (req_take[REQ_CAND_16]) issued16_r <= issued16_r + 2'd1;
-      if (req_take[REQ_CAND_32]) issued32_r <= issued32_r + 2'd1;
+      // The 32x32 entry comes last in the packet, so its candidates may still be
+      // issued while the CTU waits for their costs
+      if (state_r == ST_DRAIN) active32_r <= 1'b0;
+      if (req_take[REQ_CAND_16]) issued16_r <= issued16_r + 3'd1;
+      if (req_take[REQ_CAND_32]) issued32_r <= issued32_r + 3'd1;
 
       // Records in coding order
       if (decide8 || regen_start) alloc_seq_r <= alloc_seq_r + 1'b1;
@@ -653,12 +899,20 @@ module gve_dec_tree
       cand_slot_r[cand_r] <= take_slot;
       cand_tag_r[cand_r]  <= take_tag;
     end
+    if (req_take[REQ_INTER_8]) begin
+      inter_slot_r[inter8_r[0]] <= take_slot;
+      inter_tag_r[inter8_r[0]]  <= take_tag;
+    end
     // Regeneration descriptor
     if (regen_start) begin
       regen_r <= '0;
       regen_r.kind <= RESULT_REGEN;
       regen_r.run <= RUN_REGEN;
       regen_r.split_coded <= 1'b1;
+      regen_r.inter <= regen_inter;
+      regen_r.cand <= regen_cand;
+      regen_r.mv <= regen_inter ? regen_mv : '0;
+      regen_r.mvd <= regen_inter ? regen_mvd : '0;
       if (state_r == ST_QUAD_REGEN) begin
         regen_r.size <= CU_16;
         regen_r.zidx <= {quad_r, 2'b00};
@@ -706,6 +960,20 @@ module gve_dec_tree
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       decide8 |-> state_r == ST_CU_WAIT)
   else $error("8x8 decision outside its wait");
+
+  a_luma_after_chroma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      req_take[REQ_CAND_8] || req_take[REQ_INTER_8] |-> !commit_due)
+  else $error("8x8 luma job issued before the chroma job of the CU before it");
+
+  a_entry_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (req_take[REQ_CAND_8] && cand_r == 2'd2) || req_take[REQ_INTER_8] |-> cu_known)
+  else $error("8x8 CU closed before its candidate entry arrived");
+
+  a_winner_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) decide32 |-> ctu_known)
+  else $error("32x32 luma winner named before its candidate entry arrived");
 
 `endif
 
