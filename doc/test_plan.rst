@@ -499,7 +499,7 @@ whether a test has landed.
    * - ``top_inter_basic``
      - An intra frame of scroll at 72x40 followed by two P frames, two candidates per CU, back-to-back
        stream. The bytes equal the model's and decode to the recon.
-     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
+     - landed, passes
    * - ``top_inter_decision``
      - P frames of scroll and testsrc2 at 8x8, 32x64, 64x96, 72x40, 200x120 and 256x144, the second one
        cut into slices that start mid-row, mixed with intra jobs in one queue of changing QP. testsrc2 sends
@@ -617,17 +617,16 @@ whether a test has landed.
      - P frames of scroll at 64x64, where 16x16 wins in some quadrants, under each of the five stream
        timings and four memory profiles (zero stall, random, write heavy, slow reads), with the watchdog
        armed. The test fails if 16x16 never beats its split in the model.
-     - landed, fails: P slices differ from the model, no stall seen
+     - landed, passes
    * - ``top_inter_stream_timing``
      - The same P job of testsrc2 at 200x120 with a back-to-back stream and zero-stall memory, then with a
        throttled stream and random memory. Both runs give the model's bytes. The test prints the cycles
        the block waited on the stream in each run.
-     - landed, fails: P slices differ from the model
+     - landed, passes (the throttled run waited 65,413 cycles on the stream, seed 1)
    * - ``top_inter_regen_quadrant``
      - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
        quadrants 0 to 2. The test fails if the model shows no such node.
-     - landed, fails: P slices differ from the model, and the throttled run stops on an assertion of
-       ``gve_fetch_cand_buf``
+     - landed, passes
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. Inter content
