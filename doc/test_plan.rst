@@ -568,14 +568,14 @@ whether a test has landed.
    * - ``top_abort_during_hold``
      - An abort while the stream has waited 16 cycles at the first chroma beat of a 32x32 record, then a P
        job on flat content. The rest of the held packet stays on the stream and must be dropped.
-     - landed, fails: the stream is never held at the 32x32 chroma, so the abort is not reached
+     - landed, passes
    * - ``top_malformed_packet``
      - A packet with the tag of an I job and one with an unknown tag are dropped without an error. Then
        packet 1 of a P job carries each of the seven malformed causes in turn, and one round sends a packet
        after the job's last. Each round checks ``ERR_STATUS``, ``ERR_JOB`` with the cause, the
        ``MALFORMED`` record and the interrupts, and the model's parser must find the same cause in the
        corrupted packet. A good job follows, so the parser resynchronizes on the next first beat.
-     - landed, fails: every cause is found as specified, but P slices differ from the model
+     - landed, passes
    * - ``top_reset_first_cycle``
      - Registers read in the first cycle after reset ends, after several resets, then a job encodes
        bit-exactly.
@@ -588,7 +588,7 @@ whether a test has landed.
      - A reset after the block has taken 30 beats of a packet. The rest of the packet is offered in the
        first cycle after the reset, when ``STATUS`` is read as well. An intra job and a P job follow and
        must match the model.
-     - landed, fails: the P job after the reset differs from the model
+     - landed, passes
    * - ``top_reset_mid_apb``
      - A reset during an APB access and an APB access in the first cycle after reset.
      - planned
@@ -641,7 +641,7 @@ whether a test has landed.
      - With ``CTRL.ENABLE`` at 0 an intra job and a P job are queued, and the P job's first beat must
        wait 3,000 cycles untaken. Then the jobs run, and a second round queues a P job behind a running
        intra job. No packet is lost, and the P jobs match the model.
-     - landed, fails: the first beat is held, but P slices differ from the model
+     - landed, passes
    * - ``top_slice_start_reset``
      - Back-to-back slices of one to four CTUs on noise at QP 22, so that a slice's first CTU starts
        decision while replays of the previous slice still run. The bytes equal the model's, and the test
