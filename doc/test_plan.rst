@@ -505,8 +505,7 @@ whether a test has landed.
        cut into slices that start mid-row, mixed with intra jobs in one queue of changing QP. testsrc2 sends
        0 to 2 candidates per record, drawn from the seed. The stream timing is drawn from the seed. The bytes
        equal the model's and the C decoder rebuilds the recon in memory.
-     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path, and a P job
-       whose records carry 0 to 2 candidates stalls
+     - landed, passes
    * - ``top_partial_ctu``
      - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
        the picture, unavailable samples past the edge.

@@ -44,6 +44,12 @@ memory. The bitstream format is the project's own and is given in the format spe
   reference encoder's byte for byte, and the C decoder rebuilds exactly the reconstruction that the block
   writes to memory, on ffmpeg clips with partial CTUs at the right and bottom edges and slices that start
   in the middle of a CTU row. `VERSION` reads 1.1.
+- Inter decision in P slices. Decision takes each CU's candidate entry from the stream, costs up to two
+  inter candidates per CU after its intra modes with the motion vector difference against the predictor
+  of the decided neighbours, frees candidate blocks as they lose or are spent, names the 32x32 luma winner
+  and regenerates 16x16 and 32x32 inter winners. P slices equal the reference encoder's bytes under
+  back-to-back and throttled streams, random memory timing, queued jobs, aborts during the 32x32 chroma
+  hold, resets mid-packet and malformed packets (`make test-top_inter_decision` and the other `top_inter_*` and packet tests).
 - Transform and inverse transform for 4 to 32 points at 8 samples per cycle, with skewed eight-bank
   transposes and flip-flop ping-pong buffers for 8x8 and smaller blocks.
 - Intra prediction cores for all 35 modes and every block size. A core fetches a CU's references once for
@@ -136,12 +142,12 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   plan, section Rate-distortion check, all keep 3 candidates at 32x32 and cost the chroma of every 32x32
   candidate, which the requirements do not allow. Within the requirements, taking each 8x8 child's three
   modes at 16x16 gives 1.0709, too small a gain for 26 more SATD blocks per CTU and a longer 16x16 list.
-- Inter candidates are not costed. `gve_fetch` offers each CU's candidate count and motion vectors and
-  takes frees and the 32x32 luma winner from decision (`make test-unit_fetch`), but `gve_dec` does not
-  use these ports yet, so `gve_top` takes and drops the entries and sends no free or winner. Blocks are
-  then returned only when a CTU's source slot is released, and a packet that arrives after its CTU was
-  released keeps a table of the candidate buffer for good, so P jobs with candidate packets can stall and
-  are not tested at the top level.
+- Inter candidates of an 8x8 CU are issued only after the decision of the CU before it, because
+  `gve_rate` holds a working-bank job until that CU's luma replay, which waits for the CU's chroma cost.
+  `gve_dec` therefore never sets `mvp_late` and keeps the predictor hand-over to `gve_rate` low. With four
+  level and recon slots, an 8x8 CU with two inter candidates waits for slots freed by the CU before it and
+  by its own results. In a P slice the last 32x32 luma candidate is issued only once every quadrant is
+  decided, so that the frees of the quadrants reach `gve_fetch` before the 32x32 chroma hold ends.
 - `gve_fetch` reports a malformed packet and an AXI read error from a register, so the abort starts one
   edge after the edge that accepts the failing beat, and `STATUS.ABORTING` rises a cycle later than the
   interface specification states. No candidate beat is accepted in between.
