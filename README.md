@@ -49,7 +49,8 @@ memory. The bitstream format is the project's own and is given in the format spe
   of the decided neighbours, frees candidate blocks as they lose or are spent, names the 32x32 luma winner
   and regenerates 16x16 and 32x32 inter winners. P slices equal the reference encoder's bytes under
   back-to-back and throttled streams, random memory timing, queued jobs, aborts during the 32x32 chroma
-  hold, resets mid-packet and malformed packets (`make test-top_inter_decision` and the other `top_inter_*` and packet tests).
+  hold, resets mid-packet and malformed packets (`make test-top_inter_decision` and the other
+  `top_inter_*` and packet tests).
 - Transform and inverse transform for 4 to 32 points at 8 samples per cycle, with skewed eight-bank
   transposes and flip-flop ping-pong buffers for 8x8 and smaller blocks.
 - Intra prediction cores for all 35 modes and every block size. A core fetches a CU's references once for
