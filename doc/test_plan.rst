@@ -559,14 +559,13 @@ whether a test has landed.
    * - ``top_inter_basic``
      - An intra frame of scroll at 72x40 followed by two P frames, two candidates per CU, back-to-back
        stream. The bytes equal the model's and decode to the recon.
-     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
+     - landed, passes
    * - ``top_inter_decision``
      - P frames of scroll and testsrc2 at 8x8, 32x64, 64x96, 72x40, 200x120 and 256x144, the second one
        cut into slices that start mid-row, mixed with intra jobs in one queue of changing QP. testsrc2 sends
        0 to 2 candidates per record, drawn from the seed. The stream timing is drawn from the seed. The bytes
        equal the model's and the C decoder rebuilds the recon in memory.
-     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path. No job stalls
-       at seed 1
+     - landed, passes
    * - ``top_partial_ctu``
      - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
        the picture, unavailable samples past the edge.
@@ -641,15 +640,14 @@ whether a test has landed.
    * - ``top_abort_during_hold``
      - An abort while the stream has waited 16 cycles at the first chroma beat of a 32x32 record, then a P
        job on flat content. The rest of the held packet stays on the stream and must be dropped.
-     - landed, fails: the stream is never held at the 32x32 chroma, so the abort is not reached
+     - landed, passes
    * - ``top_malformed_packet``
      - A packet with the tag of an I job and one with an unknown tag are dropped without an error. Then
        packet 1 of a P job carries each of the seven malformed causes in turn, and one round sends a packet
        after the job's last. Each round checks ``ERR_STATUS``, ``ERR_JOB`` with the cause, the
        ``MALFORMED`` record and the interrupts, and the model's parser must find the same cause in the
        corrupted packet. A good job follows, so the parser resynchronizes on the next first beat.
-     - landed, fails: P slices differ from the model, the ``TUSER`` round reports cause 2, and the packet
-       after the job's last gets no error and is never taken, so the watchdog stops the run
+     - landed, passes
    * - ``top_reset_first_cycle``
      - Registers read in the first cycle after reset ends, after several resets, then a job encodes
        bit-exactly.
@@ -662,7 +660,7 @@ whether a test has landed.
      - A reset after the block has taken 30 beats of a packet. The rest of the packet is offered in the
        first cycle after the reset, when ``STATUS`` is read as well. An intra job and a P job follow and
        must match the model.
-     - landed, fails: the P job after the reset differs from the model
+     - landed, passes
    * - ``top_reset_mid_apb``
      - A reset during an APB access and an APB access in the first cycle after reset.
      - planned
@@ -691,16 +689,16 @@ whether a test has landed.
      - P frames of scroll at 64x64, where 16x16 wins in some quadrants, under each of the five stream
        timings and four memory profiles (zero stall, random, write heavy, slow reads), with the watchdog
        armed. The test fails if 16x16 never beats its split in the model.
-     - landed, fails: P slices differ from the model, no stall seen
+     - landed, passes
    * - ``top_inter_stream_timing``
      - The same P job of testsrc2 at 200x120 with a back-to-back stream and zero-stall memory, then with a
        throttled stream and random memory. Both runs give the model's bytes. The test prints the cycles
        the block waited on the stream in each run.
-     - landed, fails: P slices differ from the model
+     - landed, passes (the throttled run waited 65,413 cycles on the stream, seed 1)
    * - ``top_inter_regen_quadrant``
      - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
        quadrants 0 to 2. The test fails if the model shows no such node.
-     - landed, fails: P slices differ from the model
+     - landed, passes
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. Inter content
@@ -715,7 +713,7 @@ whether a test has landed.
      - With ``CTRL.ENABLE`` at 0 an intra job and a P job are queued, and the P job's first beat must
        wait 3,000 cycles untaken. Then the jobs run, and a second round queues a P job behind a running
        intra job. No packet is lost, and the P jobs match the model.
-     - landed, fails: the first beat is held, but P slices differ from the model
+     - landed, passes
    * - ``top_slice_start_reset``
      - Back-to-back slices of one to four CTUs on noise at QP 22, so that a slice's first CTU starts
        decision while replays of the previous slice still run. The bytes equal the model's, and the test
@@ -738,8 +736,7 @@ whether a test has landed.
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
        counter and the stall counters of the buffer ports are not built.
-     - landed, fails: P slices differ from the model. Without inter costs the worst figure is 4,358
-       (testsrc2, QP 22 and 27)
+     - landed, fails: P slices match the model, but the worst figure is 6,079 (scroll, QP 32)
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.

@@ -44,6 +44,13 @@ memory. The bitstream format is the project's own and is given in the format spe
   reference encoder's byte for byte, and the C decoder rebuilds exactly the reconstruction that the block
   writes to memory, on ffmpeg clips with partial CTUs at the right and bottom edges and slices that start
   in the middle of a CTU row. `VERSION` reads 1.1.
+- Inter decision in P slices. Decision takes each CU's candidate entry from the stream, costs up to two
+  inter candidates per CU after its intra modes with the motion vector difference against the predictor
+  of the decided neighbours, frees candidate blocks as they lose or are spent, names the 32x32 luma winner
+  and regenerates 16x16 and 32x32 inter winners. P slices equal the reference encoder's bytes under
+  back-to-back and throttled streams, random memory timing, queued jobs, aborts during the 32x32 chroma
+  hold, resets mid-packet and malformed packets (`make test-top_inter_decision` and the other
+  `top_inter_*` and packet tests).
 - Transform and inverse transform for 4 to 32 points at 8 samples per cycle, with skewed eight-bank
   transposes and flip-flop ping-pong buffers for 8x8 and smaller blocks.
 - Intra prediction cores for all 35 modes and every block size. A core fetches a CU's references once for
@@ -97,6 +104,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 7,080 (noise, QP 22), missed on noise only. At QP 22, 27, 32 and 37: testsrc2 4,400, 4,358, 4,291, 4,228; gradient 4,780, 4,587, 4,522, 4,502; noise 7,080, 7,071, 6,857, 6,194; scroll 4,279, 4,208, 4,134, 4,066 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, whole slice, same runs | none | testsrc2 4,493 to 4,319, gradient 4,879 to 4,595, noise 7,211 to 6,298, scroll 4,349 to 4,137 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,616 | `make test-top_intra_dc8` |
+| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: at QP 22, 27, 32 and 37 scroll 6,000, 6,016, 6,079, 6,029; testsrc2 6,027, 5,885, 5,870, 5,773 | `make test-top_cycles_inter` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.353, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
@@ -137,16 +145,16 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   plan, section Rate-distortion check, all keep 3 candidates at 32x32 and cost the chroma of every 32x32
   candidate, which the requirements do not allow. Within the requirements, taking each 8x8 child's three
   modes at 16x16 gives 1.0709, too small a gain for 26 more SATD blocks per CTU and a longer 16x16 list.
-- Inter candidates are not costed. `gve_fetch` offers each CU's candidate count and motion vectors and
-  takes frees and the 32x32 luma winner from decision (`make test-unit_fetch`), but `gve_dec` does not
-  use these ports yet, so `gve_top` takes and drops the entries and sends no free or winner. Blocks are
-  then returned only when a CTU's source slot is released, and a packet that arrives after its CTU was
-  released keeps a table of the candidate buffer for good, so P jobs with candidate packets can stall and
-  are not tested at the top level.
-- An inter candidate of the next 8x8 CU that decision issues before the current CU's decision, as the
-  split-path schedule allows, deadlocks `gve_rate`. It waits at the head of the in-order rate queue for the
-  current CU's luma replay, and that CU's record waits for its chroma cost, whose job is queued behind it
-  (`make test-unit_rate_inter_ahead`). Such candidates can go in only after the current CU's chroma job.
+- Inter candidates of an 8x8 CU are issued only after the decision of the CU before it, because
+  `gve_rate` holds a working-bank job until that CU's luma replay, which waits for the CU's chroma cost.
+  `gve_dec` therefore never sets `mvp_late` and keeps the predictor hand-over to `gve_rate` low. With four
+  level and recon slots, an 8x8 CU with two inter candidates waits for slots freed by the CU before it and
+  by its own results. In a P slice the last 32x32 luma candidate is issued only once every quadrant is
+  decided, so that the frees of the quadrants reach `gve_fetch` before the 32x32 chroma hold ends.
+- The cycle target is missed on P frames (`make test-top_cycles_inter`, 5,773 to 6,079 cycles per CTU with
+  two candidates on every CU). An 8x8 CU puts five luma jobs on the chain instead of three, and its fourth
+  and fifth jobs wait for slots. More level and recon slots, or writing the luma part of a record at the
+  decision, would shorten the chain.
 - `gve_fetch` reports a malformed packet and an AXI read error from a register, so the abort starts one
   edge after the edge that accepts the failing beat, and `STATUS.ABORTING` rises a cycle later than the
   interface specification states. No candidate beat is accepted in between.
