@@ -188,6 +188,13 @@ waits. If you change the scheduler, keep all three.
   is written only once the chroma cost is back. Inter candidates of the next CU are therefore never issued
   before the decision of the CU in front of them.
 
+Candidate data that a job reads may still be on the stream, and the stream may be waiting for room that
+the frees of earlier CUs make. ``gve_fetch`` applies a free only after the jobs pushed before it, so
+``gve_dec`` sends such frees ahead of the job. A quadrant starts, and a chroma job of an inter winner is
+issued, only once every free has left ``gve_dec``. In a P slice the last 32x32 luma candidate is issued only
+once every quadrant is decided, because the 32x32 chroma stays on the stream until the winner is named and
+needs the room that the quadrants free.
+
 An 8x8 winner is committed to the neighbor store in two parts. The luma commit goes out at the decision,
 since the winner's luma recon is already in its slot, and the chroma commit in the cycle after the CU's
 chroma job has been pushed. The first candidate of the next 8x8 CU waits until the store has accepted both.
