@@ -717,6 +717,20 @@ whether a test has landed.
        following packet, and a packet cut by a reset and by a host abort. It checks each candidate entry,
        every read port beat and that every block is free after each CTU.
      - landed, passes
+   * - ``unit_nbr``
+     - The ``gve_nbr`` testbench: a picture of three by two CTUs, partial at the right and bottom, in two
+       slices, decided by a script of store, cost-only and regeneration jobs with 16x16 and 32x32
+       regenerations, against the testbench's model of the decided picture. An 8x8 winner is committed in
+       two parts, luma at its decision and chroma after its chroma job, as ``gve_dec`` does. It checks
+       every reference beat and its availability, every neighbour answer (availability, prediction type,
+       depth, intra mode and motion vector) and every written-out sample. Neighbour answers across the
+       left and top CTU edges must include CUs of each depth and an inter CU with a motion vector on each
+       edge. In the second 8x8 CU of quadrants 1 and 3 an inter candidate wins, its chroma needs no references
+       either, and the next CU's inter candidate reuses its slot at once with its recon ready, so the
+       recon reaches the store while the luma copy out of that slot runs. A monitor fails the test if a
+       job pushed after a slot commit writes the words that the commit copies before the copy has ended,
+       and the test fails if no recon was held back that way.
+     - landed, passes
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes

@@ -14,7 +14,7 @@ module tb_gve_nbr #(
   localparam int HEIGHT = 56;
   localparam int WIDTH_CTUS = 3;
   localparam int HEIGHT_CTUS = 2;
-  localparam int SECOND_SLICE = 4;
+  localparam int SECOND_SLICE = 5;
   localparam int BLOCKS_X = WIDTH / 8;
   localparam int BLOCKS_Y = HEIGHT / 8;
   localparam int SLOTS = 4;
@@ -135,6 +135,8 @@ module tb_gve_nbr #(
   recon_item_t recon_queue[$];
   ref_expect_t ref_queue[2][$];
   nbr_info_t info_queue[$];
+  bit [1:0] edge_queue[$];
+  int edge_inter[2];
   int rec_outstanding[TAGS];
   bit rec_issued[TAGS];
   int free_slots[$];
@@ -147,6 +149,11 @@ module tb_gve_nbr #(
   int jobs_issued;
   int inter_candidates;
   int regenerations;
+  int races;
+  int race_waits;
+  int edge_checks[2][3];
+  int job_seq[TAGS];
+  bit recon_steady;
   longint last_progress;
   bit script_done;
 
@@ -275,6 +282,7 @@ module tb_gve_nbr #(
     end
     job_push = 1'b1;
     job = item;
+    job_seq[item.tag] = jobs_issued;
     jobs_issued++;
     rec_issued[item.tag] = 1'b0;
     rec_outstanding[item.tag] = 0;
@@ -308,6 +316,7 @@ module tb_gve_nbr #(
     expected.left = neighbour(ctu, z, x0 - 1, y0);
     expected.above = neighbour(ctu, z, x0, y0 - 1);
     info_queue.push_back(expected);
+    edge_queue.push_back({y0 % 32 == 0, x0 % 32 == 0});
     @(negedge clk);
     query_valid = 1'b1;
     query.ctu   = ctu;
@@ -460,9 +469,9 @@ module tb_gve_nbr #(
     return decided;
   endfunction
 
-  function automatic commit_t make_commit(input ctu_tag_t ctu, input tag_t tag,
-                                          input cu_size_e size, input int z, input bit from_slot,
-                                          input int slot, input block_info_t decided);
+  function automatic commit_t make_commit(
+      input ctu_tag_t ctu, input tag_t tag, input cu_size_e size, input int z, input bit from_slot,
+      input int slot, input block_info_t decided, input commit_part_e part);
     commit_t item;
     item = '0;
     item.kind = COMMIT_CU;
@@ -475,6 +484,7 @@ module tb_gve_nbr #(
     item.intra = decided.intra;
     item.mode = decided.mode;
     item.mv = decided.mv;
+    item.part = part;
     return item;
   endfunction
 
@@ -495,12 +505,17 @@ module tb_gve_nbr #(
     request_ref(PORT_REC, ctu, COMP_CR, size, z, chroma.tag, 1'b0);
   endtask
 
-  // An 8x8 CU: store candidates, the winner's chroma into its slot, then the
-  // commit. The slot is reused first by the next candidate to force the race
-  // between its recon and the copy.
-  task automatic code_cu8(input ctu_tag_t ctu, input int z);
+  // An 8x8 CU: store candidates, the luma commit of the winner at its
+  // decision, its chroma job and then the chroma commit. The slot is reused
+  // first by the next candidate to force the race between its recon and the
+  // copy. With race set, the CU's first candidate is an inter candidate that
+  // wins, so its chroma needs no references either, and the recon source runs
+  // without gaps until the next CU's inter candidate has been pushed.
+  task automatic code_cu8(input ctu_tag_t ctu, input int z, input bit race);
     int count;
     int slots[3];
+    tag_t tags[3];
+    bit inter[3];
     int winner;
     rdo_job_t luma;
     rdo_job_t chroma;
@@ -511,16 +526,19 @@ module tb_gve_nbr #(
     for (int candidate = 0; candidate < count; candidate++) begin
       slots[candidate] = free_slots.pop_back();
       luma = make_job(ctu, CU_8, z, 1'b0, RUN_STORE, slots[candidate]);
+      tags[candidate] = luma.tag;
 
       // An inter candidate fetches no references, so its recon can follow
       // the previous CU's chroma recon at once
-      if (candidate == 0 && $urandom_range(0, 1) == 0) begin
+      inter[candidate] = (candidate == 0) && (race || recon_steady || $urandom_range(0, 1) == 0);
+      if (inter[candidate]) begin
         luma.intra = 1'b0;
         luma.cand  = 1'b1;
         inter_candidates++;
         push_job(luma);
         queue_luma(luma.tag, 8, 1'b1, slots[candidate]);
         rec_issued[luma.tag] = 1'b1;
+        recon_steady = 1'b0;
         continue;
       end
 
@@ -531,30 +549,45 @@ module tb_gve_nbr #(
       rec_issued[luma.tag] = 1'b1;
     end
 
-    // Wait for the results now and then, as the decision does
-    if ($urandom_range(0, 1) == 0) begin
+    // Wait for the results now and then, as the decision does, and always
+    // before a race so that the luma copy starts at once
+    if (race || $urandom_range(0, 1) == 0) begin
       waits_for_results++;
       wait (recon_queue.size() == 0);
     end
 
     // Keep the winner and return the losers' slots
-    winner = $urandom_range(0, count - 1);
+    winner = race ? 0 : $urandom_range(0, count - 1);
     for (int candidate = 0; candidate < count; candidate++) begin
       if (candidate != winner) free_slots.push_back(slots[candidate]);
     end
 
+    // Commit the winner's luma at the decision
+    decided = random_info(CU_8);
+    decided.intra = !inter[winner];
+    if (race) begin
+      races++;
+      recon_steady = 1'b1;
+    end
+    send_commit(make_commit(
+                ctu, tags[winner], CU_8, z, 1'b1, slots[winner], decided, COMMIT_PART_LUMA));
+
     chroma = make_job(ctu, CU_8, z, 1'b1, RUN_STORE, slots[winner]);
+    chroma.intra = !inter[winner];
+    chroma.cand = inter[winner];
     push_job(chroma);
     queue_chroma(chroma.tag, 4, 1'b1, slots[winner]);
-    request_ref(PORT_FWD, ctu, COMP_CB, CU_8, z, chroma.tag, 1'b0);
-    request_ref(PORT_FWD, ctu, COMP_CR, CU_8, z, chroma.tag, 1'b0);
-    request_ref(PORT_REC, ctu, COMP_CB, CU_8, z, chroma.tag, 1'b1);
-    request_ref(PORT_REC, ctu, COMP_CR, CU_8, z, chroma.tag, 1'b1);
+    if (!inter[winner]) begin
+      request_ref(PORT_FWD, ctu, COMP_CB, CU_8, z, chroma.tag, 1'b0);
+      request_ref(PORT_FWD, ctu, COMP_CR, CU_8, z, chroma.tag, 1'b0);
+      request_ref(PORT_REC, ctu, COMP_CB, CU_8, z, chroma.tag, 1'b1);
+      request_ref(PORT_REC, ctu, COMP_CR, CU_8, z, chroma.tag, 1'b1);
+    end
     rec_issued[chroma.tag] = 1'b1;
 
-    // Commit before the chroma recon is written, and free the slot at once
-    decided = random_info(CU_8);
-    send_commit(make_commit(ctu, chroma.tag, CU_8, z, 1'b1, slots[winner], decided));
+    // Commit the chroma before its recon is written, and free the slot at once
+    send_commit(make_commit(
+                ctu, chroma.tag, CU_8, z, 1'b1, slots[winner], decided, COMMIT_PART_CHROMA));
     apply_cu(ctu, CU_8, z, 1'b1, slots[winner], decided);
     free_slots.push_back(slots[winner]);
   endtask
@@ -580,7 +613,7 @@ module tb_gve_nbr #(
     request_ref(PORT_FWD, ctu, COMP_CR, size, z, chroma.tag, 1'b0);
 
     decided = random_info(size);
-    send_commit(make_commit(ctu, chroma.tag, size, z, 1'b0, 0, decided));
+    send_commit(make_commit(ctu, chroma.tag, size, z, 1'b0, 0, decided, COMMIT_PART_BOTH));
 
     request_ref(PORT_REC, ctu, COMP_Y, size, z, luma.tag, 1'b1);
     rec_issued[luma.tag] = 1'b1;
@@ -625,7 +658,8 @@ module tb_gve_nbr #(
       for (int k = 0; k < 4; k++) begin
         int z;
         z = 4 * quadrant + k;
-        if (x0 + zorder_x(z) * 8 < WIDTH && y0 + zorder_y(z) * 8 < HEIGHT) code_cu8(ctu, z);
+        if (x0 + zorder_x(z) * 8 < WIDTH && y0 + zorder_y(z) * 8 < HEIGHT)
+          code_cu8(ctu, z, (k == 1) && (quadrant % 2 == 1));
       end
       if (quadrant_whole && regen_16[quadrant]) regenerate(ctu, CU_16, 4 * quadrant);
     end
@@ -649,7 +683,9 @@ module tb_gve_nbr #(
       @(negedge clk);
       if (taken) recon_valid = 1'b0;
       taken = 1'b0;
-      if (!recon_valid && recon_queue.size() > 0 && $urandom_range(0, 9) != 0) begin
+      if (!recon_valid && recon_queue.size() > 0 && (recon_steady || $urandom_range(
+              0, 9
+          ) != 0)) begin
         tag_t tag;
         tag = recon_queue[0].beat.tag;
         if (!recon_queue[0].first || (rec_issued[tag] && rec_outstanding[tag] == 0)) begin
@@ -718,6 +754,7 @@ module tb_gve_nbr #(
   // Neighbour information sink
   initial begin : info_sink
     nbr_info_t expected;
+    bit [1:0] ctu_edge;
     info_ready = 1'b0;
     wait (rst_n);
     forever begin
@@ -731,6 +768,15 @@ module tb_gve_nbr #(
           fail("neighbour information without a query");
         end else begin
           expected = info_queue.pop_front();
+          ctu_edge = edge_queue.pop_front();
+          if (ctu_edge[0] && expected.left.available) begin
+            edge_checks[0][expected.left.depth]++;
+            if (!expected.left.intra && expected.left.mv != '0) edge_inter[0]++;
+          end
+          if (ctu_edge[1] && expected.above.available) begin
+            edge_checks[1][expected.above.depth]++;
+            if (!expected.above.intra && expected.above.mv != '0) edge_inter[1]++;
+          end
           if (info.left.available != expected.left.available
               || (expected.left.available && info.left != expected.left)) begin
             fail($sformatf("left neighbour %p, expected %p", info.left, expected.left));
@@ -740,6 +786,62 @@ module tb_gve_nbr #(
             fail($sformatf("above neighbour %p, expected %p", info.above, expected.above));
           end
         end
+      end
+    end
+  end
+
+  // Slot copies: no job pushed after a slot commit may write the words that
+  // the commit copies before the copy has ended
+  typedef struct {
+    int slot;
+    commit_part_e part;
+    int jobs_before;
+  } copy_t;
+
+  copy_t copies[$];
+
+  function automatic bit copy_covers(input copy_t copy, input int word);
+    if (word < 8) return copy.part != COMMIT_PART_CHROMA;
+    return copy.part != COMMIT_PART_LUMA;
+  endfunction
+
+  initial begin : copy_monitor
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      #2;
+      if (u_dut.job_valid && u_dut.job_head.run == RUN_STORE) begin
+        int seq;
+        int slot;
+        seq  = job_seq[u_dut.job_head.tag];
+        slot = int'(u_dut.job_head.slot);
+        foreach (copies[c]) begin
+          if (copies[c].slot == slot && seq >= copies[c].jobs_before) begin
+            if (u_dut.recon_valid && !u_dut.recon_plane_req) race_waits++;
+            if (u_dut.recon_plane_req && u_dut.recon_plane_gnt) begin
+              int word;
+              word = int'(u_dut.recon_plane_addr) - 192 - 12 * slot;
+              if (copy_covers(copies[c], word))
+                fail($sformatf(
+                     "job %0d wrote word %0d of slot %0d before its copy ended",
+                     u_dut.job_head.tag,
+                     word,
+                     slot
+                     ));
+            end
+          end
+        end
+      end
+      if (u_dut.u_commit.finish && u_dut.u_commit.commit_r.kind == COMMIT_CU
+          && u_dut.u_commit.commit_r.from_slot) begin
+        void'(copies.pop_front());
+      end
+      if (commit_valid && commit_ready && commit.kind == COMMIT_CU && commit.from_slot) begin
+        copy_t copy;
+        copy.slot = int'(commit.slot);
+        copy.part = commit.part;
+        copy.jobs_before = jobs_issued;
+        copies.push_back(copy);
       end
     end
   end
@@ -821,6 +923,12 @@ module tb_gve_nbr #(
     jobs_issued = 0;
     inter_candidates = 0;
     regenerations = 0;
+    races = 0;
+    race_waits = 0;
+    recon_steady = 1'b0;
+    edge_inter = '{0, 0};
+    for (int side = 0; side < 2; side++)
+    for (int depth = 0; depth < 3; depth++) edge_checks[side][depth] = 0;
     next_tag = '0;
     script_done = 1'b0;
     last_progress = 0;
@@ -857,12 +965,12 @@ module tb_gve_nbr #(
     rst_n = 1'b1;
     progress();
 
-    code_ctu(0, 0, 1'b1, 1'b0, 4'b0010, 1'b1);
+    code_ctu(0, 0, 1'b1, 1'b0, 4'b0100, 1'b0);
     code_ctu(0, 1, 1'b0, 1'b0, 4'b1001, 1'b1);
     code_ctu(0, 2, 1'b0, 1'b0, 4'b0001, 1'b0);
-    code_ctu(0, 3, 1'b0, 1'b1, 4'b0011, 1'b0);
-    code_ctu(1, 4, 1'b1, 1'b0, 4'b0010, 1'b0);
-    code_ctu(1, 5, 1'b0, 1'b1, 4'b0000, 1'b0);
+    code_ctu(0, 3, 1'b0, 1'b0, 4'b0011, 1'b0);
+    code_ctu(0, 4, 1'b0, 1'b1, 4'b0010, 1'b0);
+    code_ctu(1, 5, 1'b1, 1'b1, 4'b0000, 1'b0);
     script_done   = 1'b1;
 
     // Wait for every response and the last write-out
@@ -878,6 +986,28 @@ module tb_gve_nbr #(
     $display(
         "tb_gve_nbr: %0d jobs, %0d inter candidates, %0d regenerations, %0d CUs waited for results",
         jobs_issued, inter_candidates, regenerations, waits_for_results);
+    $display("tb_gve_nbr: %0d slot races, recon held %0d cycles behind a copy of its slot", races,
+             race_waits);
+    $display(
+        "tb_gve_nbr: neighbours across the left edge by depth %0d %0d %0d, %0d inter; across the top edge %0d %0d %0d, %0d inter",
+        edge_checks[0][0], edge_checks[0][1], edge_checks[0][2], edge_inter[0], edge_checks[1][0],
+        edge_checks[1][1], edge_checks[1][2], edge_inter[1]);
+    if (race_waits == 0)
+      fail("no recon waited for the copy out of its slot, so the race was not reached");
+    for (int side = 0; side < 2; side++) begin
+      for (int depth = 0; depth < 3; depth++)
+      if (edge_checks[side][depth] == 0)
+        fail($sformatf(
+             "no neighbour of depth %0d checked across the %s CTU edge",
+             depth,
+             (side == 1) ? "top" : "left"
+             ));
+      if (edge_inter[side] == 0)
+        fail($sformatf(
+             "no inter neighbour with a motion vector checked across the %s CTU edge",
+             (side == 1) ? "top" : "left"
+             ));
+    end
     if (errors == 0) $display("PASS tb_gve_nbr");
     else $display("FAIL tb_gve_nbr: %0d errors", errors);
     $finish;
