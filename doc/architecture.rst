@@ -716,7 +716,8 @@ raises the error interrupt. Lack of space in the ring only stalls the block and 
 error.
 
 An AXI error response and a malformed stream packet both start the abort sequence, which ends all jobs in
-flight. The status written for the job that ran into the error names the error. Every other job in flight
+flight. ``gve_fetch`` reports a read error response and a malformed packet in the cycle that accepts the
+failing beat, so the abort starts at that edge as the interface specification requires. The status written for the job that ran into the error names the error. Every other job in flight
 is reported as aborted, and every job still in the queue as discarded. The codes are listed in the interface
 specification, section Status codes. An abort requested by the host runs the same sequence:
 

@@ -709,13 +709,21 @@ whether a test has landed.
        RANGE check.
      - landed, passes
    * - ``unit_fetch``
-     - The candidate path of ``gve_fetch`` (parser, buffer and read ports) against the testbench's own
-       model of the packet layout. Cases: packets sent early in bursts, late with gaps and backpressure on
-       every output, stray tags, an I job's tag and a finished job's tag, a queued job's first beat held
-       until the job starts, the 32x32 chroma hold, frees in three orders per CU with skipped quadrants,
-       frees held back until the full buffer stops the stream, every malformed cause with an abort and a
-       following packet, and a packet cut by a reset and by a host abort. It checks each candidate entry,
-       every read port beat and that every block is free after each CTU.
+     - Two testbenches. The first drives the candidate path of ``gve_fetch`` (parser, buffer and read
+       ports) against the testbench's own model of the packet layout. Cases: packets sent early in bursts,
+       late with gaps and backpressure on every output, stray tags, an I job's tag and a finished job's
+       tag, a queued job's first beat held until the job starts, the 32x32 chroma hold, frees in three
+       orders per CU with skipped quadrants, frees held back until the full buffer stops the stream, every
+       malformed cause with an abort and a following packet, and a packet cut by a reset and by a host
+       abort. It checks each candidate entry, every read port beat, that every block is free after each
+       CTU, and that each malformed packet is reported in the cycle that accepts its failing beat. The
+       second drives the source walk, the AXI read port and the source buffer of ``gve_fetch`` with six
+       jobs (whole and partial CTUs, slices that start mid-row, one CTU of 8x8 samples, and strides that
+       split row segments at 4 KB boundaries) from a memory model with random AR backpressure, latencies
+       and gaps in the read data, and an error response on about one burst in 40. It checks every AR
+       against the picture rows and the 4 KB rule, each CTU offered to decision in order, every source
+       word of each filled slot against memory, and that each error response is reported with its job and
+       burst address in the cycle that accepts its beat.
      - landed, passes
    * - ``unit_nbr``
      - The ``gve_nbr`` testbench: a picture of three by two CTUs, partial at the right and bottom, in two

@@ -68,20 +68,19 @@ module gve_fetch_axi
 
   // Read data stages
   logic r_fire;
+  logic [1:0] index_r;
   logic beat_valid_r;
   logic [63:0] beat_data_r;
-  logic [1:0] beat_resp_r;
   logic beat_last_r;
-  logic [1:0] beat_index_r;
-  logic [1:0] column;
+  logic beat_slot_r;
+  plane_e beat_plane_r;
+  logic [4:0] beat_row_r;
+  logic beat_ctu_last_r;
+  logic [1:0] beat_column_r;
   logic [1:0] strip_row;
   logic [63:0] gather_r[STRIP_ROWS-1][STRIP_ROWS];
-  logic fill_slot_r;
   logic fill_done_r;
-  logic err_valid_r;
-  job_idx_t err_job_r;
-  logic [1:0] err_resp_r;
-  logic [BURST_ADDR_W-1:0] err_addr_r;
+  logic fill_slot_r;
   logic idle_r;
   word_addr_t word_addr;
   logic unused_rid;
@@ -176,7 +175,20 @@ module gve_fetch_axi
 
   assign {info_addr, info} = info_data;
 
-  // Register each read beat
+  // Count the beats of the oldest burst as they are accepted
+  assign info_pop = r_fire && (index_r == info.len);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_r <= '0;
+    end else if (i_flush || info_pop) begin
+      index_r <= '0;
+    end else if (r_fire) begin
+      index_r <= index_r + 1'b1;
+    end
+  end
+
+  // Register each read beat with its place in the slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
@@ -189,82 +201,66 @@ module gve_fetch_axi
 
   always_ff @(posedge i_clk) begin
     if (r_fire) begin
-      beat_data_r <= i_axi_rdata;
-      beat_resp_r <= i_axi_rresp;
-      beat_last_r <= i_axi_rlast;
-    end
-  end
-
-  // Count beats inside the burst
-  assign info_pop = beat_valid_r && (beat_index_r == info.len);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_index_r <= '0;
-    end else if (i_flush) begin
-      beat_index_r <= '0;
-    end else if (info_pop) begin
-      beat_index_r <= '0;
-    end else if (beat_valid_r) begin
-      beat_index_r <= beat_index_r + 1'b1;
+      beat_data_r   <= i_axi_rdata;
+      beat_last_r   <= info_pop;
+      beat_slot_r   <= info.slot;
+      beat_plane_r  <= info.plane;
+      beat_row_r    <= info.row;
+      beat_ctu_last_r <= info.ctu_last;
+      beat_column_r <= info.col + index_r;
     end
   end
 
   // Collect three rows of a strip and write the word with the fourth
-  assign column = info.col + beat_index_r;
-  assign strip_row = info.row[1:0];
+  assign strip_row = beat_row_r[1:0];
 
   always_comb begin
-    case (info.plane)
-      PLANE_CB: word_addr = CB_BASE + {3'b000, info.row[3:2], column[0]};
-      PLANE_CR: word_addr = CR_BASE + {3'b000, info.row[3:2], column[0]};
-      default:  word_addr = LUMA_BASE + {1'b0, info.row[4:2], column};
+    case (beat_plane_r)
+      PLANE_CB: word_addr = CB_BASE + {3'b000, beat_row_r[3:2], beat_column_r[0]};
+      PLANE_CR: word_addr = CR_BASE + {3'b000, beat_row_r[3:2], beat_column_r[0]};
+      default:  word_addr = LUMA_BASE + {1'b0, beat_row_r[4:2], beat_column_r};
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (beat_valid_r && strip_row != 2'd3) begin
-      gather_r[strip_row][column] <= beat_data_r;
+      gather_r[strip_row][beat_column_r] <= beat_data_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_done_r <= 1'b0;
-      err_valid_r <= 1'b0;
     end else if (i_flush) begin
       fill_done_r <= 1'b0;
-      err_valid_r <= 1'b0;
     end else begin
-      fill_done_r <= info_pop && info.ctu_last;
-      err_valid_r <= beat_valid_r && beat_resp_r[1];
+      fill_done_r <= beat_valid_r && beat_last_r && beat_ctu_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (beat_valid_r) begin
-      fill_slot_r <= info.slot;
-      err_job_r   <= info.job;
-      err_resp_r  <= beat_resp_r;
-      err_addr_r  <= info_addr;
+      fill_slot_r <= beat_slot_r;
     end
   end
+
+  // Report an error response at the edge that accepts its beat
+  assign o_err_valid = r_fire && i_axi_rresp[1] && !i_flush;
+  assign o_err_job = info.job;
+  assign o_err_resp = i_axi_rresp;
+  assign o_err_addr = {info_addr, 3'b000};
 
   // Write the word straight from the gather registers
   // The source buffer takes it in the cycle of the fourth beat, which saves a 256-bit stage, and
   // the fill is reported one cycle after its last write.
   assign o_write_valid = beat_valid_r && (strip_row == 2'd3) && !i_flush;
-  assign o_write_slot = info.slot;
+  assign o_write_slot = beat_slot_r;
   assign o_write_addr = word_addr;
   assign o_write_data = {
-    beat_data_r, gather_r[2][column], gather_r[1][column], gather_r[0][column]
+    beat_data_r, gather_r[2][beat_column_r], gather_r[1][beat_column_r], gather_r[0][beat_column_r]
   };
   assign o_fill_done = fill_done_r;
   assign o_fill_slot = fill_slot_r;
-  assign o_err_valid = err_valid_r;
-  assign o_err_job = err_job_r;
-  assign o_err_resp = err_resp_r;
-  assign o_err_addr = {err_addr_r, 3'b000};
 
   assign unused_rid = ^{i_axi_rid, info_valid};
 
@@ -298,10 +294,7 @@ module gve_fetch_axi
 
   assign oldest_addr = accepted_addr_r[accepted_head_r];
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_valid_r && beat_resp_r[1] |=> o_err_addr == $past(
-      oldest_addr
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> o_err_addr == oldest_addr)
   else $error("gve_fetch_axi: error address is not that of the oldest outstanding read");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -327,8 +320,7 @@ module gve_fetch_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> i_axi_rid == AXI_ID_READ)
   else $error("gve_fetch_axi: read beat with a foreign ID");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_valid_r |-> beat_last_r == (beat_index_r == info.len))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> i_axi_rlast == info_pop)
   else $error("gve_fetch_axi: RLAST out of step with the burst length");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> !o_axi_rready)

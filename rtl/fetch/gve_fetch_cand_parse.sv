@@ -148,9 +148,6 @@ module gve_fetch_cand_parse
   logic [1:0] cu_count;
   logic cu_space;
   logic cu_ready;
-  logic err_valid_r;
-  job_idx_t err_job_r;
-  cand_cause_e err_cause_r;
   logic unused_bits;
 
   // Hold off the stream in reset and during an abort
@@ -580,32 +577,21 @@ module gve_fetch_cand_parse
       .o_count     (beat_count)
   );
 
-  // Report a malformed packet
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-    end else if (i_flush) begin
-      err_valid_r <= 1'b0;
+  // Report a malformed packet at the edge that accepts its failing beat
+  assign o_err_valid = fire && !i_flush && ((mode_r == MODE_LOOK && decide_r == DECIDE_BAD)
+      || (mode_r == MODE_LOOK && decide_r == DECIDE_START && i_cand_tlast)
+      || (mode_r == MODE_PACKET && cause != CAUSE_NONE));
+
+  always_comb begin
+    if (mode_r == MODE_LOOK) begin
+      o_err_job   = match_job;
+      o_err_cause = (decide_r == DECIDE_BAD) ? CAUSE_CTU_ADDR : CAUSE_TLAST_EARLY;
     end else begin
-      err_valid_r <= fire && ((mode_r == MODE_LOOK && decide_r == DECIDE_BAD)
-          || (mode_r == MODE_LOOK && decide_r == DECIDE_START && i_cand_tlast)
-          || (mode_r == MODE_PACKET && cause != CAUSE_NONE));
+      o_err_job   = packet_job_r;
+      o_err_cause = cause;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (fire && mode_r == MODE_LOOK) begin
-      err_job_r   <= match_job;
-      err_cause_r <= (decide_r == DECIDE_BAD) ? CAUSE_CTU_ADDR : CAUSE_TLAST_EARLY;
-    end else if (fire) begin
-      err_job_r   <= packet_job_r;
-      err_cause_r <= cause;
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err_job = err_job_r;
-  assign o_err_cause = err_cause_r;
   assign unused_bits = ^{pjob_count, beat_ready, cu_ready, i_cand_tdata[15:8], head_desc.src_y_base,
       head_desc.src_y_stride, head_desc.src_cb_base, head_desc.src_cb_stride, head_desc.src_cr_base,
       head_desc.src_cr_stride, head_desc.rec_y_base, head_desc.rec_y_stride, head_desc.rec_cb_base,

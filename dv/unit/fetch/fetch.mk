@@ -1,4 +1,4 @@
-# Candidate path unit test
+# Fetch unit tests: the candidate path and the source path
 
 FETCH_BUILD := $(BUILD)/fetch
 FETCH_SEED ?= 1
@@ -12,21 +12,31 @@ FETCH_RTL := \
 	rtl/fetch/gve_fetch_cand_parse.sv \
 	rtl/fetch/gve_fetch_cand_buf.sv \
 	rtl/fetch/gve_fetch_cand_port.sv \
-	rtl/fetch/gve_fetch_cand.sv
+	rtl/fetch/gve_fetch_cand.sv \
+	rtl/fetch/gve_fetch_walk.sv \
+	rtl/fetch/gve_fetch_axi.sv \
+	rtl/fetch/gve_fetch_src_buf.sv
 
-FETCH_SOURCES := $(FETCH_RTL) dv/unit/fetch/tb_gve_fetch_cand.sv
+FETCH_SOURCES := $(FETCH_RTL) dv/unit/fetch/tb_gve_fetch_cand.sv dv/unit/fetch/tb_gve_fetch_src.sv
 
 .PHONY: unit-fetch
 
-$(FETCH_BUILD)/sim/sim: $(FETCH_SOURCES) $(MACRO_LIST)
-	@mkdir -p $(FETCH_BUILD)/sim
-	@echo "unit-fetch: building"
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(FETCH_BUILD)/sim -o sim --top-module tb_gve_fetch_cand \
-		-f $(MACRO_LIST) $(FETCH_SOURCES) > $(FETCH_BUILD)/sim/build.log 2>&1 \
-		|| { tail -n 40 $(FETCH_BUILD)/sim/build.log; echo "FAIL unit-fetch: build"; exit 1; }
+# One build per testbench, each with its own top module
+$(FETCH_BUILD)/cand/sim $(FETCH_BUILD)/src/sim: $(FETCH_BUILD)/%/sim: $(FETCH_SOURCES) $(MACRO_LIST)
+	@mkdir -p $(FETCH_BUILD)/$*
+	@echo "unit-fetch: building the $* testbench"
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(FETCH_BUILD)/$* -o sim --top-module tb_gve_fetch_$* \
+		-f $(MACRO_LIST) $(FETCH_RTL) dv/unit/fetch/tb_gve_fetch_$*.sv > $(FETCH_BUILD)/$*/build.log 2>&1 \
+		|| { tail -n 40 $(FETCH_BUILD)/$*/build.log; echo "FAIL unit-fetch: build of the $* testbench"; exit 1; }
 
-unit-fetch: $(FETCH_BUILD)/sim/sim
-	@echo "unit-fetch: running (seed $(FETCH_SEED))"
-	@$(FETCH_BUILD)/sim/sim +seed=$(FETCH_SEED) +verilator+seed+$(FETCH_SEED) +verilator+rand+reset+2 \
-		| tee $(FETCH_BUILD)/run.log
-	@grep -q "^PASS tb_gve_fetch_cand" $(FETCH_BUILD)/run.log
+unit-fetch: $(FETCH_BUILD)/cand/sim $(FETCH_BUILD)/src/sim
+	@echo "unit-fetch: running the candidate path (seed $(FETCH_SEED))"
+	@$(FETCH_BUILD)/cand/sim +seed=$(FETCH_SEED) +verilator+seed+$(FETCH_SEED) +verilator+rand+reset+2 \
+		| tee $(FETCH_BUILD)/cand.log
+	@echo "unit-fetch: running the source path (seed $(FETCH_SEED))"
+	@$(FETCH_BUILD)/src/sim +seed=$(FETCH_SEED) +verilator+seed+$(FETCH_SEED) +verilator+rand+reset+2 \
+		| tee $(FETCH_BUILD)/src.log
+	@grep -q "^PASS tb_gve_fetch_cand" $(FETCH_BUILD)/cand.log \
+		|| { echo "FAIL unit-fetch: candidate path"; exit 1; }
+	@grep -q "^PASS tb_gve_fetch_src" $(FETCH_BUILD)/src.log \
+		|| { echo "FAIL unit-fetch: source path"; exit 1; }

@@ -418,6 +418,10 @@ module tb_gve_fetch_cand #(
         free_blocks_min = $countones(u_dut.u_buf.free_map_r);
       if (rst_n && u_dut.u_buf.drop_fire && u_dut.u_buf.i_beat.index == '0) sections_dropped++;
       if (rst_n && u_dut.u_buf.walk_cut) sections_cut++;
+      // The report must come with the failing beat, so the abort starts at the
+      // edge that accepts it
+      if (err_valid && !(tvalid && tready))
+        fail("malformed-packet report in a cycle that accepts no beat");
       if (err_valid) begin
         err_seen++;
         err_seen_job   = err_job;

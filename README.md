@@ -142,9 +142,6 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   then returned only when a CTU's source slot is released, and a packet that arrives after its CTU was
   released keeps a table of the candidate buffer for good, so P jobs with candidate packets can stall and
   are not tested at the top level.
-- `gve_fetch` reports a malformed packet and an AXI read error from a register, so the abort starts one
-  edge after the edge that accepts the failing beat, and `STATUS.ABORTING` rises a cycle later than the
-  interface specification states. No candidate beat is accepted in between.
 - Area. `make synth SYN_TOP=gve_intra_presel` gives 7,206 flip-flops and 15,020 um2 of cells for the
   pre-selection core (two reference lines with smoothed copies, 64 SATD accumulators, two `presel_t`
   registers). `make synth SYN_TOP=gve_intra`, run before the pre-selection lists were widened, gives 13,533
