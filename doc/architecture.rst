@@ -628,7 +628,16 @@ At the first beat of a packet, the parser looks up the job tag in the queue:
 Following a flush, a reset or a malformed packet, the parser ignores every beat until it sees one with
 ``i_cand_tuser`` set. A packet starts only when one of the buffer's two CTU tables is free, and a table is
 freed when ``gve_dec`` releases the CTU's source slot. Any block of the CTU still held at that point is
-returned, and a 32x32 chroma hold of the CTU ends with its chroma dropped.
+returned, including a block that the writer takes in the same cycle, and a 32x32 chroma hold of the CTU
+ends with its chroma dropped.
+
+A decision that does not wait for the entries of a CTU can release the CTU before its packet has started.
+Such a packet must not take a table, because no release would ever free it. The parser therefore counts
+the CTUs of P jobs that are released while no table holds them. Releases and packets both follow fetch
+order, so while the count is not zero the packet at the head belongs to a released CTU. That packet is
+checked like any other, but it takes no table, stores no beat, offers no entry and is not held at its
+32x32 chroma. If a P job ends while the parser still expects packets from it, the job leaves the head
+and its released CTUs leave the count.
 
 Candidate ports of decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

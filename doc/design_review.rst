@@ -45,8 +45,7 @@ Findings
      - high
      - The pipe never looks ahead across a quadrant or CTU boundary. Cost-only 16x16 and 32x32 jobs are the
        only filler while a boundary is pending.
-     - ``top_inter_regen_quadrant``, landed, fails: no inter path, and the throttled run stops on the
-       assertion of ``gve_fetch_cand_buf`` on a write to a released table
+     - ``top_inter_regen_quadrant``, landed, fails: no inter path
    * - Job parameters across jobs
      - Job A (intra, QP 22) covers CTUs up to 59, job B (inter, QP 37) starts at 60, and job C follows. With
        CTU 59 in the coder, CTU 60 in decision and C in fetch, the packer takes the QP of B's header from C.

@@ -626,8 +626,7 @@ whether a test has landed.
    * - ``top_inter_regen_quadrant``
      - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
        quadrants 0 to 2. The test fails if the model shows no such node.
-     - landed, fails: P slices differ from the model, and the throttled run stops on an assertion of
-       ``gve_fetch_cand_buf``
+     - landed, fails: P slices differ from the model
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. Inter content
@@ -714,7 +713,9 @@ whether a test has landed.
        late with gaps and backpressure on every output, stray tags, an I job's tag and a finished job's
        tag, a queued job's first beat held until the job starts, the 32x32 chroma hold, frees in three
        orders per CU with skipped quadrants, frees held back until the full buffer stops the stream, every
-       malformed cause with an abort and a following packet, and a packet cut by a reset and by a host
+       malformed cause with an abort and a following packet, CTUs released before, during and after their
+       packets by a decision that takes no entries (with releases that meet the start of a block of the
+       same table, and a job that ends before its last packet), and a packet cut by a reset and by a host
        abort. It checks each candidate entry, every read port beat, that every block is free after each
        CTU, and that each malformed packet is reported in the cycle that accepts its failing beat. The
        second drives the source walk, the AXI read port and the source buffer of ``gve_fetch`` with six

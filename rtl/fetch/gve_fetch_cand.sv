@@ -56,6 +56,8 @@ module gve_fetch_cand
   // Parser to buffer
   logic table_free;
   logic table_idx;
+  logic release_hit;
+  logic late_release;
   logic packet_start;
   ctu_key_t packet_key;
   logic winner_valid;
@@ -102,6 +104,8 @@ module gve_fetch_cand
   logic unused_job;
 
   // Parse the stream
+  assign late_release = i_src_release && !release_hit;
+
   gve_fetch_cand_parse u_parse (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -118,6 +122,8 @@ module gve_fetch_cand
       .i_start_job   (i_start_job),
       .i_table_free  (table_free),
       .i_table_idx   (table_idx),
+      .i_late_release(late_release),
+      .i_late_job    (i_release_key.job),
       .o_packet_start(packet_start),
       .o_packet_key  (packet_key),
       .i_winner_valid(winner_valid),
@@ -229,6 +235,7 @@ module gve_fetch_cand
       .o_table_idx    (table_idx),
       .i_release      (i_src_release),
       .i_release_key  (i_release_key),
+      .o_release_hit  (release_hit),
       .i_winner_set   (i_cand_winner_valid),
       .i_winner_key   (winner_key),
       .i_winner_inter (i_cand_winner.inter),

@@ -14,6 +14,7 @@ module gve_fetch_cand_buf
     output logic               o_table_idx,
     input  logic               i_release,
     input  ctu_key_t           i_release_key,
+    output logic               o_release_hit,
     input  logic               i_winner_set,
     input  ctu_key_t           i_winner_key,
     input  logic               i_winner_inter,
@@ -157,6 +158,7 @@ module gve_fetch_cand_buf
     assign free_hit[table_idx] = table_valid_r[table_idx] && (table_key_r[table_idx] == i_free_key);
   end
 
+  assign o_release_hit = (release_hit != '0);
   assign o_table_free = !table_valid_r[alloc_ptr_r];
   assign o_table_idx = alloc_ptr_r;
   assign o_winner_valid = winner_valid_r[write_table_r] || !table_valid_r[write_table_r];
@@ -296,8 +298,8 @@ module gve_fetch_cand_buf
       end else if (write_fire && block_start) begin
         section_blocks_r <= section_blocks_r + 1'b1;
       end
-      if (drop_fire && table_valid_r[i_beat.table_idx] && i_beat.section_last
-          && i_beat.index != '0 && section_blocks_r != '0) begin
+      if (drop_fire && table_valid_r[i_beat.table_idx] && !release_hit[i_beat.table_idx]
+          && i_beat.section_last && i_beat.index != '0 && section_blocks_r != '0) begin
         cut_valid_r <= 1'b1;
       end else if (walk_cut || release_hit[cut_table_r]) begin
         cut_valid_r <= 1'b0;
@@ -402,9 +404,10 @@ module gve_fetch_cand_buf
       end
     end
 
+    // A release also returns a block that the writer takes in the same cycle
     for (int table_idx = 0; table_idx < CAND_TABLES; table_idx++) begin
       if (release_hit[table_idx]) begin
-        free_map_nxt = free_map_nxt | owner_r[table_idx];
+        free_map_nxt = free_map_nxt | owner_nxt[table_idx];
         owner_nxt[table_idx] = '0;
         head_valid_nxt[table_idx] = '0;
       end
@@ -540,8 +543,8 @@ module gve_fetch_cand_buf
   else $error("gve_fetch_cand_buf: read port 1 outside its bank");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drop_fire && table_valid_r[i_beat.table_idx] && i_beat.section_last && i_beat.index != '0
-      && section_blocks_r != '0 |-> !cut_valid_r)
+      drop_fire && table_valid_r[i_beat.table_idx] && !release_hit[i_beat.table_idx]
+      && i_beat.section_last && i_beat.index != '0 && section_blocks_r != '0 |-> !cut_valid_r)
   else $error("gve_fetch_cand_buf: second cut section before the first was freed");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_step |-> !free_map_r[walk_block_r])

@@ -20,6 +20,8 @@ module gve_fetch_cand_parse
     input  job_idx_t           i_start_job,
     input  logic               i_table_free,
     input  logic               i_table_idx,
+    input  logic               i_late_release,
+    input  job_idx_t           i_late_job,
     output logic               o_packet_start,
     output ctu_key_t           o_packet_key,
     input  logic               i_winner_valid,
@@ -40,6 +42,7 @@ module gve_fetch_cand_parse
   localparam int CU_DEPTH = 2;
   localparam int PJOB_DEPTH = 8;
   localparam int CELL_W = 8;
+  localparam int LATE_W = CTU_COUNT_WIDTH + JOB_IDX_W;
 
   typedef enum logic [1:0] {
     MODE_LOOK,
@@ -105,11 +108,19 @@ module gve_fetch_cand_parse
   logic [CTU_ADDR_W:0] head_trial;
   job_desc_t head_desc;
   logic head_advance;
+  logic head_drop;
+
+  // CTUs of P jobs released before their packet started
+  logic [LATE_W-1:0] late_count_r;
+  logic [LATE_W-1:0] late_count_nxt;
+  logic late_now;
+  logic head_late;
 
   // Packet state
   job_idx_t packet_job_r;
   logic [CTU_ADDR_W-1:0] packet_addr_r;
   logic packet_table_r;
+  logic packet_drop_r;
   logic [RECORDS-1:0] record_mask_r;
   logic [RECORDS-1:0] record_mask;
   record_pos_t position_table[RECORDS];
@@ -208,12 +219,13 @@ module gve_fetch_cand_parse
       head_state_r <= HEAD_EMPTY;
     end else begin
       case (head_state_r)
-        HEAD_EMPTY:  if (pjob_pop) head_state_r <= HEAD_LOAD;
-        HEAD_LOAD:   head_state_r <= HEAD_DIVIDE;
+        HEAD_EMPTY: if (pjob_pop) head_state_r <= HEAD_LOAD;
+        HEAD_LOAD: head_state_r <= HEAD_DIVIDE;
         HEAD_DIVIDE: if (head_step_r == '0) head_state_r <= HEAD_FINISH;
         HEAD_FINISH: head_state_r <= HEAD_READY;
-        HEAD_READY:  if (head_advance && head_left_r == 12'd1) head_state_r <= HEAD_EMPTY;
-        default:     head_state_r <= HEAD_EMPTY;
+        HEAD_READY:
+        if (head_drop || (head_advance && head_left_r == 12'd1)) head_state_r <= HEAD_EMPTY;
+        default: head_state_r <= HEAD_EMPTY;
       endcase
     end
   end
@@ -257,6 +269,39 @@ module gve_fetch_cand_parse
         end
       end
     endcase
+  end
+
+  // Count CTUs of P jobs whose source slot is released before their packet
+  // starts. Releases and packets both follow fetch order, so while the count
+  // is not zero the packet at the head belongs to a released CTU. Such a
+  // packet is checked but takes no table and offers no entries, because
+  // nothing will read its data.
+  assign late_now  = i_late_release && (i_job_table[i_late_job].frame_type == FRAME_P);
+  assign head_late = (late_count_r != '0) || late_now;
+
+  // Drop the head when its job has ended, which a decision that takes no
+  // entries allows before the job's packets arrive. Every CTU left at the
+  // head was released, so the count loses them too.
+  assign head_drop = (head_state_r == HEAD_READY) && !started_r[head_job_r] && !head_advance;
+
+  always_comb begin
+    late_count_nxt = late_count_r + LATE_W'(late_now);
+    if (head_advance && head_late) begin
+      late_count_nxt = late_count_nxt - 1'b1;
+    end
+    if (head_drop) begin
+      late_count_nxt = late_count_nxt - LATE_W'(head_left_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_count_r <= '0;
+    end else if (i_flush) begin
+      late_count_r <= '0;
+    end else begin
+      late_count_r <= late_count_nxt;
+    end
   end
 
   // Match a first beat against the allocated jobs
@@ -330,7 +375,7 @@ module gve_fetch_cand_parse
 
   // The first 32x32 chroma beat waits until decision names the luma winner
   assign hold_next = (part_r == PART_LUMA) && (size_r == CU_32) && (index_r == luma_last)
-      && (cand_r == count_r[1]);
+      && (cand_r == count_r[1]) && !packet_drop_r;
   assign store_beat = (part_r == PART_LUMA) || ((part_r == PART_CHROMA) && ((size_r != CU_32)
       || (i_winner_inter && i_winner_cand == cand_r)));
 
@@ -377,7 +422,8 @@ module gve_fetch_cand_parse
 
   // Step the parser on each accepted beat
   assign head_advance = fire && (mode_r == MODE_LOOK) && (decide_r == DECIDE_START);
-  assign beat_push = fire && (mode_r == MODE_PACKET) && (cause == CAUSE_NONE) && store_beat;
+  assign beat_push = fire && (mode_r == MODE_PACKET) && (cause == CAUSE_NONE) && store_beat
+      && !packet_drop_r;
   assign beat_space = (beat_count + 3'(beat_push)) < 3'(BEAT_DEPTH) && cu_space;
 
   always_comb begin
@@ -453,6 +499,7 @@ module gve_fetch_cand_parse
       packet_job_r <= head_job_r;
       packet_addr_r <= head_addr_r;
       packet_table_r <= i_table_idx;
+      packet_drop_r <= head_late;
       record_mask_r <= record_mask;
       record_r <= '0;
       part_r <= PART_HEADER;
@@ -516,7 +563,7 @@ module gve_fetch_cand_parse
     end
   end
 
-  assign cu_push = fire && (mode_r == MODE_PACKET) && (cause == CAUSE_NONE)
+  assign cu_push = fire && (mode_r == MODE_PACKET) && (cause == CAUSE_NONE) && !packet_drop_r
       && (((part_r == PART_HEADER) && (header_count == 2'd0))
       || ((part_r == PART_LUMA) && (index_r == luma_last) && (cand_r == count_r[1])));
   assign cu_space = ({1'b0, cu_count} + 3'(cu_push)) < 3'(CU_DEPTH);
@@ -547,7 +594,7 @@ module gve_fetch_cand_parse
       .o_count     (cu_count)
   );
 
-  assign o_packet_start = head_advance;
+  assign o_packet_start = head_advance && !head_late;
   assign o_packet_key.job = head_job_r;
   assign o_packet_key.addr = head_addr_r;
 
@@ -615,6 +662,13 @@ module gve_fetch_cand_parse
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> !o_cand_tready)
   else $error("gve_fetch_cand_parse: TREADY high in reset");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_drop |-> late_count_r + LATE_W'(late_now) >= LATE_W'(head_left_r))
+  else $error("gve_fetch_cand_parse: job ended with CTUs that were never released");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_now |-> late_count_r != '1)
+  else $error("gve_fetch_cand_parse: count of released CTUs overflows");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_packet_start |-> i_table_free)
   else $error("gve_fetch_cand_parse: packet started without a free table");

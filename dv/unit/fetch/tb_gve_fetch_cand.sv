@@ -162,6 +162,7 @@ module tb_gve_fetch_cand #(
   int free_blocks_min;
   int sections_dropped;
   int sections_cut;
+  int release_meets_write;
   int err_seen;
   job_idx_t err_seen_job;
   cand_cause_e err_seen_cause;
@@ -418,6 +419,9 @@ module tb_gve_fetch_cand #(
         free_blocks_min = $countones(u_dut.u_buf.free_map_r);
       if (rst_n && u_dut.u_buf.drop_fire && u_dut.u_buf.i_beat.index == '0) sections_dropped++;
       if (rst_n && u_dut.u_buf.walk_cut) sections_cut++;
+      if (rst_n && u_dut.u_buf.write_fire && u_dut.u_buf.block_start
+          && u_dut.u_buf.release_hit[u_dut.u_buf.i_beat.table_idx])
+        release_meets_write++;
       // The report must come with the failing beat, so the abort starts at the
       // edge that accepts it
       if (err_valid && !(tvalid && tready))
@@ -763,6 +767,91 @@ module tb_gve_fetch_cand #(
     job_valid[entry] = 1'b0;
   endtask
 
+  // Release a CTU's source slot as a decision that takes no entries does
+  task automatic release_key_now(int entry, int ctu_addr);
+    @(negedge clk);
+    release_valid = 1'b1;
+    release_key.job = job_idx_t'(entry);
+    release_key.addr = CTU_ADDR_W'(ctu_addr);
+    @(posedge clk);
+    #1;
+    release_valid = 1'b0;
+  endtask
+
+  // Send a packet and release its CTU after a random number of its beats,
+  // never past its first 32x32 chroma beat, which the release frees, nor
+  // past the 384 beats that the buffer holds without a free
+  task automatic release_during(cand_packet packet);
+    int start;
+    int point;
+    int hold;
+    hold = packet.beats.size() - 1;
+    foreach (packet.beats[b]) if (packet.beats[b].hold_point && b < hold) hold = b;
+    point = $urandom_range((hold < 300) ? hold : 300, 1);
+    while (stream_queue.size() != 0) @(negedge clk);
+    start = beats_accepted;
+    expect_cus(packet);
+    send_packet(packet);
+    while (beats_accepted < start + point) @(negedge clk);
+    release_key_now(packet.entry, packet.ctu_addr);
+    winner_named[packet.id] = 1'b1;
+    while (stream_queue.size() != 0) @(negedge clk);
+    while (cu_expect.size() != 0) @(negedge clk);
+    cu_got.delete();
+  endtask
+
+  // A decision that takes no entries releases CTUs before, during and after
+  // their packets, and its job ends before its last packet has arrived
+  task automatic release_ahead_case();
+    cand_packet packets[$];
+    set_job(2, 80, 1'b1, 96, 64, 0, 6);
+    start(2);
+    for (int c = 0; c < 6; c++) packets.push_back(make_packet(2, 80, 96, 64, c, -1));
+
+    // Released before the packet: checked, but no table, block or entry
+    release_key_now(2, 0);
+    send_dropped(packets[0]);
+    while (stream_queue.size() != 0) @(negedge clk);
+    repeat (5) @(negedge clk);
+    if (u_dut.u_buf.table_valid_r != '0 || u_dut.u_buf.free_map_r != '1)
+      fail("a packet of a released CTU took a table or a block");
+
+    // Released while its beats arrive
+    release_during(packets[1]);
+
+    // Two released ahead, then one released during
+    release_key_now(2, 2);
+    release_key_now(2, 3);
+    send_dropped(packets[2]);
+    send_dropped(packets[3]);
+    release_during(packets[4]);
+
+    // The job ends with its last CTU released and its packet still to come
+    release_key_now(2, 5);
+    end_job(2);
+    repeat (5) @(negedge clk);
+    if (u_dut.u_parse.late_count_r != '0)
+      fail($sformatf(
+           "%0d released CTUs still counted after the job ended", u_dut.u_parse.late_count_r));
+    send_dropped(packets[5]);
+
+    // The next job runs as usual
+    set_job(3, 81, 1'b1, 64, 32, 0, 2);
+    start(3);
+    run_p_job(3, 81, 64, 32, 0, 2, -1, 1'b0);
+    end_job(3);
+
+    // Releases that meet the start of a block of the same table
+    for (int round = 0; round < 12; round++) begin
+      cand_packet packet;
+      set_job(4, 90 + round, 1'b1, 32, 32, 0, 1);
+      start(4);
+      packet = make_packet(4, 90 + round, 32, 32, 0, 2);
+      release_during(packet);
+      end_job(4);
+    end
+  endtask
+
   // Run a P job end to end
   task automatic run_p_job(int entry, int tag, int width, int height, int first, int count,
                            int count_mode, bit late);
@@ -823,6 +912,7 @@ module tb_gve_fetch_cand #(
 
   task automatic begin_case(string name);
     case_errors = 0;
+    release_meets_write = 0;
     hold_cycles = 0;
     stall_longest = 0;
     free_blocks_min = BLOCKS;
@@ -846,6 +936,13 @@ module tb_gve_fetch_cand #(
     if (err_seen != 0 && name != "malformed") fail("unexpected malformed-packet report");
     if (name == "frees_cancel" && sections_dropped == 0)
       fail("no section of a freed candidate was dropped");
+    if (name == "release_ahead" && release_meets_write == 0)
+      fail("no release met the start of a block of its table");
+    if (name == "release_ahead")
+      $display(
+          "tb_gve_fetch_cand: %0d releases met the start of a block of their table",
+          release_meets_write
+      );
     $display(
         "tb_gve_fetch_cand: case %s %s: %0d beats in, hold %0d cycles, longest stall %0d, fewest free blocks %0d, %0d sections dropped, %0d cut",
         name, (case_errors == 0) ? "passed" : "failed", beats_accepted, hold_cycles, stall_longest,
@@ -1087,6 +1184,12 @@ module tb_gve_fetch_cand #(
     malformed_case(9, gve_job_pkg::CAUSE_ORDER, 2, 76);
     malformed_case(10, gve_job_pkg::CAUSE_MV, 3, 78);
     end_case("malformed");
+
+    // Releases ahead of, during and after packets
+    begin_case("release_ahead");
+    gap_percent = 20;
+    release_ahead_case();
+    end_case("release_ahead");
 
     // Resynchronization after a reset and after a host abort
     begin_case("resync_reset");

@@ -139,9 +139,9 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
 - Inter candidates are not costed. `gve_fetch` offers each CU's candidate count and motion vectors and
   takes frees and the 32x32 luma winner from decision (`make test-unit_fetch`), but `gve_dec` does not
   use these ports yet, so `gve_top` takes and drops the entries and sends no free or winner. Blocks are
-  then returned only when a CTU's source slot is released, and a packet that arrives after its CTU was
-  released keeps a table of the candidate buffer for good, so P jobs with candidate packets can stall and
-  are not tested at the top level.
+  then returned only when a CTU's source slot is released, and a packet whose CTU was released before it
+  started is checked and dropped without a table. P slices therefore differ from the model in every
+  top-level inter test.
 - Area. `make synth SYN_TOP=gve_intra_presel` gives 7,206 flip-flops and 15,020 um2 of cells for the
   pre-selection core (two reference lines with smoothed copies, 64 SATD accumulators, two `presel_t`
   registers). `make synth SYN_TOP=gve_intra`, run before the pre-selection lists were widened, gives 13,533
