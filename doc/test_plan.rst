@@ -810,8 +810,9 @@ killed by one of them.
 The rows of ``gve_dec``, ``gve_rate``, ``gve_fetch``, ``gve_bin`` and ``gve_pack`` run outside CI, with
 ``make mutants-top``. ``gve_dec``, ``gve_rate`` and ``gve_pack`` have no testbench of their own, so each of
 their rows needs its own build of the whole top-level testbench for ``top_partial_ctu``. ``unit_fetch``
-compiles only the candidate path of ``gve_fetch``, so its rows in the source walk and the AXI port need a
-top-level build too, and ``gve_bin`` has no row left. Such builds would take CI well past its half hour, so
+compiles the candidate path and the source path of ``gve_fetch``, so every row of ``gve_fetch`` runs
+against it first, although ``gve_fetch`` is not yet among the units of ``make test-mutants_units``.
+``gve_bin`` has no row left. Such builds would take CI well past its half hour, so
 these rows stay out of it until their units have testbenches that reach them.
 
 ``make mutants`` runs every row, listed survivors included, and ``make mutant-eqy MUTANT_ID=<id>`` runs the
@@ -844,7 +845,11 @@ from the model's.
 
 M09 and M23, in the candidate parser and buffer of ``gve_fetch``, survived ``top_partial_ctu``, which
 sends no candidate packet, and are killed by ``unit_fetch`` in about 70 s each, in a run outside CI with
-that test in place of the top-level one. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
+that test in place of the top-level one. Since ``unit_fetch`` also drives the source path, a run of the
+rows of ``gve_fetch`` alone (``MUTANT_UNITS=fetch MUTANT_TOP_TEST=common_skid MUTANT_JOBS=3
+dv/mutants/run_mutants.sh``, with a short unit test in place of the top-level one so that no top-level
+build is made) killed M06 in 478 s (a CTU offered out of order), M09 in 464 s and M11 in 489 s (source
+words that differ from memory), all with ``unit_fetch``, three at a time on the shared machine. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
 its file, when the replay lanes of ``gve_rate`` stopped using the residual engine ``gve_bin_resid``, and
 M32 was drawn in its place. M16 survives and is proved equivalent, so it is listed in
 ``dv/mutants/survivors.txt`` but is not a waiver.
@@ -877,9 +882,12 @@ a testbench of the rate estimator that checks its first result after a reset, wh
    * - M05, M10, M14, M27
      - killed
      - ``unit_presel``, earlier run of the same rows (M10 on its line before the line moved)
-   * - M06, M11, M15, M31
+   * - M15, M31
      - killed
      - ``top_partial_ctu``, ``make mutants-top``
+   * - M06, M11
+     - killed
+     - ``unit_fetch`` (source path), run outside CI; earlier by ``top_partial_ctu`` in ``make mutants-top``
    * - M07
      - killed
      - ``top_partial_ctu`` (its cycle watchdog), ``make mutants-top``

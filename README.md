@@ -165,7 +165,9 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   32x32 luma and of 16x16 chroma are requested once the line is free. Nothing checks the 6-beat figure if
   the queue depth changes.
 - `o_syntax_ready` of `gve_bin` and `o_cand_tready` of the candidate parser depend combinationally on
-  their consumers' ready. The rate estimator's replay lanes walk the residual context bins with a
+  their consumers' ready. `gve_fetch` reports a malformed packet and a read error response from the
+  accepted beat itself, so paths run from `i_cand_tdata` and `i_axi_rresp` through `gve_fetch` into the
+  abort registers of `gve_regs`. `gve_top` has not been timed with them. The rate estimator's replay lanes walk the residual context bins with a
   walker of their own (`gve_rate_walk`), so the residual bin order is written twice.
 - `gve_bin` holds `o_syntax_ready` high in reset cycles. No beat offered then reaches the next slice in
   `make test-unit_bin`, and the syntax FIFO offers nothing in reset, but the unit's own port does not
@@ -183,8 +185,9 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
 - The coverage and formal targets are not built. Of the 30 mutants, CI runs the 17 of `gve_cabac`, `gve_xfm`,
   `gve_inv`, `gve_nbr`, `gve_intra` and `gve_regs`, which their units' testbenches
   kill, apart from M16, which eqy proves equivalent (`make mutant-eqy MUTANT_ID=M16`). The other 13 run
-  only in `make mutants-top`, because each needs its own top-level build. Of these, M06, M07, M11, M15 and
-  M31 are killed by `top_partial_ctu`, and M09 and M23 by `unit_fetch` in a run outside CI. M17 (expected
+  only in `make mutants-top`, because each needs its own top-level build. Of these, M07, M15 and M31 are
+  killed by `top_partial_ctu`, and M06, M09, M11 and M23 by `unit_fetch` in runs outside CI, since
+  `unit_fetch` also drives the source walk and the AXI read port. M17 (expected
   equivalent, eqy did not finish) and M19 (a reset value of `gve_rate_cost`) survive and are the two
   waivers allowed. M21, M22, M25 and M26 have not finished a run. The mutant step of `make test` took 529 s
   of a 30-minute `.ci/run` on 8 cores, two rows at a time.
