@@ -505,8 +505,7 @@ whether a test has landed.
        cut into slices that start mid-row, mixed with intra jobs in one queue of changing QP. testsrc2 sends
        0 to 2 candidates per record, drawn from the seed. The stream timing is drawn from the seed. The bytes
        equal the model's and the C decoder rebuilds the recon in memory.
-     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path, and a P job
-       whose records carry 0 to 2 candidates stalls
+     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
    * - ``top_partial_ctu``
      - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
        the picture, unavailable samples past the edge.
@@ -848,8 +847,9 @@ sends no candidate packet, and are killed by ``unit_fetch`` in about 70 s each, 
 that test in place of the top-level one. Since ``unit_fetch`` also drives the source path, a run of the
 rows of ``gve_fetch`` alone (``MUTANT_UNITS=fetch MUTANT_TOP_TEST=common_skid MUTANT_JOBS=3
 dv/mutants/run_mutants.sh``, with a short unit test in place of the top-level one so that no top-level
-build is made) killed M06 in 478 s (a CTU offered out of order), M09 in 464 s and M11 in 489 s (source
-words that differ from memory), all with ``unit_fetch``, three at a time on the shared machine. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
+build is made) killed all five: M06 in 478 s (a CTU offered out of order), M09 in 464 s, M11 in 489 s (source
+words that differ from memory), M23 in 473 s and M26 in 464 s, all with ``unit_fetch``, three at a time
+on the shared machine in 944 s. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
 its file, when the replay lanes of ``gve_rate`` stopped using the residual engine ``gve_bin_resid``, and
 M32 was drawn in its place. M16 survives and is proved equivalent, so it is listed in
 ``dv/mutants/survivors.txt`` but is not a waiver.
@@ -885,9 +885,10 @@ a testbench of the rate estimator that checks its first result after a reset, wh
    * - M15, M31
      - killed
      - ``top_partial_ctu``, ``make mutants-top``
-   * - M06, M11
+   * - M06, M11, M26
      - killed
-     - ``unit_fetch`` (source path), run outside CI; earlier by ``top_partial_ctu`` in ``make mutants-top``
+     - ``unit_fetch`` (source path), run outside CI; M06 and M11 earlier by ``top_partial_ctu`` in
+       ``make mutants-top``
    * - M07
      - killed
      - ``top_partial_ctu`` (its cycle watchdog), ``make mutants-top``
@@ -905,7 +906,7 @@ a testbench of the rate estimator that checks its first result after a reset, wh
      - survived, waived
      - ``top_partial_ctu`` in ``make mutants-top`` and ``top_reset_mid_traffic`` outside CI; needs a
        testbench of the rate estimator
-   * - M21, M22, M25, M26
+   * - M21, M22, M25
      - not finished
      - ``top_partial_ctu``, ``make mutants-top``
    * - M29

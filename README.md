@@ -186,10 +186,10 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   `gve_inv`, `gve_nbr`, `gve_intra` and `gve_regs`, which their units' testbenches
   kill, apart from M16, which eqy proves equivalent (`make mutant-eqy MUTANT_ID=M16`). The other 13 run
   only in `make mutants-top`, because each needs its own top-level build. Of these, M07, M15 and M31 are
-  killed by `top_partial_ctu`, and M06, M09, M11 and M23 by `unit_fetch` in runs outside CI, since
+  killed by `top_partial_ctu`, and M06, M09, M11, M23 and M26 by `unit_fetch` in runs outside CI, since
   `unit_fetch` also drives the source walk and the AXI read port. M17 (expected
   equivalent, eqy did not finish) and M19 (a reset value of `gve_rate_cost`) survive and are the two
-  waivers allowed. M21, M22, M25 and M26 have not finished a run. The mutant step of `make test` took 529 s
+  waivers allowed. M21, M22 and M25 have not finished a run. The mutant step of `make test` took 529 s
   of a 30-minute `.ci/run` on 8 cores, two rows at a time.
 - `gve_top` misses 3,125 ps at the slow corner before layout on the CTU split total of `gve_dec_choice`
   (-395.1 ps over nine endpoints, `make synth-timing` on commit 65a0b7a), which must be pipelined. The
