@@ -147,8 +147,8 @@ test-unit_pack: unit-pack
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
 MUTANT_DRAW_COUNT ?= 30
-MUTANT_UNITS_CI := cabac xfm inv common nbr intra regs rate pack
-MUTANT_UNITS_TOP := dec fetch regs bin pack
+MUTANT_UNITS_CI := cabac xfm inv common nbr intra regs rate pack fetch
+MUTANT_UNITS_TOP := dec regs bin pack
 MUTANT_ID ?= M16
 
 .PHONY: mutants-draw mutants mutants-top mutant-eqy mutant-seq test-mutants_units

@@ -780,13 +780,37 @@ whether a test has landed.
        RANGE check.
      - landed, passes
    * - ``unit_fetch``
-     - The candidate path of ``gve_fetch`` (parser, buffer and read ports) against the testbench's own
-       model of the packet layout. Cases: packets sent early in bursts, late with gaps and backpressure on
-       every output, stray tags, an I job's tag and a finished job's tag, a queued job's first beat held
-       until the job starts, the 32x32 chroma hold, frees in three orders per CU with skipped quadrants,
-       frees held back until the full buffer stops the stream, every malformed cause with an abort and a
-       following packet, and a packet cut by a reset and by a host abort. It checks each candidate entry,
-       every read port beat and that every block is free after each CTU.
+     - Two testbenches. The first drives the candidate path of ``gve_fetch`` (parser, buffer and read
+       ports) against the testbench's own model of the packet layout. Cases: packets sent early in bursts,
+       late with gaps and backpressure on every output, stray tags, an I job's tag and a finished job's
+       tag, a queued job's first beat held until the job starts, the 32x32 chroma hold, frees in three
+       orders per CU with skipped quadrants, frees held back until the full buffer stops the stream, every
+       malformed cause with an abort and a following packet, CTUs released before, during and after their
+       packets by a decision that takes no entries (with releases that meet the start of a block of the
+       same table, and a job that ends before its last packet), and a packet cut by a reset and by a host
+       abort. It checks each candidate entry, every read port beat, that every block is free after each
+       CTU, and that each malformed packet is reported in the cycle that accepts its failing beat. The
+       second drives the source walk, the AXI read port and the source buffer of ``gve_fetch`` with six
+       jobs (whole and partial CTUs, slices that start mid-row, one CTU of 8x8 samples, and strides that
+       split row segments at 4 KB boundaries) from a memory model with random AR backpressure, latencies
+       and gaps in the read data, and an error response on about one burst in 40. It checks every AR
+       against the picture rows and the 4 KB rule, each CTU offered to decision in order, every source
+       word of each filled slot against memory, and that each error response is reported with its job and
+       burst address in the cycle that accepts its beat.
+     - landed, passes
+   * - ``unit_nbr``
+     - The ``gve_nbr`` testbench: a picture of three by two CTUs, partial at the right and bottom, in two
+       slices, decided by a script of store, cost-only and regeneration jobs with 16x16 and 32x32
+       regenerations, against the testbench's model of the decided picture. An 8x8 winner is committed in
+       two parts, luma at its decision and chroma after its chroma job, as ``gve_dec`` does. It checks
+       every reference beat and its availability, every neighbour answer (availability, prediction type,
+       depth, intra mode and motion vector) and every written-out sample. Neighbour answers across the
+       left and top CTU edges must include CUs of each depth and an inter CU with a motion vector on each
+       edge. In the second 8x8 CU of quadrants 1 and 3 an inter candidate wins, its chroma needs no references
+       either, and the next CU's inter candidate reuses its slot at once with its recon ready, so the
+       recon reaches the store while the luma copy out of that slot runs. A monitor fails the test if a
+       job pushed after a slot commit writes the words that the commit copies before the copy has ended,
+       and the test fails if no recon was held back that way.
      - landed, passes
    * - ``unit_rate``
      - The ``gve_rate`` testbench, which plays the part of ``gve_dec``. It issues the candidates of random
@@ -877,12 +901,12 @@ Rows by where they run
 test-mutants_units``), except the listed survivors. These units have testbenches of their own that pass, and
 each of their rows except M16 and M25 is killed by one of them.
 
-The rows of ``gve_dec``, ``gve_fetch`` and ``gve_bin`` run outside CI, with ``make mutants-top``, which also
-runs the rows of ``gve_regs`` and ``gve_pack``. ``gve_dec`` has no testbench of its own, so each of its rows
-needs its own build of the whole top-level testbench for ``top_partial_ctu``. ``unit_fetch`` compiles only
-the candidate path of ``gve_fetch``, so its rows in the source walk and the AXI port need a top-level build
-too, and ``gve_bin`` has no row left. Such builds would take CI well past its half hour, so these rows stay
-out of it until their units have testbenches that reach them.
+The rows of ``gve_dec`` and ``gve_bin`` run outside CI, with ``make mutants-top``, which also runs the rows
+of ``gve_regs`` and ``gve_pack``. ``gve_dec`` has no testbench of its own, so each of its rows needs its own
+build of the whole top-level testbench for ``top_partial_ctu``, and ``gve_bin`` has no row left. Such builds
+would take CI well past its half hour, so these rows stay out of it until ``gve_dec`` has a testbench that
+reaches them. ``unit_fetch`` compiles the candidate path and the source path of ``gve_fetch``, so the rows
+of ``gve_fetch`` run in CI against it.
 
 ``make mutants`` runs every row, listed survivors included, and ``make mutant-eqy MUTANT_ID=<id>`` runs the
 equivalence check of one row with eqy (``dv/mutants/mutant.eqy``). The check fails unless every partition
@@ -928,7 +952,12 @@ push a job in the first cycle after a reset or a flush.
 
 M09 and M23, in the candidate parser and buffer of ``gve_fetch``, survived ``top_partial_ctu``, which
 sends no candidate packet, and are killed by ``unit_fetch`` in about 70 s each, in a run outside CI with
-that test in place of the top-level one. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
+that test in place of the top-level one. Since ``unit_fetch`` also drives the source path, a run of the
+rows of ``gve_fetch`` alone (``MUTANT_UNITS=fetch MUTANT_TOP_TEST=common_skid MUTANT_JOBS=3
+dv/mutants/run_mutants.sh``, with a short unit test in place of the top-level one so that no top-level
+build is made) killed all five: M06 in 478 s (a CTU offered out of order), M09 in 464 s, M11 in 489 s (source
+words that differ from memory), M23 in 473 s and M26 in 464 s, all with ``unit_fetch``, three at a time
+on the shared machine in 944 s. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
 its file, when the replay lanes of ``gve_rate`` stopped using the residual engine ``gve_bin_resid``, and
 M32 was drawn in its place. M16 survives and is proved equivalent, so it is listed in
 ``dv/mutants/survivors.txt`` but is not a waiver.
@@ -968,9 +997,10 @@ register of the cost engine under ``u_choice``, within its limit, so it is not p
    * - M05, M10, M14, M27
      - killed
      - ``unit_presel``, earlier run of the same rows (M10 on its line before the line moved)
-   * - M06, M11
+   * - M06, M11, M26
      - killed
-     - ``top_partial_ctu``, ``make mutants-top``
+     - ``unit_fetch`` (source path), run before the rows joined ``make test-mutants_units``; M06 and M11
+       earlier by ``top_partial_ctu`` in ``make mutants-top``
    * - M15, M19, M22, M31
      - killed
      - ``unit_rate``, run of the four rows before they joined ``make test-mutants_units`` (M31 by
@@ -984,7 +1014,7 @@ register of the cost engine under ``u_choice``, within its limit, so it is not p
      - ``unit_nbr``, earlier run of the same rows
    * - M09, M23
      - killed
-     - ``unit_fetch``, run outside CI
+     - ``unit_fetch``, run outside CI and then in ``make test-mutants_units``
    * - M17
      - survived, waived
      - ``top_partial_ctu``, ``make mutants-top``; expected equivalent, ``make mutant-eqy MUTANT_ID=M17``
@@ -996,9 +1026,6 @@ register of the cost engine under ``u_choice``, within its limit, so it is not p
      - survived, proved equivalent
      - ``unit_pack`` and ``top_partial_ctu`` in ``make mutants-top``; ``make mutant-seq MUTANT_ID=M25``
        proves it equivalent in 328 s
-   * - M26
-     - killed
-     - ``top_partial_ctu`` (assertion in ``gve_fetch_axi``), ``make mutants-top``
    * - M29
      - killed
      - ``unit_regs``, ``make test-mutants_units``

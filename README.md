@@ -155,9 +155,6 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   two candidates on every CU). An 8x8 CU puts five luma jobs on the chain instead of three, and its fourth
   and fifth jobs wait for slots. More level and recon slots, or writing the luma part of a record at the
   decision, would shorten the chain.
-- `gve_fetch` reports a malformed packet and an AXI read error from a register, so the abort starts one
-  edge after the edge that accepts the failing beat, and `STATUS.ABORTING` rises a cycle later than the
-  interface specification states. No candidate beat is accepted in between.
 - Area. `make synth SYN_TOP=gve_intra_presel` gives 7,206 flip-flops and 15,020 um2 of cells for the
   pre-selection core (two reference lines with smoothed copies, 64 SATD accumulators, two `presel_t`
   registers). `make synth SYN_TOP=gve_intra`, run before the pre-selection lists were widened, gives 13,533
@@ -181,7 +178,9 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   32x32 luma and of 16x16 chroma are requested once the line is free. Nothing checks the 6-beat figure if
   the queue depth changes.
 - `o_syntax_ready` of `gve_bin` and `o_cand_tready` of the candidate parser depend combinationally on
-  their consumers' ready. The rate estimator's replay lanes walk the residual context bins with a
+  their consumers' ready. `gve_fetch` reports a malformed packet and a read error response from the
+  accepted beat itself, so paths run from `i_cand_tdata` and `i_axi_rresp` through `gve_fetch` into the
+  abort registers of `gve_regs`. `gve_top` has not been timed with them. The rate estimator's replay lanes walk the residual context bins with a
   walker of their own (`gve_rate_walk`), so the residual bin order is written twice.
 - `gve_bin` holds `o_syntax_ready` high in reset cycles. No beat offered then reaches the next slice in
   `make test-unit_bin`, and the syntax FIFO offers nothing in reset, but the unit's own port does not
@@ -202,15 +201,15 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 23 of `gve_cabac`, `gve_xfm`,
-  `gve_inv`, `gve_nbr`, `gve_intra`, `gve_regs`, `gve_rate` and `gve_pack`, which their units' testbenches
-  kill, apart from M16, which eqy proves equivalent (`make mutant-eqy MUTANT_ID=M16`), and M25, a reset
-  value that `make mutant-seq MUTANT_ID=M25` proves equivalent. The other 7 run only in `make mutants-top`,
-  because each needs its own top-level build. Of these, M06, M07, M11 and M26 are killed by
-  `top_partial_ctu`, and M09 and M23 by `unit_fetch` in a run outside CI. M17 (expected equivalent, eqy did
-  not finish) survives and is the one waiver. The mutant step of `make test` took 529 s of a 30-minute
-  `.ci/run` on 8 cores, two rows at a time, before the rows of `gve_rate` and `gve_pack` joined it (105 to 116 s a row
-  with `unit_rate`, in a run of those rows alone).
+- The coverage and formal targets are not built. Of the 30 mutants, CI runs the 28 of `gve_cabac`, `gve_xfm`,
+  `gve_inv`, `gve_nbr`, `gve_intra`, `gve_regs`, `gve_rate`, `gve_pack` and `gve_fetch`, which their units'
+  testbenches kill, apart from M16, which eqy proves equivalent (`make mutant-eqy MUTANT_ID=M16`), and M25,
+  a reset value that `make mutant-seq MUTANT_ID=M25` proves equivalent. The 2 rows of `gve_dec` run only in
+  `make mutants-top`, because `gve_dec` has no testbench of its own and each row needs its own top-level
+  build. M07 is killed by `top_partial_ctu`, and M17 (expected equivalent, eqy did not finish) survives and
+  is the one waiver. The mutant step of `make test` took 529 s of a 30-minute `.ci/run` on 8 cores, two rows
+  at a time, before the rows of `gve_rate`, `gve_pack` and `gve_fetch` joined it (105 to 116 s a row with
+  `unit_rate` and 464 to 489 s a row with `unit_fetch`, in runs of those rows alone on a loaded machine).
 - `gve_top` misses 3,125 ps at the slow corner before layout on the CTU split total of `gve_dec_choice`
   (-395.1 ps over nine endpoints, `make synth-timing` on commit 65a0b7a), which must be pipelined. The
   same run holds 86,009 flip-flops, the largest groups being the prediction cores of `gve_intra` (8,190),
