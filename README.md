@@ -93,9 +93,9 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 7,080 (noise, QP 22), missed on noise only. At QP 22, 27, 32 and 37: testsrc2 4,400, 4,358, 4,291, 4,228; gradient 4,780, 4,587, 4,522, 4,502; noise 7,080, 7,071, 6,857, 6,194; scroll 4,279, 4,208, 4,134, 4,066 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, whole slice, same runs | none | testsrc2 4,493 to 4,319, gradient 4,879 to 4,595, noise 7,211 to 6,298, scroll 4,349 to 4,137 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,616 | `make test-top_intra_dc8` |
+| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 6,698 (noise, QP 22), missed on noise only. At QP 22, 27, 32 and 37: testsrc2 4,272, 4,238, 4,187, 4,141; gradient 4,728, 4,551, 4,481, 4,447; noise 6,698, 6,687, 6,460, 5,793; scroll 4,136, 4,077, 4,024, 3,982 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, whole slice, same runs | none | testsrc2 4,365 to 4,233, gradient 4,826 to 4,540, noise 6,829 to 5,897, scroll 4,207 to 4,053 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,482 | `make test-top_intra_dc8` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.353, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
@@ -121,7 +121,7 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
 
 ## Known issues
 
-- The cycle target is missed on noise, where the decision takes 6,194 (QP 37) to 7,080 (QP 22) cycles per
+- The cycle target is missed on noise, where the decision takes 5,793 (QP 37) to 6,698 (QP 22) cycles per
   CTU. Testsrc2, gradient and scroll stay within 5,200 at every QP (`make test-top_cycles_qp_sweep`). On
   noise the chain of an 8x8 CU runs through the previous CU's luma replay: a CU's record is written only
   once its chroma cost is back (about 130 cycles after the chroma job is issued), and the luma lane then
@@ -152,17 +152,15 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   copy and availability bits of each prediction core. The quantizer's level block of `gve_xfm` now holds
   four 8x8 quarters (3,072 flip-flops in `make synth SYN_TOP=gve_xfm`). Storage beyond the
   microarchitecture's list was found, and not yet removed, in `gve_dec` (level slots of 5,208 bits against
-  3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops), `gve_inv` (a second 16x16 level store of
-  3,072 bits) and `gve_nbr` (2,048 bits of column copies also held in the recon plane). In `gve_fetch` the
-  source prefetch rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide
-  strip needs at full rate, and that of the pre-selection port three. The first pass of `gve_inv` reads
-  whole level columns, and columns 0 to 3 are complete only with group 0, the last one the scan sends.
-  Removing the store would need `gve_inv` to read its columns from the quantizer's level block, which
-  changes the ports of `gve_xfm`, `gve_inv` and `gve_top` and holds that block until the inverse has read
-  it.
+  3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops) and `gve_nbr` (2,048 bits of column copies
+  also held in the recon plane). In `gve_fetch` the source prefetch rings of the transform and inverse
+  ports keep five 256-bit words each, which a 32-wide strip needs at full rate, and that of the
+  pre-selection port three. `gve_inv` no longer keeps a second 16x16 level store. Its first pass reads the
+  level columns from the quantizer's level block of `gve_xfm`, which holds a block until both the scan and
+  `gve_inv` are done with it (syn/README.rst, section Shared level block).
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
-  about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 64.00 and
-  191.93 cycles, and `gve_inv` loses cycles when its recon output stalls.
+  about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 63.96 and
+  192.07 cycles, and `gve_inv` loses cycles when its recon output stalls.
 - A prediction core sends a reference request while its line is still in use only if the whole reply fits
   in the neighbor store's output queue and the core's skid buffer (6 beats). The references of 16x16 and
   32x32 luma and of 16x16 chroma are requested once the line is free. Nothing checks the 6-beat figure if
