@@ -157,7 +157,7 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   ports keep five 256-bit words each, which a 32-wide strip needs at full rate, and that of the
   pre-selection port three. `gve_inv` no longer keeps a second 16x16 level store. Its first pass reads the
   level columns from the quantizer's level block of `gve_xfm`, which holds a block until both the scan and
-  `gve_inv` are done with it (syn/README.rst, section Shared level block).
+  `gve_inv` are done with it (synthesis notes, section Shared level block).
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
   about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 63.96 and
   192.07 cycles, and `gve_inv` loses cycles when its recon output stalls.
