@@ -115,18 +115,21 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | I frames 1.0713, missed (worst gradient at QP 37, 1.248); P frames with the model's motion search, both searches from the same reference and candidates, 1.0253, met (worst gradient at QP 37, 1.119); per clip and QP in the verification plan | `make rd-check` |
 | SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 65a0b7a | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 116,492 um2, 873,408 cells, 86,009 flip-flops, commit 65a0b7a | `make synth` |
-| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | -896.1 ps, 17 failing endpoints, commit 65a0b7a; see below | `make synth-timing` |
+| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | -896.1 ps, 17 failing endpoints, commit 65a0b7a; both failing paths have been pipelined since, and the whole block has not been timed again; see below | `make synth-timing` |
 
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
 The synthesis figures of `gve_top` come from commit 65a0b7a, which runs the full decision, before
-the storage reductions of the intra predictors, the transform level block and the pre-selection source
-ring. Eight of its 17 failing endpoints are the DC value of a pre-selection line (-896.1 ps), which a
-later commit adds as a balanced tree, after which `make synth-timing SYN_TOP=gve_intra_presel` reports
-+957.7 ps for the core. The other nine end in the CTU split total of `gve_dec_choice` (-395.1 ps), which
-adds the quadrant's split or whole cost after a compare in the same cycle, and still fail. The whole
-block has not been synthesized again since. Unit by unit figures are in `syn/README.rst`.
+the storage reductions of the intra predictors, the transform level block, the pre-selection source
+ring and the inverse level store, and before the inter path. Eight of its 17 failing endpoints are the DC
+value of a pre-selection line (-896.1 ps), which a later commit adds as a balanced tree. The other nine
+end in the CTU split total of `gve_dec_choice` (-395.1 ps), which now adds the quadrant's total one cycle
+after the quadrant's comparison. On commit 6e9b475, which holds both changes, `make synth-timing
+SYN_TOP=gve_intra` and `make synth-timing SYN_TOP=gve_dec` report no failing endpoint (951.2 ps and
+445.3 ps, port delays included). `make synth SYN_TOP=gve_top` on that commit had not finished technology
+mapping after 2 hours 6 minutes and was stopped, so the whole block has not been timed again. Unit by
+unit figures are in `syn/README.rst`.
 
 ## Known issues
 
@@ -179,7 +182,9 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   their consumers' ready. `gve_fetch` reports a malformed packet and a read error response from the
   accepted beat itself, so paths run from `i_cand_tdata` and `i_axi_rresp` through `gve_fetch` into the
   abort registers of `gve_regs`. `gve_top` has not been timed with them. The rate estimator's replay lanes walk the residual context bins with a
-  walker of their own (`gve_rate_walk`), so the residual bin order is written twice.
+  walker of their own (`gve_rate_walk`), so the residual bin order is written twice. The walker, the
+  binarizer and the cost engine share the capture of a group in coding order and the coded group
+  neighbours from `gve_bin_pkg`.
 - `gve_bin` holds `o_syntax_ready` high in reset cycles. No beat offered then reaches the next slice in
   `make test-unit_bin`, and the syntax FIFO offers nothing in reset, but the unit's own port does not
   refuse transfers while it is in reset. `gve_regs` drives `o_ring_size` to zero for one cycle after each
@@ -208,12 +213,14 @@ block has not been synthesized again since. Unit by unit figures are in `syn/REA
   is the one waiver. The mutant step of `make test` took 529 s of a 30-minute `.ci/run` on 8 cores, two rows
   at a time, before the rows of `gve_rate`, `gve_pack` and `gve_fetch` joined it (105 to 116 s a row with
   `unit_rate` and 464 to 489 s a row with `unit_fetch`, in runs of those rows alone on a loaded machine).
-- `gve_top` misses 3,125 ps at the slow corner before layout on the CTU split total of `gve_dec_choice`
-  (-395.1 ps over nine endpoints, `make synth-timing` on commit 65a0b7a), which must be pipelined. The
-  same run holds 86,009 flip-flops, the largest groups being the prediction cores of `gve_intra` (8,190),
-  pre-selection (7,191), the level slots of `gve_dec` (6,000), the context banks of `gve_rate` (5,613), the
-  scan of `gve_xfm` (4,384), the job queue of `gve_regs` (3,798) and the syntax FIFO of `gve_dec` (3,662)
-  (`make synth-flops SYN_TOP=gve_top SYN_DEPTH=2`). No layout of the full decision has been run.
+- `gve_top` has not been synthesized or timed since commit 65a0b7a (-896.1 ps, 17 failing endpoints). Its
+  two failing paths are pipelined and pass in their units, but a run of the whole block on commit 6e9b475
+  did not finish, and the inter path, the shared level block and the fetch error paths have come in
+  since. The same 65a0b7a run holds 86,009 flip-flops, the largest groups being the prediction cores of
+  `gve_intra` (8,190), pre-selection (7,191), the level slots of `gve_dec` (6,000), the context banks of
+  `gve_rate` (5,613), the scan of `gve_xfm` (4,384), the job queue of `gve_regs` (3,798) and the syntax
+  FIFO of `gve_dec` (3,662) (`make synth-flops SYN_TOP=gve_top SYN_DEPTH=2`). No layout of the full
+  decision has been run.
 
 ## Layout
 
