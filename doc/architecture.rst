@@ -631,9 +631,11 @@ order.
      - 3
      - 0
 
-The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all),
-the level slots (3 Kbit), the quantizer's level block (3 Kbit, shared by ``gve_xfm`` and ``gve_inv``), the job queue and the reference lines of the
-two intra prediction cores (a plain and a smoothed line of 129 samples each, about 2 Kbit per core).
+The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all), the
+level slots (about 4.7 Kbit, four slots of the 96 levels of an 8x8 CU's luma and chroma, with the fields
+shared by the groups of a block kept once per block), the quantizer's level block (3 Kbit, shared by
+``gve_xfm`` and ``gve_inv``), the job queue and the reference lines of the two intra prediction cores (a plain
+and a smoothed line of 129 samples each, about 2 Kbit per core).
 
 Candidate stream
 ----------------

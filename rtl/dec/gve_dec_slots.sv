@@ -110,21 +110,82 @@ module gve_dec_slots
     else entry = 3'(group.group[1:0]);
   end
 
-  // Group storage
-  // Packed, so that synthesis keeps the slots in flip-flops instead of
-  // inferring a memory above the flow's macro limit
-  level_group_t [SLOTS-1:0][SLOT_GROUPS-1:0] groups_r;
+  logic [SLOTS-1:0][GROUP_IDX_W-1:0] luma_top_r;
 
-  always_ff @(posedge i_clk) begin
-    if (store) groups_r[pending.info.slot][entry] <= group;
+  // Level storage
+  // Each entry keeps only the 16 levels of its group. The fields that are the
+  // same for every group of a block are kept once per block, and the others
+  // follow from the entry, so the record writer sees each group as it came in.
+  typedef struct packed {
+    tag_t       tag;
+    tb_size_e   coded_size;
+    logic       empty;
+    logic [3:0] last_x;
+    logic [3:0] last_y;
+  } block_side_t;
+
+  localparam int unsigned BLOCKS = 3;
+
+  logic [1:0] block;
+  block_side_t side;
+
+  always_comb begin
+    if (group.comp == COMP_CB) block = 2'd1;
+    else if (group.comp == COMP_CR) block = 2'd2;
+    else block = 2'd0;
   end
 
-  assign o_read_group = groups_r[i_read_slot][i_read_entry];
+  assign side = '{
+          tag: group.tag,
+          coded_size: group.coded_size,
+          empty: group.empty,
+          last_x: group.last_x,
+          last_y: group.last_y
+      };
+
+  // Packed, so that synthesis keeps the slots in flip-flops instead of
+  // inferring a memory above the flow's macro limit
+  logic [SLOTS-1:0][SLOT_GROUPS-1:0][GROUP_SIZE-1:0][LEVEL_W-1:0] levels_r;
+  block_side_t [SLOTS-1:0][BLOCKS-1:0] sides_r;
+
+  always_ff @(posedge i_clk) begin
+    if (store) begin
+      levels_r[pending.info.slot][entry] <= group.levels;
+      sides_r[pending.info.slot][block]  <= side;
+    end
+  end
+
+  // Rebuild the group of the read entry
+  logic [1:0] read_block;
+  block_side_t read_side;
+  logic [GROUP_IDX_W-1:0] read_index;
+
+  always_comb begin
+    if (i_read_entry == 3'(SLOT_CB)) read_block = 2'd1;
+    else if (i_read_entry == 3'(SLOT_CR)) read_block = 2'd2;
+    else read_block = 2'd0;
+  end
+
+  assign read_side  = sides_r[i_read_slot][read_block];
+  assign read_index = (read_block == 2'd0) ? GROUP_IDX_W'(i_read_entry[1:0]) : '0;
+
+  always_comb begin
+    o_read_group = '0;
+    o_read_group.tag = read_side.tag;
+    o_read_group.comp = (read_block == 2'd1) ? COMP_CB : (read_block == 2'd2) ? COMP_CR : COMP_Y;
+    o_read_group.coded_size = read_side.coded_size;
+    o_read_group.empty = read_side.empty;
+    o_read_group.first = (read_block != 2'd0) || (read_index == luma_top_r[i_read_slot]);
+    o_read_group.last = (read_index == '0);
+    o_read_group.group = read_index;
+    o_read_group.last_x = read_side.last_x;
+    o_read_group.last_y = read_side.last_y;
+    o_read_group.levels = levels_r[i_read_slot][i_read_entry];
+  end
 
   // Slot status
   logic [SLOTS-1:0] luma_done_r;
   logic [SLOTS-1:0] chroma_done_r;
-  logic [SLOTS-1:0][GROUP_IDX_W-1:0] luma_top_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -169,6 +230,23 @@ module gve_dec_slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       store |-> group.coded_size inside {TB_4, TB_8})
   else $error("store job levels larger than a slot");
+
+  a_store_chroma_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      store && group.comp != COMP_Y |-> group.group == '0 && group.first && group.last)
+  else $error("chroma group that the slot cannot rebuild");
+
+  a_store_luma_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      store && group.comp == COMP_Y |-> group.group[GROUP_IDX_W-1:2] == '0 &&
+      group.last == (group.group == '0) &&
+      (group.first || group.group < luma_top_r[pending.info.slot]))
+  else $error("luma group that the slot cannot rebuild");
+
+  a_store_block_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      store && !group.first |-> sides_r[pending.info.slot][block] == side)
+  else $error("block fields change between the groups of a block");
 
   a_clear_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
