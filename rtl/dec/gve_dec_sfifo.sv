@@ -25,7 +25,7 @@ module gve_dec_sfifo
     output syntax_beat_t o_replay
 );
 
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned HEADER_W = $bits(cu_record_t);
 
   sfifo_ptr_t write_ptr_r;
