@@ -163,10 +163,14 @@ unit figures are in `syn/README.rst`.
   registers). `make synth SYN_TOP=gve_intra`, run before the pre-selection lists were widened, gives 13,533
   flip-flops and 30,718 um2 for the intra unit, of which 2,311 flip-flops are the reference line, smoothed
   copy and availability bits of each prediction core. The quantizer's level block of `gve_xfm` now holds
-  four 8x8 quarters (3,072 flip-flops in `make synth SYN_TOP=gve_xfm`). Storage beyond the
-  microarchitecture's list was found, and not yet removed, in `gve_dec` (level slots of 5,208 bits against
-  3 Kbit, 2,560 bits of syntax FIFO side words in flip-flops) and `gve_nbr` (2,048 bits of column copies
-  also held in the recon plane). In `gve_fetch` the source prefetch rings of the transform and inverse
+  four 8x8 quarters (3,072 flip-flops in `make synth SYN_TOP=gve_xfm`). The level slots of
+  `gve_dec` now keep only the levels and one set of block fields per block (4,812 flip-flops, down from
+  5,208), and its syntax FIFO reads two beats ahead instead of four (`make synth SYN_TOP=gve_dec`: 13,356 to
+  12,540 flip-flops with the inter path). Storage beyond the microarchitecture's list was found, and not yet
+  removed, in `gve_dec` (2,580 flip-flops of syntax FIFO side words, which two more 64x20 macros would hold,
+  and an 876-flip-flop level FIFO in front of the slots), `gve_nbr` (2,048 bits of column copies also held
+  in the recon plane) and `gve_inv` (a reorder buffer of 1,197 flip-flops that the storage list does not
+  name). In `gve_fetch` the source prefetch rings of the transform and inverse
   ports keep five 256-bit words each, which a 32-wide strip needs at full rate, and that of the
   pre-selection port three. `gve_inv` no longer keeps a second 16x16 level store. Its first pass reads the
   level columns from the quantizer's level block of `gve_xfm`, which holds a block until both the scan and
