@@ -736,7 +736,7 @@ whether a test has landed.
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
        counter and the stall counters of the buffer ports are not built.
-     - landed, fails: P slices match the model, but the worst figure is 6,079 (scroll, QP 32)
+     - landed, fails: P slices match the model, but the worst figure is 5,953 (scroll, QP 32)
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.

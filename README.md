@@ -104,7 +104,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 6,698 (noise, QP 22), missed on noise only. At QP 22, 27, 32 and 37: testsrc2 4,272, 4,238, 4,187, 4,141; gradient 4,728, 4,551, 4,481, 4,447; noise 6,698, 6,687, 6,460, 5,793; scroll 4,136, 4,077, 4,024, 3,982 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, whole slice, same runs | none | testsrc2 4,365 to 4,233, gradient 4,826 to 4,540, noise 6,829 to 5,897, scroll 4,207 to 4,053 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,482 | `make test-top_intra_dc8` |
-| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: at QP 22, 27, 32 and 37 scroll 6,000, 6,016, 6,079, 6,029; testsrc2 6,027, 5,885, 5,870, 5,773 | `make test-top_cycles_inter` |
+| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: at QP 22, 27, 32 and 37 scroll 5,832, 5,869, 5,953, 5,914; testsrc2 5,892, 5,765, 5,769, 5,681 | `make test-top_cycles_inter` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.353, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
@@ -154,7 +154,7 @@ unit figures are in `syn/README.rst`.
   level and recon slots, an 8x8 CU with two inter candidates waits for slots freed by the CU before it and
   by its own results. In a P slice the last 32x32 luma candidate is issued only once every quadrant is
   decided, so that the frees of the quadrants reach `gve_fetch` before the 32x32 chroma hold ends.
-- The cycle target is missed on P frames (`make test-top_cycles_inter`, 5,773 to 6,079 cycles per CTU with
+- The cycle target is missed on P frames (`make test-top_cycles_inter`, 5,681 to 5,953 cycles per CTU with
   two candidates on every CU). An 8x8 CU puts five luma jobs on the chain instead of three, and its fourth
   and fifth jobs wait for slots. More level and recon slots, or writing the luma part of a record at the
   decision, would shorten the chain.
