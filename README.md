@@ -107,7 +107,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: at QP 22, 27, 32 and 37 scroll 5,832, 5,869, 5,953, 5,914; testsrc2 5,892, 5,765, 5,769, 5,681 | `make test-top_cycles_inter` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
-| Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.353, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
+| Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.372, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
