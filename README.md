@@ -214,9 +214,8 @@ unit figures are in `syn/README.rst`.
   a reset value that `make mutant-seq MUTANT_ID=M25` proves equivalent. The 2 rows of `gve_dec` run only in
   `make mutants-top`, because `gve_dec` has no testbench of its own and each row needs its own top-level
   build. M07 is killed by `top_partial_ctu`, and M17 (expected equivalent, eqy did not finish) survives and
-  is the one waiver. The mutant step of `make test` took 529 s of a 30-minute `.ci/run` on 8 cores, two rows
-  at a time, before the rows of `gve_rate`, `gve_pack` and `gve_fetch` joined it (105 to 116 s a row with
-  `unit_rate` and 464 to 489 s a row with `unit_fetch`, in runs of those rows alone on a loaded machine).
+  is the one waiver. The mutant step of `make test` took 1,068 s of a 1,876 s `.ci/run` on 8 cores, two rows
+  at a time.
 - `gve_top` has not been synthesized or timed since commit 65a0b7a (-896.1 ps, 17 failing endpoints). Its
   two failing paths are pipelined and pass in their units, but a run of the whole block on commit 6e9b475
   did not finish, and the inter path, the shared level block and the fetch error paths have come in
