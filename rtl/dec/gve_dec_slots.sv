@@ -126,14 +126,17 @@ module gve_dec_slots
 
   localparam int unsigned BLOCKS = 3;
 
+  // Block of an entry: luma, Cb or Cr
+  function automatic logic [1:0] block_of(input logic [2:0] slot_entry);
+    if (slot_entry == 3'(SLOT_CB)) return 2'd1;
+    if (slot_entry == 3'(SLOT_CR)) return 2'd2;
+    return 2'd0;
+  endfunction
+
   logic [1:0] block;
   block_side_t side;
 
-  always_comb begin
-    if (group.comp == COMP_CB) block = 2'd1;
-    else if (group.comp == COMP_CR) block = 2'd2;
-    else block = 2'd0;
-  end
+  assign block = block_of(entry);
 
   assign side = '{
           tag: group.tag,
@@ -160,12 +163,7 @@ module gve_dec_slots
   block_side_t read_side;
   logic [GROUP_IDX_W-1:0] read_index;
 
-  always_comb begin
-    if (i_read_entry == 3'(SLOT_CB)) read_block = 2'd1;
-    else if (i_read_entry == 3'(SLOT_CR)) read_block = 2'd2;
-    else read_block = 2'd0;
-  end
-
+  assign read_block = block_of(i_read_entry);
   assign read_side  = sides_r[i_read_slot][read_block];
   assign read_index = (read_block == 2'd0) ? GROUP_IDX_W'(i_read_entry[1:0]) : '0;
 
