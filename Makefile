@@ -6,6 +6,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 SEED ?= 1
+# Compile jobs of each Verilator build, 0 for one per processor
+BUILD_JOBS ?= 0
 
 RTL_LIST ?= rtl/gve_top.f
 MACRO_LIST := rtl/sim_macros.f
@@ -58,7 +60,7 @@ TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_T
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
-SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS)
 SIM_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 SV_SOURCES := $(shell find rtl dv -name '*.sv' 2>/dev/null)

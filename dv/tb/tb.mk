@@ -20,7 +20,7 @@ TB_SOURCES := \
 TB_C_SOURCES := $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_full_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_inter_dpi.c
 TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_C_SOURCES) dv/model/gve_model.h
 
-TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 0 \
+TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) \
 	--timescale 1ns/1ps \
 	--top-module gve_tb_top -I$(TB_DIR) -CFLAGS "$(TB_OPTIMIZE) -I$(CURDIR)/dv/model"
 

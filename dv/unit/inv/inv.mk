@@ -45,7 +45,7 @@ $(INV_MODEL_LIB): $(INV_MODEL_OBJS)
 $(INV_BUILD)/sim/sim: $(INV_SOURCES) $(INV_MODEL_LIB)
 	@mkdir -p $(INV_BUILD)/sim
 	@echo "unit-inv: building"
-	@$(VERILATOR) --binary --timing --assert -j 0 -Wno-fatal --Mdir $(INV_BUILD)/sim -o sim \
+	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) -Wno-fatal --Mdir $(INV_BUILD)/sim -o sim \
 		--top-module tb_gve_inv $(INV_SOURCES) $(abspath $(INV_MODEL_LIB)) -LDFLAGS -lm \
 		> $(INV_BUILD)/sim/build.log 2>&1 \
 		|| { cat $(INV_BUILD)/sim/build.log; echo "FAIL unit-inv: build"; exit 1; }

@@ -24,7 +24,7 @@ PRESEL_TB := dv/unit/presel/tb_gve_intra_presel.sv dv/unit/presel/tb_presel_dpi.
 unit-presel:
 	@mkdir -p $(PRESEL_BUILD)
 	@echo "presel: building the testbench in $(PRESEL_BUILD)"
-	@$(VERILATOR) --binary --timing --assert -j 0 --x-assign unique --x-initial unique \
+	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique \
 		--Mdir $(PRESEL_BUILD) -o sim_presel --top-module tb_gve_intra_presel \
 		-CFLAGS "-O1 -I$(abspath $(PRESEL_MODEL_DIR))" -LDFLAGS -lm \
 		-f rtl/sim_macros.f -Irtl/pkg $(PRESEL_RTL) $(abspath $(PRESEL_TB)) $(PRESEL_MODEL_C) \

@@ -30,7 +30,7 @@ unit-xfm:
 	@mkdir -p $(XFM_BUILD)
 	@test -f $(XFM_DPI_PKG) || { echo "FAIL xfm: missing $(XFM_DPI_PKG)"; exit 1; }
 	@echo "xfm: building the testbench in $(XFM_BUILD)"
-	@$(VERILATOR) --binary --timing --assert -j 0 --x-assign unique --x-initial unique \
+	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique \
 		-Wno-fatal --Mdir $(XFM_BUILD) -o sim_xfm --top-module tb_gve_xfm \
 		-CFLAGS "-O1 -I$(abspath $(XFM_MODEL_DIR))" -LDFLAGS -lm \
 		-f rtl/sim_macros.f $(XFM_RTL) $(XFM_DPI_PKG) $(XFM_TB) $(XFM_MODEL_C) \
