@@ -26,8 +26,8 @@ Findings
      - high
      - Split-path luma enters the pipe in coding order. A quadrant or CTU boundary is crossed only after the
        node has been decided and its regeneration jobs issued.
-     - ``top_inter_latency_sweep``, landed, fails: P slices differ from the model because ``gve_dec`` has
-       no inter path. None of its 20 timing rounds stalled
+     - ``top_inter_latency_sweep`` passes. Its 20 rounds of stream and memory timing run under the cycle
+       watchdog and give the model's bytes
    * - Predictor of an early inter candidate
      - CU 2 is still in the pipe when the inter candidates of CU 3 arrive and are costed. Their MVD cost
        then rests on a predictor that depends on the outcome of CU 2, which is not known yet. Whether CU 3 picks
@@ -35,8 +35,8 @@ Findings
      - high
      - Each CU decision hands the following CU's neighbor-dependent fields from ``gve_dec`` to ``gve_rate``,
        which applies them to the candidates it is holding.
-     - ``top_inter_stream_timing``, landed, fails: with no inter path both runs give the same slice, which
-       differs from the model's
+     - ``top_inter_stream_timing`` passes. The fast and the throttled stream give the same slice, equal to
+       the model's
    * - Look-ahead across a quadrant
      - The inter candidates that open quadrant 1 go into the pipe while quadrant 0's last CU is running. They
        are costed against the working bank, and a 16x16 regeneration of quadrant 0 restores that bank
@@ -45,8 +45,7 @@ Findings
      - high
      - The pipe never looks ahead across a quadrant or CTU boundary. Cost-only 16x16 and 32x32 jobs are the
        only filler while a boundary is pending.
-     - ``top_inter_regen_quadrant``, landed, fails: P slices differ from the model because ``gve_dec`` has
-       no inter path
+     - ``top_inter_regen_quadrant`` passes
    * - Job parameters across jobs
      - Job A (intra, QP 22) covers CTUs up to 59, job B (inter, QP 37) starts at 60, and job C follows. With
        CTU 59 in the coder, CTU 60 in decision and C in fetch, the packer takes the QP of B's header from C.
@@ -58,9 +57,8 @@ Findings
      - ``top_intra_dc8`` keeps the queue full with I jobs of changing QP and slice range, and
        ``top_abort_mid_frame``, ``top_axi_error_read`` and ``top_axi_error_write`` check one record per
        pushed job after an abort or an AXI error with two jobs in flight. All pass on I frames.
-       ``top_full_decision`` runs such a queue with the full decision, bit-exact.
-       ``top_inter_decision`` mixes P frames into such a queue, landed, fails: P slices differ from the
-       model because ``gve_dec`` has no inter path
+       ``top_full_decision`` runs such a queue with the full decision, bit-exact, and
+       ``top_inter_decision`` mixes P frames into it. Both pass
    * - Recon plane overwritten
      - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
        its first quadrant lands in the single recon plane over data that was not yet written out. Memory
@@ -68,9 +66,8 @@ Findings
      - high
      - The recon leaves the plane one quadrant at a time, and the following CTU may reuse a quadrant once it
        has been read out. Ring space never gates a recon write.
-     - ``top_ring_full`` and ``top_two_instances``, both passing on I frames with the full decision.
-       ``top_ring_full_inter`` and ``top_two_instances_inter`` queue P jobs among the I jobs, landed,
-       fail: P slices differ from the model because ``gve_dec`` has no inter path
+     - ``top_ring_full`` and ``top_two_instances`` on I frames, and ``top_ring_full_inter`` and
+       ``top_two_instances_inter`` with P jobs among the I jobs. All four pass
    * - Parser restart mid-packet
      - An abort during the 32x32 chroma hold, a reset or a malformed packet stops the parser mid-packet. It
        restarts expecting a first beat, reads a chroma beat as job tag and CTU address, and may match the
@@ -78,11 +75,9 @@ Findings
      - medium
      - The first beat of a packet carries ``i_cand_tuser``. A parser coming out of a flush, a reset or a bad
        packet skips beats up to the next marked one and checks its tag before accepting the packet.
-     - ``top_abort_during_hold``, ``top_reset_mid_packet`` and ``top_malformed_packet``, landed. The parser
-       restarts after a reset and after each malformed packet, and finds causes 2 to 7, but reports cause 2
-       for a ``TUSER`` fault and neither flags nor takes a packet sent after the job's last. All three fail
-       on P slices without inter CUs, and the stream is never held at the 32x32 chroma, so the abort during
-       the hold is not reached
+     - ``top_abort_during_hold``, ``top_reset_mid_packet`` and ``top_malformed_packet`` pass. The last sends
+       a packet of each of the seven causes and a packet after the job's last, and checks the cause that the
+       model's parser finds
    * - Chroma lost in a snapshot
      - The quadrant bank for quadrant 1 is copied while the chroma replay of quadrant 0's last CU is still
        pending. When a 16x16 regeneration in quadrant 1 later restores the working bank from that copy, those
@@ -105,8 +100,8 @@ Findings
      - medium
      - The candidate buffer is managed as 48 blocks of 64 bytes through a free list, and a candidate's
        blocks return to the list as soon as nothing can read them.
-     - ``top_cycles_inter``, landed, fails: P slices differ from the model, so its figures (worst 4,358
-       cycles per CTU) do not yet include inter candidates
+     - ``top_cycles_inter`` is bit-exact with two candidates on every CU and reports no stall on the
+       candidate buffer. It misses the cycle target for other reasons (known issues)
    * - Replay load
      - Dense residuals make a CTU replay as many as 6,771 context bins. A single lane at one bin per cycle,
        doing luma and then chroma, lengthens each 8x8 step until the worst chain is about 5,580 cycles, above
@@ -114,8 +109,8 @@ Findings
      - high
      - Separate luma and chroma replay lanes that skip bypass bins. The chain is in the cycle budget, with a
        two-bin luma lane and early stop as remedies.
-     - ``top_cycles_qp_sweep``, landed, fails on noise only: 6,194 to 7,080 cycles per CTU, above 5,200.
-       Its ``+cycle_profile`` option counts replay lane busy cycles and gate waits
+     - ``top_cycles_qp_sweep``, whose ``+cycle_profile`` option counts replay lane busy cycles and gate
+       waits. It misses 5,200 cycles per CTU on noise only (known issues)
    * - Transpose in one macro
      - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it
        writes and eight for the column it reads, while the macro gives one.
@@ -131,14 +126,15 @@ Findings
      - low
      - A parent tries planar, DC and its children's two best modes only (10 at most), and the core
        alternates between two CUs.
-     - ``top_cycles_inter``, landed without the pre-selection counter, fails as above
+     - ``unit_presel`` measures the core's cycles per CTU without stalls against its budget. A pre-selection
+       counter beside the decision's in ``top_cycles_qp_sweep`` is not built
    * - Buffer read ports
      - Two readers take 8 samples per cycle each from the source buffer, and the candidate buffer has a
        writer and two readers. Neither rate fits a single-port macro that moves one 8-byte word per cycle.
      - medium
      - The RAM table states each buffer's peak accesses per cycle, and each buffer is organized to reach
        them.
-     - ``top_cycles_inter``, landed without the buffer port stall counters, fails as above
+     - ``top_cycles_inter``, bit-exact. Stall counters per buffer port are not built
 
 Second reading
 --------------
@@ -162,8 +158,7 @@ fixes.
      - high
      - A first beat whose tag belongs to an allocated entry whose fetch has not started is held with
        ``o_cand_tready`` low. Only packets whose tag matches no allocated entry are discarded.
-     - ``top_queued_packet_held``, landed. The first beat is held while the job is queued, and the test
-       fails on P slices without inter CUs
+     - ``top_queued_packet_held`` passes. The first beat is held while the job is queued
    * - Reset during AXI traffic
      - A reset arrives during a source read. Beats of the old burst return after reset and are taken as the
        next job's source. A reset during a write burst leaves the burst without its last beats, and the
