@@ -23,17 +23,21 @@ COMMON_SOURCES := \
 	rtl/common/gve_ram_sp.sv \
 	rtl/common/gve_ram_1r1w.sv
 
+# Order checkers of the formal proofs, bound into the common buffers' tests
+FIFO_CHECK_SOURCES := dv/formal/gve_order_check.sv dv/formal/gve_fifo_bind.sv
+SKID_CHECK_SOURCES := dv/formal/gve_order_check.sv dv/formal/gve_skid_bind.sv
+
 # Unit tests: top module, sources and extra Verilator options of each
 common_fifo_d5_TOP := tb_gve_fifo
-common_fifo_d5_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_fifo.sv
+common_fifo_d5_SOURCES := $(COMMON_SOURCES) $(FIFO_CHECK_SOURCES) dv/unit/common/tb_gve_fifo.sv
 common_fifo_d5_FLAGS := -GDEPTH=5
 
 common_fifo_d8_TOP := tb_gve_fifo
-common_fifo_d8_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_fifo.sv
+common_fifo_d8_SOURCES := $(COMMON_SOURCES) $(FIFO_CHECK_SOURCES) dv/unit/common/tb_gve_fifo.sv
 common_fifo_d8_FLAGS := -GDEPTH=8 -GSEED=7
 
 common_skid_TOP := tb_gve_skid
-common_skid_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_skid.sv
+common_skid_SOURCES := $(COMMON_SOURCES) $(SKID_CHECK_SOURCES) dv/unit/common/tb_gve_skid.sv
 
 common_ram_sp_TOP := tb_gve_ram_sp
 common_ram_sp_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_sp.sv
@@ -55,8 +59,9 @@ TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inte
 	top_reset_mid_packet top_malformed_packet
 TOP_TESTS += top_two_instances_inter top_ring_full_inter
 MUTANT_TESTS := mutants_units
+FORMAL_TESTS := formal
 # Start the mutant step first, so that its builds overlap the other tests
-TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)
+TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMAL_TESTS) $(TOP_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
@@ -174,6 +179,16 @@ mutant-eqy:
 # Sequential equivalence of one row from equal initial states, for faults that eqy's register matching cannot take
 mutant-seq:
 	@dv/mutants/seq_mutant.sh $(MUTANT_ID) $(BUILD)/mutants/seq
+
+# Formal proofs, each named by its SymbiYosys file and task
+FORMAL_PROOFS := common:fifo_d3 common:fifo_d4 common:skid
+
+.PHONY: formal test-formal
+
+formal:
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
+
+test-formal: formal
 
 # Build what several tests share, so that the tests can run side by side
 test-prebuild:

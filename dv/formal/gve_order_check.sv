@@ -1,0 +1,162 @@
+// Order checker for valid/ready buffers
+
+module gve_order_check #(
+    parameter int WIDTH = 8,
+    parameter int CAPACITY = 2,
+    parameter bit HAS_COUNT = 1'b0,
+    localparam int COUNT_WIDTH = $clog2(CAPACITY + 1)
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_flush,
+    input logic                   i_push_valid,
+    input logic                   i_push_ready,
+    input logic [      WIDTH-1:0] i_push_data,
+    input logic                   i_pop_valid,
+    input logic                   i_pop_ready,
+    input logic [      WIDTH-1:0] i_pop_data,
+    input logic [COUNT_WIDTH-1:0] i_count
+);
+
+  localparam int MODEL_WIDTH = COUNT_WIDTH + 1;
+  localparam logic [MODEL_WIDTH-1:0] FULL = MODEL_WIDTH'(CAPACITY);
+
+  logic                   push_fire;
+  logic                   pop_fire;
+  logic                   pick;
+  logic                   arm;
+  logic                   tracking_r;
+  logic                   tracking_nxt;
+  logic [MODEL_WIDTH-1:0] ahead_r;
+  logic [MODEL_WIDTH-1:0] ahead_nxt;
+  logic [      WIDTH-1:0] tracked_data_r;
+  logic [MODEL_WIDTH-1:0] held_r;
+  logic [MODEL_WIDTH-1:0] held_nxt;
+  logic                   tracked_pop;
+
+  assign push_fire = i_push_valid && i_push_ready;
+  assign pop_fire  = i_pop_valid && i_pop_ready;
+
+  // Choose the tracked item
+  // The solver picks any push. In simulation a local LFSR picks about one push in four, so the
+  // testbench's own random sequence is left untouched.
+`ifdef FORMAL
+  (* anyseq *) logic pick_free;
+  assign pick = pick_free;
+`else
+  logic [15:0] lfsr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lfsr_r <= 16'hace1;
+    end else begin
+      lfsr_r <= {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
+    end
+  end
+
+  assign pick = (lfsr_r[1:0] == 2'd0);
+`endif
+
+  assign arm = pick && push_fire && !tracking_r && !i_flush;
+  assign tracked_pop = pop_fire && tracking_r && (ahead_r == '0);
+
+  // Count the items held and those ahead of the tracked one
+  always_comb begin
+    held_nxt = held_r;
+    if (push_fire && !pop_fire) begin
+      held_nxt = held_r + 1'b1;
+    end else if (pop_fire && !push_fire) begin
+      held_nxt = held_r - 1'b1;
+    end
+
+    tracking_nxt = tracking_r;
+    ahead_nxt = ahead_r;
+    if (tracked_pop) begin
+      tracking_nxt = 1'b0;
+    end else if (tracking_r && pop_fire) begin
+      ahead_nxt = ahead_r - 1'b1;
+    end
+    if (arm) begin
+      tracking_nxt = 1'b1;
+      ahead_nxt = pop_fire ? held_r - 1'b1 : held_r;
+    end
+
+    if (i_flush) begin
+      held_nxt = '0;
+      tracking_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+      tracking_r <= 1'b0;
+      ahead_r <= '0;
+    end else begin
+      held_r <= held_nxt;
+      tracking_r <= tracking_nxt;
+      ahead_r <= ahead_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (arm) begin
+      tracked_data_r <= i_push_data;
+    end
+  end
+
+  // Proof form over the registered history
+`ifdef FORMAL
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      assert (!tracked_pop || i_pop_data == tracked_data_r);
+      assert (!(tracking_r && ahead_r == '0) || i_pop_valid);
+      assert (!tracking_r || ahead_r < held_r);
+      assert (held_r <= FULL);
+      assert (i_pop_valid == (held_r != '0));
+      assert (!HAS_COUNT || {1'b0, i_count} == held_r);
+    end
+  end
+`elsif SYNTHESIS
+`else
+  // Concurrent form for simulation
+  a_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracked_pop |-> i_pop_data == tracked_data_r)
+  else $error("gve_order_check: item popped out of order or changed");
+
+  a_tracked_visible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracking_r && ahead_r == '0 |-> i_pop_valid)
+  else $error("gve_order_check: item at the head is not offered");
+
+  a_tracked_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracking_r |-> ahead_r < held_r)
+  else $error("gve_order_check: tracked item lost");
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_fire && !pop_fire |-> held_r < FULL)
+  else $error("gve_order_check: push accepted while full");
+
+  a_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid == (held_r != '0))
+  else $error("gve_order_check: output valid disagrees with the items held");
+
+  if (HAS_COUNT) begin : g_count
+    a_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) {1'b0, i_count} == held_r)
+    else $error("gve_order_check: count %0d, %0d items held", i_count, held_r);
+  end
+`endif
+
+endmodule
