@@ -181,7 +181,7 @@ mutant-seq:
 	@dv/mutants/seq_mutant.sh $(MUTANT_ID) $(BUILD)/mutants/seq
 
 # Formal proofs, each named by its SymbiYosys file and task
-FORMAL_PROOFS := common:fifo_d3 common:fifo_d4 common:skid
+FORMAL_PROOFS := common:fifo_d3 common:fifo_d4 common:skid cabac:range
 
 .PHONY: formal test-formal
 

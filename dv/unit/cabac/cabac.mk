@@ -18,6 +18,10 @@ CABAC_SOURCES := \
 	rtl/cabac/gve_cabac_carry.sv \
 	rtl/cabac/gve_cabac_out.sv \
 	rtl/cabac/gve_cabac.sv \
+	dv/formal/gve_order_check.sv \
+	dv/formal/gve_fifo_bind.sv \
+	dv/formal/gve_cabac_range_check.sv \
+	dv/formal/gve_cabac_range_bind.sv \
 	$(CABAC_MODEL_DIR)/gve_dpi_pkg.sv \
 	dv/unit/cabac/tb_gve_cabac.sv
 
