@@ -59,7 +59,7 @@ TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inte
 	top_reset_mid_packet top_malformed_packet
 TOP_TESTS += top_two_instances_inter top_ring_full_inter
 MUTANT_TESTS := mutants_units
-FORMAL_TESTS := formal
+FORMAL_TESTS := formal formal_known
 # Start the mutant step first, so that its builds overlap the other tests
 TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMAL_TESTS) $(TOP_TESTS)
 
@@ -181,14 +181,21 @@ mutant-seq:
 	@dv/mutants/seq_mutant.sh $(MUTANT_ID) $(BUILD)/mutants/seq
 
 # Formal proofs, each named by its SymbiYosys file and task
-FORMAL_PROOFS := common:fifo_d3 common:fifo_d4 common:skid cabac:range
+FORMAL_PROOFS := common:fifo_d3 common:fifo_d4 common:skid cabac:range regs:queue regs:abort_bound \
+	fetch:axi_drain fetch:axi_bound pack:axi_drain
+# Proofs that fail on a fault listed in the known issues
+FORMAL_KNOWN := fetch:axi_rready pack:axi_bready
 
-.PHONY: formal test-formal
+.PHONY: formal test-formal test-formal_known
 
 formal:
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS) $(FORMAL_KNOWN)
+
+test-formal:
 	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
 
-test-formal: formal
+test-formal_known:
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_KNOWN)
 
 # Build what several tests share, so that the tests can run side by side
 test-prebuild:

@@ -841,6 +841,191 @@ whether a test has landed.
      - ``make synth`` reports the macro bits per instance. The limit is the specification's 160 Kbit.
      - planned
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal/`` one after the other and prints one line per
+proof with its engine and either ``proved`` or, for a bounded check, the depth it reached. It fails on a
+failed or undecided proof, a missing tool, a proof that reaches its time limit (``FORMAL_TIME_LIMIT``, 600 s
+by default) and a bounded check that states no depth. ``make test`` runs the proofs that must pass as the
+test ``formal`` and the proof of a known fault as ``formal_known``, which the known-issues list carries.
+
+Each checker is a module of its own, bound to the RTL with ``bind``, so that no RTL file changes. Yosys
+proves only immediate assertions and one-expression clocked assertions, so the proof form of each property
+is a set of immediate assertions over registers of the checker that hold the history it needs. The same
+checker holds the property as a concurrent assertion, which the unit tests below compile and which stops
+the simulation when it fails. The rules that a proof assumes of its inputs are assertions in simulation, so
+the testbenches are checked against the same rules.
+
+The order proofs follow one item that the solver picks freely at its push (an ``anyseq`` input of the
+checker) and count the items ahead of it. A wrong, lost or duplicated item then shows as a different value
+when the tracked item is popped, or as a count that differs from the buffer's own. In simulation a 16-bit
+LFSR in the checker picks about one push in four, so that the testbench's random sequence does not change.
+The proofs of the job queue and the read channel use k-induction, and their checkers add invariants that
+tie the RTL's pointers, flags and burst records to the checker's model, so that induction closes. These
+invariants name internal registers and must be updated when those registers change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 38 14 10
+
+   * - Proof
+     - Module and size
+     - Property
+     - Engine
+     - Result
+   * - ``common:fifo_d3``, ``common:fifo_d4``
+     - ``gve_fifo``, 2 bits wide, 3 and 4 deep
+     - Items leave in push order with their data, none is lost or duplicated, a push is taken only with
+       room, ``o_count`` equals the items held, and ``o_pop_valid`` is high exactly when one is held.
+       A flush empties the buffer.
+     - abc pdr
+     - proved
+   * - ``common:skid``
+     - ``gve_skid``, 2 bits wide
+     - As for the FIFO, with two entries.
+     - abc pdr
+     - proved
+   * - ``cabac:range``
+     - ``gve_cabac_range``
+     - The range stays within 256 to 510 after every bin and in the register, and bitsLeft within 12
+       to 23.
+     - abc pdr
+     - proved
+   * - ``regs:queue``
+     - ``gve_regs_queue`` with its completion FIFO
+     - Jobs start in push order. Every accepted push gets exactly one record, in push order, and only
+       after its job completed or an abort began. The record carries the job's tag and the status of the
+       interface specification's section Abort: the error code for the job that met the error, the
+       reported status for a job that completed, ``ABORTED`` for a started job and ``DISCARDED`` for a
+       queued one. The queue and completion levels equal the pushes and records outstanding.
+     - smtbmc yices, k-induction at depth 4
+     - proved
+   * - ``regs:abort_bound``
+     - as ``regs:queue``
+     - ``STATUS.ABORTING`` falls within 10 cycles (the flush, then one record per allocated job) once the
+       fetch unit and the packer both report idle, when the host pops every record at once.
+     - smtbmc yices, k-induction at depth 4
+     - proved
+   * - ``fetch:axi_drain``
+     - ``gve_fetch_axi``
+     - The read channel reports idle only when no AR is presented and every beat of every accepted burst
+       has been taken. A stop presents no new AR, and at most 4 bursts of at most 4 beats are outstanding.
+     - smtbmc yices, k-induction at depth 6
+     - proved
+   * - ``fetch:axi_bound``
+     - ``gve_fetch_axi``
+     - With a memory that takes every AR and offers every owed beat at once, the channel is idle at most
+       16 cycles after a stop begins.
+     - smtbmc yices, k-induction at depth 6
+     - proved
+   * - ``pack:axi_drain``
+     - ``gve_pack_axi``
+     - The write channel reports idle only when no AW or W beat is presented, every accepted burst has had
+       its last W beat taken and every write response of both IDs has been taken. A stop presents no new
+       AW, and at most 4 bursts per ID are outstanding.
+     - smtbmc yices, k-induction at depth 6
+     - proved
+   * - ``fetch:axi_rready``, ``pack:axi_bready``
+     - ``gve_fetch_axi``, ``gve_pack_axi``
+     - ``o_axi_rready`` and ``o_axi_bready`` are high in every cycle that is not a reset cycle (interface
+       specification, section AXI4 usage).
+     - smtbmc yices, bounded to depth 6
+     - fail in the first cycle after a reset, listed in the known issues
+
+``make formal`` took 100 s for all nine proofs on the shared build machine at a load average of about 35,
+between 1 and 26 s a proof.
+
+The proofs assume these rules of their inputs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Proof
+     - Assumption
+     - Rule
+   * - every proof
+     - The first cycle is a reset cycle.
+     - Interface specification, section Reset
+   * - ``regs:queue``
+     - No push while the queue holds 8 jobs or an abort is in progress.
+     - Interface specification, section Push checks
+   * - ``regs:queue``
+     - No abort starts during an abort, and an error names an allocated job with an error code.
+     - Interface specification, sections Errors and Abort, and section Packet matching and discard for
+       packets of jobs that are not allocated
+   * - ``regs:queue``
+     - Done reports come in push order, for jobs that have started.
+     - Interface specification, section Queue and job states
+   * - ``regs:queue``
+     - A completion pop only while the FIFO holds a record.
+     - Interface specification, section Completion records
+   * - ``regs:abort_bound``
+     - The host pops every record as soon as it is there.
+     - A condition of the bound, not a rule
+   * - ``cabac:range``
+     - A context bin comes with an LPS scale of at most 128, a bypass beat with 1 to 4 bins, and the kind
+       is one of the three bin kinds.
+     - Format specification, section Arithmetic coder (``q`` is at most 16384)
+   * - ``fetch:axi_drain``
+     - R beats come only for accepted bursts, in order on ID 0, with RLAST on the last beat.
+     - Interface specification, section AXI4 usage
+   * - ``fetch:axi_drain``
+     - The flush comes only after the wait for outstanding beats, during the stop.
+     - Interface specification, section Abort
+   * - ``fetch:axi_bound``
+     - The memory takes every AR and offers every owed beat at once.
+     - A condition of the bound, not a rule
+   * - ``pack:axi_drain``
+     - A write response comes only for a burst of its ID whose last W beat has been taken.
+     - Interface specification, section AXI4 usage, and the AXI4 rule that a response follows the last
+       beat
+   * - ``pack:axi_drain``
+     - The flush comes only after the wait for outstanding responses, during the stop.
+     - Interface specification, section Abort
+
+The concurrent forms run in these unit tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Unit tests
+   * - ``gve_order_check`` on every ``gve_fifo``
+     - ``common_fifo_d5``, ``common_fifo_d8``, ``unit_cabac``, ``unit_cabac_ff_carry``, ``unit_regs``,
+       ``unit_regs_push_range``, ``unit_fetch``, ``unit_pack``
+   * - ``gve_order_check`` on every ``gve_skid``
+     - ``common_skid``
+   * - ``gve_cabac_range_check``
+     - ``unit_cabac``, ``unit_cabac_ff_carry``
+   * - ``gve_regs_queue_check``
+     - ``unit_regs``, ``unit_regs_push_range``
+   * - ``gve_fetch_axi_check``
+     - ``unit_fetch`` (source path). The RREADY check is left out, because it fails in every run.
+   * - ``gve_pack_axi_check``
+     - ``unit_pack``. The BREADY check is left out, because it fails in every run.
+
+These parts are not proved:
+
+* The proofs run at the sizes above. The FIFO is proved at depths 3 and 4, and its unit tests run the
+  concurrent form at depths 5 and 8.
+* ``regs:queue`` checks each record as it enters the completion FIFO, whose order ``common:fifo_d4``
+  proves on its own. The length and offset of ``OK`` records, and the record at the pop, are checked in
+  simulation only. The push checks of ``gve_regs`` are assumed here and checked by the assertions of
+  ``gve_regs_queue`` in simulation.
+* A job whose completion was reported but whose record waits for room in the full completion FIFO keeps
+  its reported status when an abort starts. The checker expects this, although the section Queue and job
+  states counts such a job as in flight.
+* The abort bound covers the read channel and the queue. For the write channel only the drain is proved,
+  not a bound, because its W data comes from the packer's own buffers. The chain from an error through
+  ``gve_top`` to the flush is left to ``top_abort_mid_frame``, ``top_axi_error_read`` and
+  ``top_axi_error_write``.
+* The candidate buffer free list of ``gve_fetch``, the syntax FIFO marks of ``gve_dec``, the ownership of
+  the level and recon slots of ``gve_dec`` and the tag order through the decision pipe have no proof.
+  ``unit_fetch`` checks that every block is free after each CTU.
+
 Later CI targets
 ----------------
 
@@ -854,15 +1039,6 @@ RTL's lines and branches, with a written reason for every exclusion. The cover p
 from the coverage database: each CU size winning as intra and as inter, 16x16 and 32x32 regeneration, the
 32x32 chroma hold, a held first beat of a queued job, a ring-full stall, a pending 0xFF run longer than 64
 bytes, each partial CTU shape, a slice starting mid-row, and an abort and a reset in each sequencing state.
-
-Formal
-~~~~~~
-
-``make formal`` runs SymbiYosys at small sizes on the properties that simulation is most likely to miss: one
-completion record per accepted push, exclusive ownership of candidate blocks and slots, tag order through
-the RDO pipe, no read of uncommitted records by the binarizer, and the abort sequence ending within a bound
-once memory answers. A bounded proof states its depth. Each property is also written as a concurrent
-assertion and runs in Verilator.
 
 Mutants
 ~~~~~~~

@@ -54,6 +54,9 @@ for proof in "$@"; do
       fi
       result="no failure to depth $depth"
       ;;
+    cover)
+      result="every cover reached within depth $depth"
+      ;;
     *)
       echo "FAIL formal $name: unknown mode '$mode'"
       failed=$((failed + 1))

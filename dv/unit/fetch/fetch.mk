@@ -17,7 +17,15 @@ FETCH_RTL := \
 	rtl/fetch/gve_fetch_axi.sv \
 	rtl/fetch/gve_fetch_src_buf.sv
 
-FETCH_SOURCES := $(FETCH_RTL) dv/unit/fetch/tb_gve_fetch_cand.sv dv/unit/fetch/tb_gve_fetch_src.sv
+FETCH_CHECKS := \
+	dv/formal/gve_order_check.sv \
+	dv/formal/gve_fifo_bind.sv \
+	dv/formal/gve_fetch_axi_check.sv \
+	dv/formal/gve_fetch_axi_bind.sv \
+	dv/formal/gve_fetch_cand_buf_check.sv \
+	dv/formal/gve_fetch_cand_buf_bind.sv
+
+FETCH_SOURCES := $(FETCH_RTL) $(FETCH_CHECKS) dv/unit/fetch/tb_gve_fetch_cand.sv dv/unit/fetch/tb_gve_fetch_src.sv
 
 .PHONY: unit-fetch
 
@@ -26,7 +34,7 @@ $(FETCH_BUILD)/cand/sim $(FETCH_BUILD)/src/sim: $(FETCH_BUILD)/%/sim: $(FETCH_SO
 	@mkdir -p $(FETCH_BUILD)/$*
 	@echo "unit-fetch: building the $* testbench"
 	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(FETCH_BUILD)/$* -o sim --top-module tb_gve_fetch_$* \
-		-f $(MACRO_LIST) $(FETCH_RTL) dv/unit/fetch/tb_gve_fetch_$*.sv > $(FETCH_BUILD)/$*/build.log 2>&1 \
+		-f $(MACRO_LIST) $(FETCH_RTL) $(FETCH_CHECKS) dv/unit/fetch/tb_gve_fetch_$*.sv > $(FETCH_BUILD)/$*/build.log 2>&1 \
 		|| { tail -n 40 $(FETCH_BUILD)/$*/build.log; echo "FAIL unit-fetch: build of the $* testbench"; exit 1; }
 
 unit-fetch: $(FETCH_BUILD)/cand/sim $(FETCH_BUILD)/src/sim
