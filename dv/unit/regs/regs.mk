@@ -13,13 +13,19 @@ REGS_RTL := \
 
 REGS_TB := dv/unit/regs/tb_gve_regs.sv
 
+REGS_CHECKS := \
+	dv/formal/gve_order_check.sv \
+	dv/formal/gve_fifo_bind.sv \
+	dv/formal/gve_regs_queue_check.sv \
+	dv/formal/gve_regs_queue_bind.sv
+
 .PHONY: unit-regs unit-regs-push-range
 
-$(REGS_BUILD)/sim: $(REGS_RTL) $(REGS_TB) $(MACRO_LIST)
+$(REGS_BUILD)/sim: $(REGS_RTL) $(REGS_CHECKS) $(REGS_TB) $(MACRO_LIST)
 	@mkdir -p $(REGS_BUILD)
 	@echo "unit-regs: building"
 	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(REGS_BUILD) -o sim --top-module tb_gve_regs \
-		-f $(MACRO_LIST) $(REGS_RTL) $(REGS_TB) > $(REGS_BUILD)/build.log 2>&1 \
+		-f $(MACRO_LIST) $(REGS_RTL) $(REGS_CHECKS) $(REGS_TB) > $(REGS_BUILD)/build.log 2>&1 \
 		|| { tail -n 40 $(REGS_BUILD)/build.log; echo "FAIL unit-regs: build"; exit 1; }
 
 unit-regs: $(REGS_BUILD)/sim
