@@ -14,7 +14,13 @@ PACK_RTL := \
 	rtl/pack/gve_pack_axi.sv \
 	rtl/pack/gve_pack.sv
 
-PACK_SOURCES := $(PACK_RTL) dv/unit/pack/tb_gve_pack.sv
+PACK_CHECKS := \
+	dv/formal/gve_order_check.sv \
+	dv/formal/gve_fifo_bind.sv \
+	dv/formal/gve_pack_axi_check.sv \
+	dv/formal/gve_pack_axi_bind.sv
+
+PACK_SOURCES := $(PACK_RTL) $(PACK_CHECKS) dv/unit/pack/tb_gve_pack.sv
 
 .PHONY: unit-pack
 
