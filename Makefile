@@ -39,13 +39,18 @@ common_fifo_d8_FLAGS := -GDEPTH=8 -GSEED=7
 common_skid_TOP := tb_gve_skid
 common_skid_SOURCES := $(COMMON_SOURCES) $(SKID_CHECK_SOURCES) dv/unit/common/tb_gve_skid.sv
 
+unit_dec_sfifo_TOP := tb_gve_dec_sfifo
+unit_dec_sfifo_SOURCES := rtl/pkg/gve_pkg.sv rtl/rate/gve_rate_pkg.sv rtl/dec/gve_dec_pkg.sv $(COMMON_SOURCES) \
+	rtl/dec/gve_dec_sfifo.sv $(FIFO_CHECK_SOURCES) dv/formal/gve_dec_sfifo_check.sv dv/formal/gve_dec_sfifo_bind.sv \
+	dv/formal/tb_gve_dec_sfifo.sv
+
 common_ram_sp_TOP := tb_gve_ram_sp
 common_ram_sp_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_sp.sv
 
 common_ram_1r1w_TOP := tb_gve_ram_1r1w
 common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 
-UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
+UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w unit_dec_sfifo
 MODEL_TESTS := model xfm_scipy_check
 HARD_UNIT_TESTS := unit_xfm unit_xfm_scan unit_inv unit_cabac unit_cabac_ff_carry unit_nbr unit_intra unit_presel \
 	unit_bin unit_regs unit_regs_push_range unit_fetch unit_rate unit_rate_inter_ahead unit_pack
@@ -182,14 +187,16 @@ mutant-seq:
 
 # Formal proofs, each named by its SymbiYosys file and task
 FORMAL_PROOFS := common:fifo_d3 common:fifo_d4 common:skid cabac:range regs:queue regs:abort_bound \
-	fetch:axi_drain fetch:axi_bound pack:axi_drain
+	fetch:axi_drain fetch:axi_bound pack:axi_drain sfifo:regions
+# Bounded checks too long for CI
+FORMAL_LONG := cand:buf_blocks cand:buf_cover
 # Proofs that fail on a fault listed in the known issues
 FORMAL_KNOWN := fetch:axi_rready pack:axi_bready
 
 .PHONY: formal test-formal test-formal_known
 
 formal:
-	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS) $(FORMAL_KNOWN)
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS) $(FORMAL_LONG) $(FORMAL_KNOWN)
 
 test-formal:
 	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)

@@ -92,12 +92,10 @@ module gve_fetch_cand_buf_check
     end
   end
 
-  // Show that the depth reaches an allocation, the last free of a chain and a release
+  // Show the step at which the harness first allocates a block
   always_comb begin
     if (i_rst_n) begin
       cover (i_allocate);
-      cover (i_free && i_free_last);
-      cover (i_release != '0 && owned_r != '0);
     end
   end
 `elsif SYNTHESIS

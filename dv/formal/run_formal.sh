@@ -5,7 +5,7 @@ set -uo pipefail
 # Arguments: the work folder, then proofs as <sby file stem>:<task>
 work=$1
 shift
-limit=${FORMAL_TIME_LIMIT:-600}
+limit=${FORMAL_TIME_LIMIT:-1800}
 export TMPDIR=/tmp
 
 for tool in sby yosys yosys-smtbmc yices-smt2 yosys-abc; do

@@ -1,0 +1,176 @@
+// Commit and rollback checker of the syntax FIFO
+
+module gve_dec_sfifo_check
+  import gve_pkg::*;
+  import gve_dec_pkg::*;
+(
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic         i_flush,
+    input logic         i_write_valid,
+    input logic         i_write_ready,
+    input syntax_beat_t i_write,
+    input logic         i_region_valid,
+    input region_op_e   i_region_op,
+    input logic         i_uncommitted,
+    input logic         i_syntax_valid,
+    input logic         i_syntax_ready,
+    input syntax_beat_t i_syntax
+);
+
+  sfifo_ptr_t   write_r;
+  sfifo_ptr_t   commit_r;
+  sfifo_ptr_t   mark_ctu_r;
+  sfifo_ptr_t   mark_quad_r;
+  sfifo_ptr_t   read_r;
+  sfifo_ptr_t   rollback_target;
+  logic         write_fire;
+  logic         read_fire;
+  logic         rollback;
+  logic         pick;
+  logic         arm;
+  logic         tracking_r;
+  sfifo_ptr_t   track_r;
+  syntax_beat_t track_beat_r;
+  logic         track_read;
+  logic         beat_matches;
+
+  assign write_fire = i_write_valid && i_write_ready;
+  assign read_fire = i_syntax_valid && i_syntax_ready;
+  assign rollback = i_region_valid
+      && (i_region_op == REGION_ROLLBACK_QUAD || i_region_op == REGION_ROLLBACK_CTU);
+  assign rollback_target = (i_region_op == REGION_ROLLBACK_CTU) ? mark_ctu_r : mark_quad_r;
+
+  // Follow the write, commit, mark and read positions
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      write_r <= '0;
+      commit_r <= '0;
+      mark_ctu_r <= '0;
+      mark_quad_r <= '0;
+      read_r <= '0;
+    end else begin
+      if (write_fire) begin
+        write_r <= write_r + 1'b1;
+      end
+      if (read_fire) begin
+        read_r <= read_r + 1'b1;
+      end
+      if (i_region_valid) begin
+        case (i_region_op)
+          REGION_MARK_CTU: begin
+            mark_ctu_r  <= write_r;
+            mark_quad_r <= write_r;
+          end
+          REGION_MARK_QUAD: mark_quad_r <= write_r;
+          REGION_ROLLBACK_QUAD: write_r <= mark_quad_r;
+          REGION_ROLLBACK_CTU: write_r <= mark_ctu_r;
+          REGION_COMMIT: commit_r <= write_r;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Choose the tracked beat
+  // The solver picks any write. In simulation a local LFSR picks about one write in four.
+`ifdef FORMAL
+  (* anyseq *) logic pick_free;
+  assign pick = pick_free;
+`else
+  logic [15:0] lfsr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lfsr_r <= 16'h5a3c;
+    end else begin
+      lfsr_r <= {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
+    end
+  end
+
+  assign pick = (lfsr_r[1:0] == 2'd0);
+`endif
+
+  assign arm = pick && write_fire && !tracking_r;
+  assign track_read = tracking_r && read_fire && (read_r == track_r);
+
+  // Drop the tracked beat when it is read or rolled back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      tracking_r <= 1'b0;
+    end else if (arm) begin
+      tracking_r <= 1'b1;
+    end else if (track_read) begin
+      tracking_r <= 1'b0;
+    end else if (tracking_r && rollback && (track_r - commit_r < write_r - commit_r)
+        && (rollback_target - commit_r <= track_r - commit_r)) begin
+      tracking_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (arm) begin
+      track_r <= write_r;
+      track_beat_r <= i_write;
+    end
+  end
+
+  // Compare the fields that the beat's kind carries
+  // The job tag of a level group does not pass through the FIFO, so it is left out.
+  level_group_t read_group;
+  level_group_t track_group;
+
+  always_comb begin
+    read_group = i_syntax.group;
+    track_group = track_beat_r.group;
+    read_group.tag = '0;
+    track_group.tag = '0;
+  end
+
+  assign beat_matches = (i_syntax.is_group == track_beat_r.is_group)
+      && (track_beat_r.is_group ? read_group == track_group
+      : i_syntax.header == track_beat_r.header);
+
+  // Proof form: the rule on rollbacks and one-expression checks
+`ifdef FORMAL
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    if (i_rst_n && !i_flush) begin
+      // A rollback never returns behind the committed beats
+      assume (!rollback || (rollback_target - commit_r <= write_r - commit_r));
+      assert (!read_fire || read_r != commit_r);
+      assert (!track_read || beat_matches);
+      assert (i_uncommitted == (write_r != commit_r));
+    end
+  end
+`elsif SYNTHESIS
+`else
+  // Input rule, which the proof assumes
+  a_rollback_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      rollback |-> rollback_target - commit_r <= write_r - commit_r)
+  else $error("gve_dec_sfifo_check: rollback behind the committed beats");
+
+  a_committed_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) read_fire |-> read_r != commit_r)
+  else $error("gve_dec_sfifo_check: beat read before its commit");
+
+  a_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) track_read |-> beat_matches)
+  else $error("gve_dec_sfifo_check: committed beat read out of order or changed");
+
+  a_uncommitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_uncommitted == (write_r != commit_r))
+  else $error("gve_dec_sfifo_check: uncommitted flag disagrees with the writes");
+`endif
+
+endmodule

@@ -1,0 +1,226 @@
+// Syntax FIFO testbench
+
+module tb_gve_dec_sfifo #(
+    parameter int CYCLES = 40000,
+    parameter int SEED   = 1
+);
+
+  import gve_pkg::*;
+  import gve_dec_pkg::*;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  logic         flush = 1'b0;
+  logic         write_valid = 1'b0;
+  logic         write_ready;
+  syntax_beat_t write_beat = '0;
+  logic         region_valid = 1'b0;
+  region_op_e   region_op = REGION_NONE;
+  logic         uncommitted;
+  logic         syntax_valid;
+  logic         syntax_ready = 1'b0;
+  syntax_beat_t syntax;
+  logic         replay_valid;
+  logic         replay_ready = 1'b0;
+  syntax_beat_t replay;
+
+  gve_dec_sfifo u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_flush       (flush),
+      .i_write_valid (write_valid),
+      .o_write_ready (write_ready),
+      .i_write       (write_beat),
+      .i_region_valid(region_valid),
+      .i_region_op   (region_op),
+      .o_uncommitted (uncommitted),
+      .o_syntax_valid(syntax_valid),
+      .i_syntax_ready(syntax_ready),
+      .o_syntax      (syntax),
+      .o_replay_valid(replay_valid),
+      .i_replay_ready(replay_ready),
+      .o_replay      (replay)
+  );
+
+  always #5 clk = ~clk;
+
+  syntax_beat_t pending[$];
+  syntax_beat_t expected[$];
+  syntax_beat_t replays[$];
+  int quad_mark = 0;
+  int ctu_mark = 0;
+  logic ctu_open = 1'b0;
+  logic quad_open = 1'b0;
+  int errors = 0;
+  int writes = 0;
+  int reads = 0;
+  int commits = 0;
+  int rollbacks = 0;
+  int flushes = 0;
+  int resets = 0;
+  logic write_taken;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 10) $display("ERROR cycle %0t: %s", $time, message);
+  endtask
+
+  function automatic syntax_beat_t random_beat();
+    logic [$bits(syntax_beat_t)-1:0] bits = '0;
+    for (int i = 0; i < $bits(syntax_beat_t); i += 32) begin
+      bits = (bits << 32) | $bits(bits)'($urandom);
+    end
+    return syntax_beat_t'(bits);
+  endfunction
+
+  // Compare the fields that a beat's kind carries, without the job tag of a level group
+  function automatic logic same_beat(input syntax_beat_t actual, input syntax_beat_t wanted);
+    level_group_t actual_group;
+    level_group_t wanted_group;
+    actual_group = actual.group;
+    wanted_group = wanted.group;
+    actual_group.tag = '0;
+    wanted_group.tag = '0;
+    if (actual.is_group != wanted.is_group) return 1'b0;
+    return wanted.is_group ? actual_group == wanted_group : actual.header == wanted.header;
+  endfunction
+
+  // Choose the next region operation, never rolling back behind a commit
+  // A CTU rollback leaves the quadrant mark behind the write position, so the next quadrant rollback
+  // waits for a new quadrant mark.
+  function automatic region_op_e choose_op();
+    int draw = $urandom_range(99);
+    if (!ctu_open) return REGION_MARK_CTU;
+    if (draw < 25 || !quad_open) return REGION_MARK_QUAD;
+    if (draw < 45) return REGION_ROLLBACK_QUAD;
+    if (draw < 55) return REGION_ROLLBACK_CTU;
+    return REGION_COMMIT;
+  endfunction
+
+  // Apply a region operation to the model
+  task automatic apply_op(input region_op_e op);
+    case (op)
+      REGION_MARK_CTU: begin
+        ctu_mark  = pending.size();
+        quad_mark = pending.size();
+        ctu_open  = 1'b1;
+        quad_open = 1'b1;
+      end
+      REGION_MARK_QUAD: begin
+        quad_mark = pending.size();
+        quad_open = 1'b1;
+      end
+      REGION_ROLLBACK_QUAD: begin
+        while (pending.size() > quad_mark) void'(pending.pop_back());
+        rollbacks++;
+      end
+      REGION_ROLLBACK_CTU: begin
+        while (pending.size() > ctu_mark) void'(pending.pop_back());
+        quad_open = 1'b0;
+        rollbacks++;
+      end
+      REGION_COMMIT: begin
+        foreach (pending[i]) expected.push_back(pending[i]);
+        pending.delete();
+        ctu_open  = 1'b0;
+        quad_open = 1'b0;
+        commits++;
+      end
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    $display("tb_gve_dec_sfifo: %0d cycles, seed %0d", CYCLES, SEED);
+    repeat (3) @(posedge clk);
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+
+      // Release a reset, or start one in mid-traffic now and then
+      if (!rst_n) begin
+        rst_n = 1'b1;
+      end else if (cycle % 9973 == 9972) begin
+        rst_n = 1'b0;
+        resets++;
+      end
+
+      // Drive the next beat or region operation, and the stalls
+      flush = rst_n && (cycle % 7919 == 7918);
+      if (!write_valid) begin
+        if ($urandom_range(99) < 15) begin
+          region_valid = 1'b1;
+          region_op = choose_op();
+        end else if ($urandom_range(99) < 60) begin
+          write_valid = 1'b1;
+          write_beat  = random_beat();
+        end
+      end
+      syntax_ready = ($urandom_range(99) < 70);
+      replay_ready = ($urandom_range(99) < 80);
+
+      // Take the transfers of this cycle just before the edge
+      #4;
+      write_taken = write_valid && write_ready;
+      if (rst_n && !flush && syntax_valid && syntax_ready) begin
+        reads++;
+        if (expected.size() == 0) begin
+          fail("beat read while no committed beat is held");
+        end else if (!same_beat(syntax, expected.pop_front())) begin
+          fail("committed beat read out of order or changed");
+        end
+      end
+      if (rst_n && !flush && replay_valid && replay_ready) begin
+        if (replays.size() == 0) begin
+          fail("replay beat without a write");
+        end else if (!same_beat(replay, replays.pop_front())) begin
+          fail("replay beat out of order or changed");
+        end
+      end
+      if (rst_n && uncommitted != (pending.size() != 0)) begin
+        fail("uncommitted flag disagrees with the writes");
+      end
+
+      // Update the model after the edge
+      @(posedge clk);
+      #1;
+      if (!rst_n || flush) begin
+        if (flush) flushes++;
+        pending.delete();
+        expected.delete();
+        replays.delete();
+        ctu_open = 1'b0;
+        quad_open = 1'b0;
+        write_valid = 1'b0;
+      end else begin
+        if (write_taken) begin
+          pending.push_back(write_beat);
+          replays.push_back(write_beat);
+          writes++;
+          write_valid = 1'b0;
+        end
+        if (region_valid) begin
+          apply_op(region_op);
+        end
+      end
+      region_valid = 1'b0;
+      region_op = REGION_NONE;
+      if (cycle % 10000 == 0) begin
+        $display("tb_gve_dec_sfifo: cycle %0d, %0d writes, %0d reads, %0d commits, %0d rollbacks",
+                 cycle, writes, reads, commits, rollbacks);
+      end
+    end
+
+    $display(
+        "tb_gve_dec_sfifo: %0d writes, %0d reads, %0d commits, %0d rollbacks, %0d flushes, %0d resets",
+        writes, reads, commits, rollbacks, flushes, resets);
+    if (errors == 0 && reads > 1000 && rollbacks > 100 && flushes > 0 && resets > 0) begin
+      $display("PASS tb_gve_dec_sfifo");
+    end else begin
+      $display("FAIL tb_gve_dec_sfifo: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
