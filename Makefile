@@ -23,17 +23,26 @@ COMMON_SOURCES := \
 	rtl/common/gve_ram_sp.sv \
 	rtl/common/gve_ram_1r1w.sv
 
+# Order checkers of the formal proofs, bound into the common buffers' tests
+FIFO_CHECK_SOURCES := dv/formal/gve_order_check.sv dv/formal/gve_fifo_bind.sv
+SKID_CHECK_SOURCES := dv/formal/gve_order_check.sv dv/formal/gve_skid_bind.sv
+
 # Unit tests: top module, sources and extra Verilator options of each
 common_fifo_d5_TOP := tb_gve_fifo
-common_fifo_d5_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_fifo.sv
+common_fifo_d5_SOURCES := $(COMMON_SOURCES) $(FIFO_CHECK_SOURCES) dv/unit/common/tb_gve_fifo.sv
 common_fifo_d5_FLAGS := -GDEPTH=5
 
 common_fifo_d8_TOP := tb_gve_fifo
-common_fifo_d8_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_fifo.sv
+common_fifo_d8_SOURCES := $(COMMON_SOURCES) $(FIFO_CHECK_SOURCES) dv/unit/common/tb_gve_fifo.sv
 common_fifo_d8_FLAGS := -GDEPTH=8 -GSEED=7
 
 common_skid_TOP := tb_gve_skid
-common_skid_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_skid.sv
+common_skid_SOURCES := $(COMMON_SOURCES) $(SKID_CHECK_SOURCES) dv/unit/common/tb_gve_skid.sv
+
+unit_dec_sfifo_TOP := tb_gve_dec_sfifo
+unit_dec_sfifo_SOURCES := rtl/pkg/gve_pkg.sv rtl/rate/gve_rate_pkg.sv rtl/dec/gve_dec_pkg.sv $(COMMON_SOURCES) \
+	rtl/dec/gve_dec_sfifo.sv $(FIFO_CHECK_SOURCES) dv/formal/gve_dec_sfifo_check.sv dv/formal/gve_dec_sfifo_bind.sv \
+	dv/formal/tb_gve_dec_sfifo.sv
 
 common_ram_sp_TOP := tb_gve_ram_sp
 common_ram_sp_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_sp.sv
@@ -41,7 +50,7 @@ common_ram_sp_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_sp.sv
 common_ram_1r1w_TOP := tb_gve_ram_1r1w
 common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 
-UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
+UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w unit_dec_sfifo
 MODEL_TESTS := model xfm_scipy_check
 HARD_UNIT_TESTS := unit_xfm unit_xfm_scan unit_inv unit_cabac unit_cabac_ff_carry unit_nbr unit_intra unit_presel \
 	unit_bin unit_regs unit_regs_push_range unit_fetch unit_rate unit_rate_inter_ahead unit_pack
@@ -55,8 +64,9 @@ TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inte
 	top_reset_mid_packet top_malformed_packet
 TOP_TESTS += top_two_instances_inter top_ring_full_inter
 MUTANT_TESTS := mutants_units
+FORMAL_TESTS := formal formal_known
 # Start the mutant step first, so that its builds overlap the other tests
-TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)
+TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMAL_TESTS) $(TOP_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
@@ -174,6 +184,25 @@ mutant-eqy:
 # Sequential equivalence of one row from equal initial states, for faults that eqy's register matching cannot take
 mutant-seq:
 	@dv/mutants/seq_mutant.sh $(MUTANT_ID) $(BUILD)/mutants/seq
+
+# Formal proofs, each named by its SymbiYosys file and task
+FORMAL_PROOFS := common:fifo_d3 common:fifo_d4 common:skid cabac:range regs:queue regs:abort_bound \
+	fetch:axi_drain fetch:axi_bound pack:axi_drain sfifo:regions
+# Bounded checks too long for CI
+FORMAL_LONG := cand:buf_blocks cand:buf_cover
+# Proofs that fail on a fault listed in the known issues
+FORMAL_KNOWN := fetch:axi_rready pack:axi_bready
+
+.PHONY: formal test-formal test-formal_known
+
+formal:
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS) $(FORMAL_LONG) $(FORMAL_KNOWN)
+
+test-formal:
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
+
+test-formal_known:
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_KNOWN)
 
 # Build what several tests share, so that the tests can run side by side
 test-prebuild:
