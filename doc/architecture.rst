@@ -233,18 +233,29 @@ Prediction cores
 ----------------
 
 The forward and the reconstruction cores of ``gve_intra`` each keep one reference line of at most
-4 × 32 + 1 samples (left column, above-left corner and above row) together with a smoothed copy of it. A core
-fetches the references of a block from ``gve_nbr`` and then walks the line at 8 samples per cycle,
-substituting the unavailable samples and smoothing them in the same pass. The walk starts as soon as the
-left column and the corner are in, so it overlaps the arrival of the above row.
+4 × 32 + 1 samples (left column, above-left corner and above row). A core fetches the references of a block
+from ``gve_nbr`` and then walks the line at 8 samples per cycle, substituting the unavailable samples. The
+walk starts as soon as the left column and the corner are in, so it overlaps the arrival of the above row.
 
-Consecutive intra luma jobs of the same CU (same CTU, position and size) reuse the line. Each of them reads
-the plain or the smoothed copy, as its mode requires, and the next block enters the predictor with the last
-row of the previous one, so the 8x8 candidates of a CU follow one another at 8 cycles each. A job of another
-CTU drops the kept line, and every fetch replaces it.
+Consecutive intra luma jobs of the same CU (same CTU, position and size) reuse the line, whether their modes
+smooth the references or not, and the next block enters the predictor with the last row of the previous one,
+so the 8x8 candidates of a CU follow one another at 8 cycles each. A job of another CTU drops the kept line,
+and every fetch replaces it.
 
-The predictor has three stages. The first computes the angular steps of a beat, the second projects them
-onto the line and reads the samples, and the third weights them into the output register. The stages move
+The predictor has three stages. The first computes the angular steps of a beat and the lowest reference
+index that its lanes read. The second reads the samples, and the third weights them into the output
+register. The second stage sees the line through the mode's orientation: the main side is the above row for
+vertical modes and planar, and the left column for horizontal modes. It lays out the main line from index
+-32 to 74, with the corner at index 0, the main side above it and, below it, the cross-side samples that the
+mode's inverse angle projects there (a fixed choice among eight per index). A shifter cuts a window of 11
+samples out of it at the beat's lowest index, and every lane picks its two samples from the window, which
+holds one more sample on each side for the filter. Samples past the end of the line (index 2N for a block
+of size N) repeat its last sample.
+
+Smoothing is computed where the samples are read, so the core keeps no smoothed copy of the line. The
+window's samples of the main side are filtered from their neighbours in the window, the corner from the
+first sample of each side, and each of the first 32 cross-side samples, which projection and planar read,
+from its two neighbours on the line. The planar edge samples are filtered when the block is accepted. The stages move
 together whenever that register is free, so a stalled consumer holds the pipeline instead of filling a
 queue. The line is free for the next fetch as soon as the second stage has read the samples of a block's
 last beat. Apart from the line, a core holds its job queue, the skid buffer of the reference beats, the
@@ -634,8 +645,8 @@ order.
 The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all), the
 level slots (about 4.7 Kbit, four slots of the 96 levels of an 8x8 CU's luma and chroma, with the fields
 shared by the groups of a block kept once per block), the quantizer's level block (3 Kbit, shared by
-``gve_xfm`` and ``gve_inv``), the job queue and the reference lines of the two intra prediction cores (a plain
-and a smoothed line of 129 samples each, about 2 Kbit per core).
+``gve_xfm`` and ``gve_inv``), the job queue and the reference lines of the two intra prediction cores (129
+samples each, about 1 Kbit per core).
 
 Candidate stream
 ----------------

@@ -35,11 +35,8 @@ module gve_intra_core
   pix_t [SIDE_MAX-1:0] left;
   pix_t [SIDE_MAX-1:0] top;
   pix_t corner;
-  pix_t [SIDE_MAX-1:0] left_smooth;
-  pix_t [SIDE_MAX-1:0] top_smooth;
-  pix_t corner_smooth;
 
-  // Reference fetch, substitution and smoothing
+  // Reference fetch and substitution
   gve_intra_line #(
       .REPLY_ROOM(REPLY_ROOM)
   ) u_line (
@@ -65,10 +62,7 @@ module gve_intra_core
       .i_block_ready    (block_ready),
       .o_left           (left),
       .o_top            (top),
-      .o_corner         (corner),
-      .o_left_smooth    (left_smooth),
-      .o_top_smooth     (top_smooth),
-      .o_corner_smooth  (corner_smooth)
+      .o_corner         (corner)
   );
 
   // Planar, DC and angular samples, 8 a cycle
@@ -86,9 +80,6 @@ module gve_intra_core
       .i_left           (left),
       .i_top            (top),
       .i_corner         (corner),
-      .i_left_smooth    (left_smooth),
-      .i_top_smooth     (top_smooth),
-      .i_corner_smooth  (corner_smooth),
       .o_lines_free     (lines_free),
       .o_pred_valid     (o_pred_valid),
       .o_pred           (o_pred),

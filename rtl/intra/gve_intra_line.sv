@@ -32,10 +32,7 @@ module gve_intra_line
     input  logic                       i_block_ready,
     output pix_t        [SIDE_MAX-1:0] o_left,
     output pix_t        [SIDE_MAX-1:0] o_top,
-    output pix_t                       o_corner,
-    output pix_t        [SIDE_MAX-1:0] o_left_smooth,
-    output pix_t        [SIDE_MAX-1:0] o_top_smooth,
-    output pix_t                       o_corner_smooth
+    output pix_t                       o_corner
 );
 
   localparam int unsigned MISSING_FILL = 128;
@@ -72,9 +69,6 @@ module gve_intra_line
   pix_t [SIDE_MAX-1:0] left_r;
   pix_t [SIDE_MAX-1:0] top_r;
   pix_t corner_r;
-  pix_t [SIDE_MAX-1:0] left_smooth_r;
-  pix_t [SIDE_MAX-1:0] top_smooth_r;
-  pix_t corner_smooth_r;
   logic [SIDE_MAX-1:0] left_avail_r;
   logic [SIDE_MAX-1:0] top_avail_r;
   logic corner_avail_r;
@@ -99,11 +93,8 @@ module gve_intra_line
   logic [2:0] chunk;
   pix_row_t visit;
   logic [LANES-1:0] visit_avail;
-  pix_t visit_next;
-  logic visit_next_avail;
   pix_t start;
   pix_row_t visit_out;
-  pix_row_t visit_smooth;
   pix_t carry_nxt;
   logic [DC_SUM_W-1:0] chunk_sum;
   logic [LANES-1:0][CHUNK_W+3:0] visit_position;
@@ -137,8 +128,6 @@ module gve_intra_line
         : 3'(walk_r - CHUNK_W'(side_beats_r) - 1'b1);
     visit = '0;
     visit_avail = '0;
-    visit_next = '0;
-    visit_next_avail = 1'b0;
     visit_position = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (walk_is_left) begin
@@ -153,16 +142,6 @@ module gve_intra_line
         visit_avail[lane] = top_avail_r[{chunk, 3'(lane)}];
         visit_position[lane] = (CHUNK_W + 4)'({chunk, 3'(lane)});
       end
-    end
-    if (walk_is_left) begin
-      visit_next = (chunk == '0) ? corner_r : left_r[{chunk-1'b1, 3'd7}];
-      visit_next_avail = (chunk == '0) ? corner_avail_r : left_avail_r[{chunk-1'b1, 3'd7}];
-    end else if (walk_is_corner) begin
-      visit_next = top_r[0];
-      visit_next_avail = top_avail_r[0];
-    end else begin
-      visit_next = top_r[{chunk+1'b1, 3'd0}];
-      visit_next_avail = top_avail_r[{chunk+1'b1, 3'd0}];
     end
   end
 
@@ -179,21 +158,13 @@ module gve_intra_line
     end
   end
 
-  // Substitute the chunk, then smooth it from the substituted samples
+  // Substitute the chunk and add it to the DC sum
   always_comb begin
     pix_t running;
-    pix_t previous_sample;
-    pix_t next_sample;
-    pix_t following;
-    logic [PIX_W+1:0] filtered;
 
     visit_out = visit;
-    visit_smooth = visit;
     chunk_sum = '0;
-    running = (walk_r == '0) ? start : carry_r;
-    previous_sample = '0;
-    next_sample = '0;
-    filtered = '0;
+    running   = (walk_r == '0) ? start : carry_r;
 
     for (int lane = 0; lane < LANES; lane++) begin
       if (!visit_avail[lane]) begin
@@ -205,21 +176,6 @@ module gve_intra_line
       end
     end
     carry_nxt = walk_is_corner ? visit_out[0] : visit_out[LANES-1];
-    following = visit_next_avail ? visit_next : carry_nxt;
-
-    for (int lane = 0; lane < LANES; lane++) begin
-      previous_sample = (lane == 0) ? carry_r : visit_out[lane-1];
-      next_sample = (lane == LANES - 1 || walk_is_corner) ? following : visit_out[lane+1];
-      filtered = (PIX_W + 2)'(previous_sample) + {1'b0, visit_out[lane], 1'b0}
-          + (PIX_W + 2)'(next_sample) + (PIX_W + 2)'(2);
-      visit_smooth[lane] = PIX_W'(filtered >> 2);
-    end
-    if (walk_r == '0) begin
-      visit_smooth[0] = visit_out[0];
-    end
-    if (walk_r == walk_last) begin
-      visit_smooth[LANES-1] = visit_out[LANES-1];
-    end
   end
 
   // Walk a chunk as soon as it, the sample after it and the first available
@@ -383,22 +339,6 @@ module gve_intra_line
     end
   end
 
-  // Keep the smoothed copy of a luma line
-  always_ff @(posedge i_clk) begin
-    if (walk_go && luma_line_r) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (walk_is_left) begin
-          left_smooth_r[{chunk, 3'(LANES-1-lane)}] <= visit_smooth[lane];
-        end else if (!walk_is_corner) begin
-          top_smooth_r[{chunk, 3'(lane)}] <= visit_smooth[lane];
-        end
-      end
-      if (walk_is_corner) begin
-        corner_smooth_r <= visit_smooth[0];
-      end
-    end
-  end
-
   // Track the first available sample in visiting order while capturing: the
   // lowest available left sample, else the corner, else the first above sample
   always_ff @(posedge i_clk) begin
@@ -438,9 +378,6 @@ module gve_intra_line
   assign o_left = left_r;
   assign o_top = top_r;
   assign o_corner = corner_r;
-  assign o_left_smooth = left_smooth_r;
-  assign o_top_smooth = top_smooth_r;
-  assign o_corner_smooth = corner_smooth_r;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -17,9 +17,6 @@ module gve_intra_pred
     input  pix_t        [SIDE_MAX-1:0] i_left,
     input  pix_t        [SIDE_MAX-1:0] i_top,
     input  pix_t                       i_corner,
-    input  pix_t        [SIDE_MAX-1:0] i_left_smooth,
-    input  pix_t        [SIDE_MAX-1:0] i_top_smooth,
-    input  pix_t                       i_corner_smooth,
     output logic                       o_lines_free,
     output logic                       o_pred_valid,
     output row_beat_t                  o_pred,
@@ -30,6 +27,18 @@ module gve_intra_pred
   localparam int unsigned SUM_W = 16;
   localparam int unsigned FACT_W = 5;
   localparam int unsigned STEP_W = 13;
+  localparam int unsigned OFFSET_W = 3;
+  localparam int unsigned INVERSE_CLASSES = 8;
+  localparam int unsigned INVERSE_CLASS_W = 3;
+
+  // Main line around index 0: projected side samples below it, the corner at
+  // it and the main side above it. A window of 11 samples from it serves every
+  // lane of a beat, with one sample on each side for the smoothing filter.
+  localparam int unsigned PROJECTED = 32;
+  localparam int unsigned WINDOW = LANES + 3;
+  localparam int unsigned MAIN_LINE = PROJECTED + 1 + SIDE_MAX + WINDOW;
+  localparam int unsigned SHIFT_W = 7;
+  localparam int unsigned SIDE_USED = 32;
 
   typedef enum logic [1:0] {
     KIND_PLANAR,
@@ -39,7 +48,9 @@ module gve_intra_pred
 
   typedef logic [COORD_W-1:0] coord_t;
   typedef logic [FACT_W-1:0] fact_t;
+  typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [BEAT_COUNT_W-1:0] beat_index_t;
+  typedef logic signed [REF_INDEX_W:0] main_index_t;
 
   // Per-beat fields carried down the pipeline. A planar beat carries the
   // samples past the above row and the left column, and a DC beat carries its
@@ -63,7 +74,7 @@ module gve_intra_pred
   logic vertical_r;
   logic smooth_r;
   logic signed [ANGLE_W-1:0] angle_r;
-  logic signed [INV_ANGLE_W-1:0] inverse_r;
+  logic [INVERSE_CLASS_W-1:0] inverse_r;
   logic [2:0] log2_size_r;
   pix_t edge_top_r;
   pix_t edge_left_r;
@@ -73,8 +84,9 @@ module gve_intra_pred
   beat_t stage1_r;
   logic vertical1_r;
   logic smooth1_r;
-  logic signed [INV_ANGLE_W-1:0] inverse1_r;
-  ref_index_t [LANES-1:0] index1_r;
+  logic [INVERSE_CLASS_W-1:0] inverse1_r;
+  ref_index_t base1_r;
+  offset_t [LANES-1:0] offset1_r;
   fact_t [LANES-1:0] fact1_r;
   logic stage2_valid_r;
   beat_t stage2_r;
@@ -88,12 +100,20 @@ module gve_intra_pred
   logic issue;
   logic issue_last;
   logic accept;
-  pix_t [SIDE_MAX-1:0] line_left;
-  pix_t [SIDE_MAX-1:0] line_top;
-  pix_t line_corner;
   beat_t issue_beat;
   ref_index_t [LANES-1:0] lane_index;
+  ref_index_t lane_base;
+  offset_t [LANES-1:0] lane_offset;
   fact_t [LANES-1:0] lane_fact;
+  pix_t [SIDE_MAX-1:0] main_side;
+  pix_t [SIDE_USED:0] cross_side;
+  pix_t [SIDE_USED-1:0] cross_filtered;
+  pix_t [SIDE_USED-1:0] cross_used;
+  pix_t corner_filtered;
+  pix_t main_end;
+  pix_t [MAIN_LINE-1:0] main_line;
+  pix_t [WINDOW-1:0] window;
+  pix_t [WINDOW-1:0] window_used;
   pix_row_t lane_sample_a;
   pix_row_t lane_sample_b;
   pix_row_t lane_value;
@@ -118,6 +138,46 @@ module gve_intra_pred
       3'd4: return coord_t'(beat >> 1);
       default: return coord_t'(beat >> 2);
     endcase
+  endfunction
+
+  // Smoothing filter of one reference sample
+  function automatic pix_t smooth3(input pix_t previous, input pix_t sample, input pix_t following);
+    logic [PIX_W+1:0] sum;
+    sum = (PIX_W + 2)'(previous) + {1'b0, sample, 1'b0} + (PIX_W + 2)'(following) + (PIX_W + 2)'(2);
+    return PIX_W'(sum >> 2);
+  endfunction
+
+  // Modes of one inverse angle share a class, from the steepest down
+  function automatic logic [INVERSE_CLASS_W-1:0] inverse_class(input intra_mode_t mode);
+    case (mode)
+      6'd17, 6'd19: return 3'd1;
+      6'd16, 6'd20: return 3'd2;
+      6'd15, 6'd21: return 3'd3;
+      6'd14, 6'd22: return 3'd4;
+      6'd13, 6'd23: return 3'd5;
+      6'd12, 6'd24: return 3'd6;
+      6'd11, 6'd25: return 3'd7;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  // Cross-side sample that main line index -distance projects onto. Indices
+  // that no block reaches are clipped, since their sample is never used.
+  function automatic int projected_sample(input int inverse, input int distance);
+    int magnitude;
+    int index;
+    case (inverse)
+      1: magnitude = 315;
+      2: magnitude = 390;
+      3: magnitude = 482;
+      4: magnitude = 630;
+      5: magnitude = 910;
+      6: magnitude = 1638;
+      7: magnitude = 4096;
+      default: magnitude = 256;
+    endcase
+    index = ((distance * magnitude + 128) >> 8) - 1;
+    return (index > SIDE_USED - 1) ? SIDE_USED - 1 : index;
   endfunction
 
   // The pipeline moves as a whole whenever the output register is free. Take
@@ -156,9 +216,9 @@ module gve_intra_pred
       log2_size_r <= i_block_log2_size;
       beat_last_r <= BEAT_COUNT_W'((1 << (2 * i_block_log2_size - 3)) - 1);
       smooth_r <= i_block_smooth;
-      vertical_r <= (i_block_mode >= MODE_W'(18));
+      vertical_r <= (i_block_mode >= MODE_W'(18)) || (i_block_mode == MODE_W'(MODE_PLANAR));
       angle_r <= mode_angle(i_block_mode);
-      inverse_r <= mode_inverse_angle(i_block_mode);
+      inverse_r <= inverse_class(i_block_mode);
       if (i_block_mode == MODE_W'(MODE_PLANAR)) begin
         kind_r <= KIND_PLANAR;
       end else if (i_block_mode == MODE_W'(MODE_DC)) begin
@@ -171,12 +231,20 @@ module gve_intra_pred
       if (i_block_mode == MODE_W'(MODE_DC)) begin
         edge_top_r <= i_block_dc;
       end else if (i_block_smooth) begin
-        edge_top_r <= i_top_smooth[SIDE_IDX_W'(1)<<i_block_log2_size];
+        edge_top_r <= smooth3(
+            i_top[(SIDE_IDX_W'(1)<<i_block_log2_size)-1'b1],
+            i_top[SIDE_IDX_W'(1)<<i_block_log2_size],
+            i_top[(SIDE_IDX_W'(1)<<i_block_log2_size)+1'b1]
+        );
       end else begin
         edge_top_r <= i_top[SIDE_IDX_W'(1)<<i_block_log2_size];
       end
       if (i_block_smooth) begin
-        edge_left_r <= i_left_smooth[SIDE_IDX_W'(1)<<i_block_log2_size];
+        edge_left_r <= smooth3(
+            i_left[(SIDE_IDX_W'(1)<<i_block_log2_size)-1'b1],
+            i_left[SIDE_IDX_W'(1)<<i_block_log2_size],
+            i_left[(SIDE_IDX_W'(1)<<i_block_log2_size)+1'b1]
+        );
       end else begin
         edge_left_r <= i_left[SIDE_IDX_W'(1)<<i_block_log2_size];
       end
@@ -208,29 +276,99 @@ module gve_intra_pred
       step = STEP_W'($signed({1'b0, along})) * STEP_W'(angle_r);
       lane_fact[lane] = step[FACT_W-1:0];
       lane_index[lane] = ref_index_t'(step >>> 5) + ref_index_t'({1'b0, across}) + 1'b1;
+      if (kind_r == KIND_PLANAR) begin
+        lane_index[lane] = ref_index_t'({1'b0, x});
+      end
+    end
+
+    // Place the window at the lowest index of the beat
+    lane_base = lane_index[0];
+    for (int unsigned lane = 1; lane < LANES; lane++) begin
+      if (lane_index[lane] < lane_base) begin
+        lane_base = lane_index[lane];
+      end
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_offset[lane] = OFFSET_W'(lane_index[lane] - lane_base);
     end
   end
 
-  // Stage 2: project the steps onto the smoothed or the plain line and read it
+  // Stage 2: orient the line, smooth what the beat reads and pick each lane's pair
   always_comb begin
-    line_left = smooth1_r ? i_left_smooth : i_left;
-    line_top = smooth1_r ? i_top_smooth : i_top;
-    line_corner = smooth1_r ? i_corner_smooth : i_corner;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      ref_sel_t select_a;
-      ref_sel_t select_b;
+    main_side  = vertical1_r ? i_top : i_left;
+    cross_side = vertical1_r ? i_left[SIDE_USED:0] : i_top[SIDE_USED:0];
 
-      if (stage1_r.kind == KIND_PLANAR) begin
-        select_a.side  = SEL_LEFT;
-        select_a.index = SIDE_IDX_W'(lane_y(stage1_r.log2_size, stage1_r.beat, lane));
-        select_b.side  = SEL_TOP;
-        select_b.index = SIDE_IDX_W'(lane_x(stage1_r.log2_size, stage1_r.beat[1:0], lane));
-      end else begin
-        select_a = ref_project(index1_r[lane], vertical1_r, inverse1_r, stage1_r.log2_size);
-        select_b = ref_project(index1_r[lane] + 1'b1, vertical1_r, inverse1_r, stage1_r.log2_size);
+    // Smooth the cross side, which the projection and planar read
+    for (int p = 0; p < SIDE_USED; p++) begin
+      cross_filtered[p] =
+          smooth3((p == 0) ? i_corner : cross_side[p-1], cross_side[p], cross_side[p+1]);
+    end
+    cross_used = smooth1_r ? cross_filtered : cross_side[SIDE_USED-1:0];
+    corner_filtered = smooth3(cross_side[0], i_corner, main_side[0]);
+
+    // Lay out the main line, its last sample and the projected side below index 0
+    main_line = '0;
+    for (int distance = 1; distance <= PROJECTED; distance++) begin
+      pix_t [INVERSE_CLASSES-1:0] choices;
+      for (int inverse = 0; inverse < INVERSE_CLASSES; inverse++) begin
+        choices[inverse] = cross_used[projected_sample(inverse, distance)];
       end
-      lane_sample_a[lane] = ref_lookup(select_a, line_left, line_top, line_corner);
-      lane_sample_b[lane] = ref_lookup(select_b, line_left, line_top, line_corner);
+      main_line[PROJECTED-distance] = choices[inverse1_r];
+    end
+    main_line[PROJECTED] = i_corner;
+    for (int m = 0; m < SIDE_MAX; m++) begin
+      main_line[PROJECTED+1+m] = main_side[m];
+    end
+    case (stage1_r.log2_size)
+      3'd2: main_end = main_side[7];
+      3'd3: main_end = main_side[15];
+      3'd4: main_end = main_side[31];
+      default: main_end = main_side[63];
+    endcase
+  end
+
+  // Cut the window out of the main line, the largest shift first
+  always_comb begin
+    pix_t [MAIN_LINE-1:0] shifted;
+    logic [  SHIFT_W-1:0] shift;
+
+    shift   = SHIFT_W'(base1_r + ref_index_t'(PROJECTED - 1));
+    shifted = main_line;
+    for (int bit_index = SHIFT_W - 1; bit_index >= 0; bit_index--) begin
+      if (shift[bit_index]) begin
+        for (int i = 0; i < MAIN_LINE; i++) begin
+          shifted[i] = (i + (1 << bit_index) < MAIN_LINE) ? shifted[i+(1<<bit_index)] : '0;
+        end
+      end
+    end
+    window = shifted[WINDOW-1:0];
+  end
+
+  // Clip past the line end and smooth the main side inside the window
+  always_comb begin
+    window_used = window;
+    for (int j = 1; j < WINDOW - 1; j++) begin
+      main_index_t k;
+      main_index_t line_end;
+
+      k = main_index_t'(base1_r) + main_index_t'(j - 1);
+      line_end = main_index_t'(2) <<< stage1_r.log2_size;
+      if (k > line_end) begin
+        window_used[j] = main_end;
+      end else if (smooth1_r && k == 0) begin
+        window_used[j] = corner_filtered;
+      end else if (smooth1_r && k > 0 && k < line_end) begin
+        window_used[j] = smooth3(window[j-1], window[j], window[j+1]);
+      end
+    end
+
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (stage1_r.kind == KIND_PLANAR) begin
+        lane_sample_a[lane] = cross_used[lane_y(stage1_r.log2_size, stage1_r.beat, lane)];
+      end else begin
+        lane_sample_a[lane] = window_used[int'(offset1_r[lane])+1];
+      end
+      lane_sample_b[lane] = window_used[int'(offset1_r[lane])+2];
     end
   end
 
@@ -288,7 +426,8 @@ module gve_intra_pred
       vertical1_r <= vertical_r;
       smooth1_r <= smooth_r;
       inverse1_r <= inverse_r;
-      index1_r <= lane_index;
+      base1_r <= lane_base;
+      offset1_r <= lane_offset;
       fact1_r <= lane_fact;
       stage2_r <= stage1_r;
       sample_a2_r <= lane_sample_a;
