@@ -516,6 +516,17 @@ order:
      - ``COMMIT_PART_BOTH``
      - any
 
+The left references of a block inside the CTU are the right column of the 8x8 block to its left. The store
+keeps the right columns of the three inner block columns in 24 spare words of the top line RAM, one word for
+every 8 rows of a luma or chroma column. It builds each word from the split-path writes of the recon plane:
+flip-flops hold the rows written so far, and the word is written with its eighth luma row, or with each
+4-row half of a chroma word. The lower half of a chroma word is still stale after its first write, and
+nothing reads it before the block below writes it. A left beat inside the CTU is one read of the top line
+RAM, like a beat of the above row, and a chroma beat that starts halfway down a word is rotated. Column
+words take the top line RAM ahead of reference reads. A commit uses that RAM only while a CTU is final, when
+no split-path write is in progress. The right column of the CTU stays in flip-flops, because it is copied
+to the left column when the CTU is final.
+
 When a CTU is final, the store saves the top-line sample above the CTU's rightmost column (the next CTU's
 above-left sample) before anything else. It then writes the CTU's last row to the top line and its last
 column to the left column, and sends the recon to the packer quadrant by quadrant. A single CTU fits in the
@@ -551,7 +562,7 @@ prefetch) so that one-port macros reach that rate.
      - 24
    * - Top line samples
      - nbr
-     - last recon row of the CTU row above
+     - last recon row of the CTU row above, right columns of the inner 8x8 blocks of the CTU
      - low
      - 32
    * - Top line information

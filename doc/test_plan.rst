@@ -960,7 +960,9 @@ words that differ from memory), M23 in 473 s and M26 in 464 s, all with ``unit_f
 on the shared machine in 944 s. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
 its file, when the replay lanes of ``gve_rate`` stopped using the residual engine ``gve_bin_resid``, and
 M32 was drawn in its place. M16 survives and is proved equivalent, so it is listed in
-``dv/mutants/survivors.txt`` but is not a waiver.
+``dv/mutants/survivors.txt`` but is not a waiver. M13 left the table with its line, when ``gve_nbr`` stopped
+keeping flip-flop copies of the inner block columns and began to read them from the top line RAM. No row has
+been drawn in its place yet, so the table holds 29 rows.
 
 The last four rows of ``make mutants-top`` ran one at a time, each with its own top-level build. M21
 (the recon address of ``gve_pack_recon`` with a subtraction) was killed by ``top_partial_ctu`` in 1,911 s,
@@ -1009,7 +1011,7 @@ register of the cost engine under ``u_choice``, within its limit, so it is not p
    * - M07
      - killed
      - ``top_partial_ctu`` (its cycle watchdog), ``make mutants-top``
-   * - M08, M13, M18
+   * - M08, M18
      - killed
      - ``unit_nbr``, earlier run of the same rows
    * - M09, M23

@@ -88,8 +88,13 @@ module gve_nbr
   pix_row_t commit_top_wdata;
   logic ref_top_req;
   top_addr_t ref_top_addr;
+  logic column_we;
+  top_addr_t column_addr;
+  pix_row_t column_wdata;
   logic top_en;
+  logic top_we;
   top_addr_t top_addr;
+  pix_row_t top_wdata;
   pix_row_t top_rdata;
 
   // Information clients
@@ -125,9 +130,7 @@ module gve_nbr
   commit_seq_t commits_accepted;
   commit_seq_t commits_done;
 
-  // Edge columns
-  pix_t [CTU_BLOCKS-1:0][CTU_ROWS_LUMA-1:0] column_luma;
-  pix_t [1:0][CTU_BLOCKS-1:0][CTU_ROWS_CHROMA-1:0] column_chroma;
+  // Left column of the CTU
   pix_t [CTU_ROWS_LUMA-1:0] left_luma;
   pix_t [1:0][CTU_ROWS_CHROMA-1:0] left_chroma;
 
@@ -358,12 +361,26 @@ module gve_nbr
   );
 
   assign plane_write.valid = plane_en && plane_we;
-  assign plane_write.addr = plane_addr;
-  assign plane_write.data = plane_wdata;
+  assign plane_write.addr  = plane_addr;
+  assign plane_write.data  = plane_wdata;
 
-  // Top line samples: commit first, then reference reads
-  assign top_en = commit_top_req || ref_top_req;
-  assign top_addr = commit_top_req ? commit_top_addr : ref_top_addr;
+  // Top line samples: commit first, then column words, then reference reads
+  always_comb begin
+    top_en = 1'b1;
+    top_we = 1'b0;
+    top_addr = ref_top_addr;
+    top_wdata = column_wdata;
+    if (commit_top_req) begin
+      top_we = commit_top_we;
+      top_addr = commit_top_addr;
+      top_wdata = commit_top_wdata;
+    end else if (column_we) begin
+      top_we   = 1'b1;
+      top_addr = column_addr;
+    end else if (!ref_top_req) begin
+      top_en = 1'b0;
+    end
+  end
 
   gve_ram_sp #(
       .WIDTH($bits(pix_row_t)),
@@ -372,9 +389,9 @@ module gve_nbr
   ) u_top (
       .i_clk  (i_clk),
       .i_en   (top_en),
-      .i_we   (commit_top_req && commit_top_we),
+      .i_we   (top_we),
       .i_addr (top_addr),
-      .i_wdata(commit_top_wdata),
+      .i_wdata(top_wdata),
       .o_rdata(top_rdata)
   );
 
@@ -396,17 +413,18 @@ module gve_nbr
 
   // Column edges, left column and corners
   gve_nbr_edge u_edge (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_plane_write  (plane_write),
-      .i_load_left    (load_left),
-      .i_corner_valid (corner_valid),
-      .i_corner       (corner_in),
-      .o_column_luma  (column_luma),
-      .o_column_chroma(column_chroma),
-      .o_left_luma    (left_luma),
-      .o_left_chroma  (left_chroma),
-      .o_corner       (corner)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_plane_write (plane_write),
+      .i_load_left   (load_left),
+      .i_corner_valid(corner_valid),
+      .i_corner      (corner_in),
+      .o_column_we   (column_we),
+      .o_column_addr (column_addr),
+      .o_column_wdata(column_wdata),
+      .o_left_luma   (left_luma),
+      .o_left_chroma (left_chroma),
+      .o_corner      (corner)
   );
 
   // Reference fetch
@@ -446,10 +464,8 @@ module gve_nbr
       .i_plane_rdata  (plane_rdata),
       .o_top_req      (ref_top_req),
       .o_top_addr     (ref_top_addr),
-      .i_top_gnt      (!commit_top_req),
+      .i_top_gnt      (!commit_top_req && !column_we),
       .i_top_rdata    (top_rdata),
-      .i_column_luma  (column_luma),
-      .i_column_chroma(column_chroma),
       .i_left_luma    (left_luma),
       .i_left_chroma  (left_chroma),
       .i_corner       (corner)
@@ -497,6 +513,9 @@ module gve_nbr
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_push |-> o_job_ready)
   else $error("gve_nbr: job pushed while the queue is full");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_top_req && column_we))
+  else $error("gve_nbr: column word lost to a top line access of a commit");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_count <= ($clog2(
       JOB_FIFO_DEPTH + 1

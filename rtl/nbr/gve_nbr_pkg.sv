@@ -45,11 +45,15 @@ package gve_nbr_pkg;
 
   typedef logic [PLANE_ADDR_W-1:0] plane_addr_t;
 
-  // Top line words: luma, then Cb, then Cr, 8 samples each
-  localparam int unsigned TOP_DEPTH = 480;
+  // Top line words: luma, then Cb, then Cr, 8 samples each. The words above
+  // them hold the right column of the inner 8x8 blocks of the CTU in decision,
+  // 8 rows a word from the top down.
+  localparam int unsigned TOP_DEPTH = 512;
   localparam int unsigned TOP_ADDR_W = 9;
   localparam int unsigned TOP_CB_BASE = 240;
   localparam int unsigned TOP_CR_BASE = 360;
+  localparam int unsigned TOP_COLUMN_LUMA_BASE = 480;
+  localparam int unsigned TOP_COLUMN_CHROMA_BASE = 496;
 
   typedef logic [TOP_ADDR_W-1:0] top_addr_t;
 
@@ -118,6 +122,15 @@ package gve_nbr_pkg;
   function automatic plane_addr_t chroma_word(input logic cr, input logic [2:0] row_pair,
                                               input logic [1:0] tile);
     return {2'b10, cr, row_pair, tile};
+  endfunction
+
+  function automatic top_addr_t column_luma_word(input logic [1:0] column, input logic [1:0] group);
+    return top_addr_t'(TOP_COLUMN_LUMA_BASE) + top_addr_t'({column, group});
+  endfunction
+
+  function automatic top_addr_t column_chroma_word(input logic cr, input logic [1:0] tile,
+                                                   input logic half);
+    return top_addr_t'(TOP_COLUMN_CHROMA_BASE) + top_addr_t'({cr, tile, half});
   endfunction
 
   function automatic plane_addr_t slot_word(input logic [SLOT_W-1:0] slot,

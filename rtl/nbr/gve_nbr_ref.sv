@@ -28,8 +28,6 @@ module gve_nbr_ref
     output top_addr_t o_top_addr,
     input logic i_top_gnt,
     input pix_row_t i_top_rdata,
-    input pix_t [CTU_BLOCKS-1:0][CTU_ROWS_LUMA-1:0] i_column_luma,
-    input pix_t [1:0][CTU_BLOCKS-1:0][CTU_ROWS_CHROMA-1:0] i_column_chroma,
     input pix_t [CTU_ROWS_LUMA-1:0] i_left_luma,
     input pix_t [1:0][CTU_ROWS_CHROMA-1:0] i_left_chroma,
     input pix_t [2:0] i_corner
@@ -333,12 +331,20 @@ module gve_nbr_ref
             step.lane = 3'd7;
           end
         end else begin
-          step.samples[0] = geo_r.chroma
-              ? i_column_chroma[geo_r.cr][geo_r.cbx-1'b1][chroma_row]
-              : i_column_luma[geo_r.cbx-1'b1][luma_row];
+          step_ram = RAM_TOP;
+          if (geo_r.chroma) begin
+            step_top_addr = column_chroma_word(geo_r.cr, geo_r.cbx - 1'b1, chroma_row[3]);
+            step.lane = chroma_row[2:0];
+          end else begin
+            step_top_addr = column_luma_word(geo_r.cbx - 1'b1, luma_row[4:3]);
+            step.lane = luma_row[2:0];
+          end
         end
       end
 
+      // Left of the CTU from flip-flops, inside it from the column words. A
+      // chroma beat that starts halfway down a word is rotated, and its lower
+      // half, which lies below the CU in a block not yet coded, is unavailable.
       PH_LEFT: begin
         step.fill = FILL_FULL;
         step.complete = 1'b1;
@@ -347,15 +353,24 @@ module gve_nbr_ref
           if (geo_r.chroma) begin
             chroma_row = {geo_r.cby, 2'b00} + 4'({beat_r, 3'b000}) + 4'(lane);
             dy = block_t'({2'b00, geo_r.cby}) + block_t'({beat_r, 1'b0}) + block_t'(lane / 4);
-            step.samples[lane] = (geo_r.cbx == '0) ? i_left_chroma[geo_r.cr][chroma_row]
-                : i_column_chroma[geo_r.cr][geo_r.cbx-1'b1][chroma_row];
+            step.samples[lane] = i_left_chroma[geo_r.cr][chroma_row];
           end else begin
             luma_row = {geo_r.cby, 3'b000} + 5'({beat_r, 3'b000}) + 5'(lane);
             dy = block_t'({2'b00, geo_r.cby}) + block_t'(beat_r);
-            step.samples[lane] = (geo_r.cbx == '0) ? i_left_luma[luma_row]
-                : i_column_luma[geo_r.cbx-1'b1][luma_row];
+            step.samples[lane] = i_left_luma[luma_row];
           end
           step.avail[lane] = block_available(geo_r, dx, dy);
+        end
+        chroma_row = {geo_r.cby, 2'b00} + 4'({beat_r, 3'b000});
+        luma_row   = {geo_r.cby, 3'b000} + 5'({beat_r, 3'b000});
+        if (geo_r.cbx != '0) begin
+          step_ram = RAM_TOP;
+          if (geo_r.chroma) begin
+            step_top_addr = column_chroma_word(geo_r.cr, geo_r.cbx - 1'b1, chroma_row[3]);
+            step.lane = {chroma_row[2], 2'b00};
+          end else begin
+            step_top_addr = column_luma_word(geo_r.cbx - 1'b1, luma_row[4:3]);
+          end
         end
       end
 
@@ -526,8 +541,11 @@ module gve_nbr_ref
         out_beat.avail[0]   = step_r.avail[0];
       end
       FILL_FULL: begin
-        out_beat.samples = (step_r.ram == RAM_NONE) ? step_r.samples : word;
-        out_beat.avail   = step_r.avail;
+        for (int lane = 0; lane < LANES; lane++) begin
+          out_beat.samples[lane] = (step_r.ram == RAM_NONE) ? step_r.samples[lane]
+              : word[3'(lane)+{step_r.lane[2], 2'b00}];
+        end
+        out_beat.avail = step_r.avail;
       end
       default: begin
         out_beat.samples = hold_r;
