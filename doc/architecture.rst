@@ -619,6 +619,11 @@ units (measured by ``make test-unit_xfm`` and ``make test-unit_inv``).
   columns 8 to 15) write one of the two 8x8 flip-flop buffers instead of the banks. The second pass then
   starts on the next cycle without a bank conflict, and reaches those rows only after their writes are
   over.
+* The second pass of ``gve_inv`` computes each row from both ends at once (samples n and N - 1 - n), so a
+  reorder buffer of 14 beats of 8 residuals puts the row back in raster order for the reconstruction. A
+  row's beats are reserved when its first phase is issued, seven cycles before the datapath writes them, so
+  the buffer covers the datapath's latency as well as the reordering. With 12 beats, back-to-back 32x32
+  blocks take 212 cycles each instead of 192 (``make test-unit_inv``).
 
 The quantizer's level block holds the levels of one 16x16 block or of four smaller blocks, one in each 8x8
 quarter. The scan sends them to ``gve_rate`` and ``gve_dec`` as level groups, and ``gve_inv`` reads them

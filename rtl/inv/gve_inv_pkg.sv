@@ -32,12 +32,23 @@ package gve_inv_pkg;
   localparam int unsigned BANK_ADDR_W = 6;
 
   // Residual reorder buffer
-  localparam int unsigned ROB_DEPTH = 16;
+  localparam int unsigned ROB_DEPTH = 14;
   localparam int unsigned ROB_PTR_W = 4;
-  localparam int unsigned ROB_COUNT_W = 5;
+  localparam int unsigned ROB_COUNT_W = 4;
 
   // Beats of one block
   localparam int unsigned BLOCK_BEAT_W = 7;
+
+  // Reorder buffer beat a few beats after another, wrapping at the depth
+  function automatic logic [ROB_PTR_W-1:0] rob_offset(logic [ROB_PTR_W-1:0] beat,
+                                                      logic [2:0] offset);
+    logic [ROB_PTR_W:0] sum;
+    sum = (ROB_PTR_W + 1)'(beat) + (ROB_PTR_W + 1)'(offset);
+    if (sum >= (ROB_PTR_W + 1)'(ROB_DEPTH)) begin
+      sum = sum - (ROB_PTR_W + 1)'(ROB_DEPTH);
+    end
+    return ROB_PTR_W'(sum);
+  endfunction
 
   // Dequantizer scale 16 * S by QP % 6
   localparam logic [SCALE_W-1:0] DEQUANT_SCALE[6] = '{640, 720, 816, 912, 1024, 1152};

@@ -66,9 +66,9 @@ module gve_inv_rob
         i_wr_low[2][RES_W-1:0]
       };
     end else begin
-      wr_beat[0] = i_wr_op.rob_beat + ROB_PTR_W'(i_wr_op.phase[1]);
+      wr_beat[0] = rob_offset(i_wr_op.rob_beat, 3'(i_wr_op.phase[1]));
       wr_half[0] = i_wr_op.phase[0];
-      wr_beat[1] = i_wr_op.rob_beat + ROB_PTR_W'(x_high >> 3);
+      wr_beat[1] = rob_offset(i_wr_op.rob_beat, 3'(x_high >> 3));
       wr_half[1] = 1'(x_high >> 2);
       for (int i = 0; i < HALF_LANES; i++) begin
         wr_data[0][i] = i_wr_low[i][RES_W-1:0];
@@ -103,11 +103,11 @@ module gve_inv_rob
 
     if (i_head_pop) begin
       filled_nxt[read_r] = 2'b00;
-      read_nxt = read_r + 1'b1;
+      read_nxt = rob_offset(read_r, 3'd1);
     end
 
     if (i_alloc) begin
-      alloc_nxt = alloc_r + ROB_PTR_W'(i_alloc_beats);
+      alloc_nxt = rob_offset(alloc_r, i_alloc_beats);
     end
 
     count_nxt = count_r + (i_alloc ? ROB_COUNT_W'(i_alloc_beats) : '0) - ROB_COUNT_W'(i_head_pop);
@@ -151,7 +151,7 @@ module gve_inv_rob
   else $error("gve_inv_rob: both halves of one cycle in one place");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc |-> count_r + ROB_COUNT_W'(i_alloc_beats) <= ROB_COUNT_W'(ROB_DEPTH))
+      i_alloc |-> int'(count_r) + int'(i_alloc_beats) <= ROB_DEPTH)
   else $error("gve_inv_rob: allocation beyond depth");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= ROB_COUNT_W'(ROB_DEPTH))
