@@ -233,18 +233,29 @@ Prediction cores
 ----------------
 
 The forward and the reconstruction cores of ``gve_intra`` each keep one reference line of at most
-4 × 32 + 1 samples (left column, above-left corner and above row) together with a smoothed copy of it. A core
-fetches the references of a block from ``gve_nbr`` and then walks the line at 8 samples per cycle,
-substituting the unavailable samples and smoothing them in the same pass. The walk starts as soon as the
-left column and the corner are in, so it overlaps the arrival of the above row.
+4 × 32 + 1 samples (left column, above-left corner and above row). A core fetches the references of a block
+from ``gve_nbr`` and then walks the line at 8 samples per cycle, substituting the unavailable samples. The
+walk starts as soon as the left column and the corner are in, so it overlaps the arrival of the above row.
 
-Consecutive intra luma jobs of the same CU (same CTU, position and size) reuse the line. Each of them reads
-the plain or the smoothed copy, as its mode requires, and the next block enters the predictor with the last
-row of the previous one, so the 8x8 candidates of a CU follow one another at 8 cycles each. A job of another
-CTU drops the kept line, and every fetch replaces it.
+Consecutive intra luma jobs of the same CU (same CTU, position and size) reuse the line, whether their modes
+smooth the references or not, and the next block enters the predictor with the last row of the previous one,
+so the 8x8 candidates of a CU follow one another at 8 cycles each. A job of another CTU drops the kept line,
+and every fetch replaces it.
 
-The predictor has three stages. The first computes the angular steps of a beat, the second projects them
-onto the line and reads the samples, and the third weights them into the output register. The stages move
+The predictor has three stages. The first computes the angular steps of a beat and the lowest reference
+index that its lanes read. The second reads the samples, and the third weights them into the output
+register. The second stage sees the line through the mode's orientation: the main side is the above row for
+vertical modes and planar, and the left column for horizontal modes. It lays out the main line from index
+-32 to 74, with the corner at index 0, the main side above it and, below it, the cross-side samples that the
+mode's inverse angle projects there (a fixed choice among eight per index). A shifter cuts a window of 11
+samples out of it at the beat's lowest index, and every lane picks its two samples from the window, which
+holds one more sample on each side for the filter. Samples past the end of the line (index 2N for a block
+of size N) repeat its last sample.
+
+Smoothing is computed where the samples are read, so the core keeps no smoothed copy of the line. The
+window's samples of the main side are filtered from their neighbours in the window, the corner from the
+first sample of each side, and each of the first 32 cross-side samples, which projection and planar read,
+from its two neighbours on the line. The planar edge samples are filtered when the block is accepted. The stages move
 together whenever that register is free, so a stalled consumer holds the pipeline instead of filling a
 queue. The line is free for the next fetch as soon as the second stage has read the samples of a block's
 last beat. Apart from the line, a core holds its job queue, the skid buffer of the reference beats, the
@@ -505,6 +516,17 @@ order:
      - ``COMMIT_PART_BOTH``
      - any
 
+The left references of a block inside the CTU are the right column of the 8x8 block to its left. The store
+keeps the right columns of the three inner block columns in 24 spare words of the top line RAM, one word for
+every 8 rows of a luma or chroma column. It builds each word from the split-path writes of the recon plane:
+flip-flops hold the rows written so far, and the word is written with its eighth luma row, or with each
+4-row half of a chroma word. The lower half of a chroma word is still stale after its first write, and
+nothing reads it before the block below writes it. A left beat inside the CTU is one read of the top line
+RAM, like a beat of the above row, and a chroma beat that starts halfway down a word is rotated. Column
+words take the top line RAM ahead of reference reads. A commit uses that RAM only while a CTU is final, when
+no split-path write is in progress. The right column of the CTU stays in flip-flops, because it is copied
+to the left column when the CTU is final.
+
 When a CTU is final, the store saves the top-line sample above the CTU's rightmost column (the next CTU's
 above-left sample) before anything else. It then writes the CTU's last row to the top line and its last
 column to the left column, and sends the recon to the packer quadrant by quadrant. A single CTU fits in the
@@ -540,7 +562,7 @@ prefetch) so that one-port macros reach that rate.
      - 24
    * - Top line samples
      - nbr
-     - last recon row of the CTU row above
+     - last recon row of the CTU row above, right columns of the inner 8x8 blocks of the CTU
      - low
      - 32
    * - Top line information
@@ -597,6 +619,11 @@ units (measured by ``make test-unit_xfm`` and ``make test-unit_inv``).
   columns 8 to 15) write one of the two 8x8 flip-flop buffers instead of the banks. The second pass then
   starts on the next cycle without a bank conflict, and reaches those rows only after their writes are
   over.
+* The second pass of ``gve_inv`` computes each row from both ends at once (samples n and N - 1 - n), so a
+  reorder buffer of 14 beats of 8 residuals puts the row back in raster order for the reconstruction. A
+  row's beats are reserved when its first phase is issued, seven cycles before the datapath writes them, so
+  the buffer covers the datapath's latency as well as the reordering. With 12 beats, back-to-back 32x32
+  blocks take 212 cycles each instead of 192 (``make test-unit_inv``).
 
 The quantizer's level block holds the levels of one 16x16 block or of four smaller blocks, one in each 8x8
 quarter. The scan sends them to ``gve_rate`` and ``gve_dec`` as level groups, and ``gve_inv`` reads them
@@ -634,8 +661,8 @@ order.
 The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all), the
 level slots (about 4.7 Kbit, four slots of the 96 levels of an 8x8 CU's luma and chroma, with the fields
 shared by the groups of a block kept once per block), the quantizer's level block (3 Kbit, shared by
-``gve_xfm`` and ``gve_inv``), the job queue and the reference lines of the two intra prediction cores (a plain
-and a smoothed line of 129 samples each, about 2 Kbit per core).
+``gve_xfm`` and ``gve_inv``), the job queue and the reference lines of the two intra prediction cores (129
+samples each, about 1 Kbit per core).
 
 Candidate stream
 ----------------
