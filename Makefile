@@ -237,7 +237,8 @@ SYN_DEPTH ?= 1
 SYN_ROWS ?= 40
 
 synth-flops:
-	@$(PYTHON) syn/flop_report.py $(SYN_TOP) $(SYN_RESULTS)/1_2_yosys.v $(SYN_DEPTH) $(SYN_ROWS)
+	@$(PYTHON) syn/flop_report.py $(SYN_TOP) $(SYN_RESULTS)/1_2_yosys.v $(SYN_REPORTS)/synth_stat.txt \
+		$(SYN_DEPTH) $(SYN_ROWS)
 
 # Run the whole flow on one top and summarize timing and routing
 pnr:

@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Flip-flops of a synthesized netlist, grouped by instance path"""
+"""Flip-flops and cell area of a synthesized netlist, grouped by instance path"""
 
 import collections
 import re
 import sys
 
-FLOP_INSTANCE = re.compile(r"^\s*(DFF\w+)\s+(\S+)\s*\(")
+from netlist import NetlistError, kept_instances, leaf_cells, read_modules
+from synth_report import read_stat
 
 
 def fail(message):
@@ -14,26 +15,38 @@ def fail(message):
 
 
 def main():
-    if len(sys.argv) != 5:
-        fail("usage: flop_report.py TOP NETLIST DEPTH ROWS")
-    top, netlist_path, depth, rows = sys.argv[1], sys.argv[2], int(sys.argv[3]), int(sys.argv[4])
+    if len(sys.argv) != 6:
+        fail("usage: flop_report.py TOP NETLIST SYNTH_STAT DEPTH ROWS")
+    top, netlist_path, stat_path = sys.argv[1:4]
+    depth, rows = int(sys.argv[4]), int(sys.argv[5])
 
-    # Count flip-flop instances by register name
-    counts = collections.Counter()
+    # Take the area of each cell type from the flow's statistics
+    cells, cell_areas, stat_area, _ = read_stat(stat_path, top)
+    unit_area = {name: cell_areas[name] / count for name, count in cells.items() if count}
+
+    # Walk the leaf cells of the kept hierarchy
     try:
-        with open(netlist_path, encoding="utf-8") as netlist_file:
-            for line in netlist_file:
-                match = FLOP_INSTANCE.match(line)
-                if match is None:
-                    continue
-                name = match.group(2).lstrip("\\")
-                name = re.sub(r"\$.*$", "", name)
-                name = re.sub(r"\[\d+\]", "[]", name)
-                if re.fullmatch(r"_\d+_", name):
-                    name = "(unnamed)"
-                counts[name] += 1
-    except OSError as error:
-        fail(f"cannot read {netlist_path}: {error}")
+        modules = read_modules(netlist_path)
+        kept = kept_instances(modules, top)
+        leaves = list(leaf_cells(modules, top))
+    except NetlistError as error:
+        fail(str(error))
+    print(f"flop report: {top}, {len(modules)} modules in the netlist, {len(kept)} kept instances")
+
+    # Count flip-flops by register name and sum cell area by kept instance
+    counts = collections.Counter()
+    instance_area = collections.Counter()
+    for path, cell_type, name in leaves:
+        if cell_type not in unit_area:
+            fail(f"cell type {cell_type} of {path}.{name} is not in {stat_path}")
+        instance_area[path] += unit_area[cell_type]
+        if not cell_type.startswith("DFF"):
+            continue
+        register = re.sub(r"\$.*$", "", name)
+        register = re.sub(r"\[\d+\]", "[]", register)
+        if re.fullmatch(r"_\d+_", register):
+            register = "(unnamed)"
+        counts[f"{path}.{register}" if path else register] += 1
     if not counts:
         fail(f"{netlist_path} has no flip-flop")
 
@@ -44,9 +57,25 @@ def main():
             grouped[".".join(name.split(".")[:depth])] += count
         counts = grouped
 
-    print(f"flop report: {top}, {sum(counts.values())} flip-flops")
+    # Give the area of a group only where synthesis kept it as a module
+    def group_area(group):
+        if group not in kept:
+            return None
+        return sum(area for path, area in instance_area.items()
+                   if path == group or path.startswith(group + "."))
+
+    # Check the walk against the statistics
+    total_area = sum(instance_area.values())
+    if abs(total_area - stat_area) > 1e-3 * stat_area:
+        fail(f"cells of the netlist sum to {total_area:.1f} um2, the statistics give {stat_area:.1f}")
+
+    print(f"flop report: {sum(counts.values())} flip-flops, {total_area:.1f} um2 of cells")
+    print(f"  {'flops':>7}  {'area um2':>10}  group")
     for name, count in counts.most_common(rows):
-        print(f"  {count:>7}  {name}")
+        area = group_area(name)
+        area_text = f"{area:10.1f}" if area is not None else f"{'-':>10}"
+        print(f"  {count:>7}  {area_text}  {name}")
+    print("  (area - : the group was merged into its parent by synthesis, so its cells carry no path)")
 
 
 if __name__ == "__main__":

@@ -1,15 +1,17 @@
 #!/usr/bin/env python3
 """Synthesis summary of one top"""
 
+import collections
 import re
 import sys
+
+from netlist import NetlistError, leaf_cells, read_modules
 
 SRAM_LIMIT_KBIT = 160
 MACRO_NAME = re.compile(r"^(fakeram7?|fakeregfile)_(\d+)x(\d+)$")
 CELL_ROW = re.compile(r"^\s*(\d+)\s+(\S+)\s+(\S+)\s*$")
 AREA_LINE = re.compile(r"Chip area for (?:top )?module '\\?([^']+)': ([0-9.]+)")
 SEQUENTIAL_LINE = re.compile(r"of which used for sequential elements: ([0-9.]+)")
-INSTANCE_LINE = re.compile(r"^\s*((?:fakeram7?|fakeregfile)_\d+x\d+)\s+\S+\s*\(")
 
 
 def fail(message):
@@ -24,8 +26,12 @@ def read_stat(path, top):
     except OSError as error:
         fail(f"cannot read {path}: {error}")
 
-    # Find the cell table of the top module
-    header = re.search(rf"^=== {re.escape(top)} ===$", text, re.MULTILINE)
+    # Find the cell table of the whole design
+    # A netlist with kept hierarchy has a table per module and one for the
+    # design hierarchy, whose second cell table counts the submodules in.
+    header = re.search(r"^=== design hierarchy ===$", text, re.MULTILINE)
+    if header is None:
+        header = re.search(rf"^=== {re.escape(top)} ===$", text, re.MULTILINE)
     if header is None:
         fail(f"{path} has no statistics section for {top}")
     lines = text[header.end():].splitlines()
@@ -33,7 +39,7 @@ def read_stat(path, top):
     if start is None:
         fail(f"{path} has no cell table for {top}")
 
-    # Read the cell rows up to the first blank line
+    # Read the cell rows up to the first blank line or the submodule list
     cells = {}
     cell_areas = {}
     for line in lines[start + 1:]:
@@ -42,6 +48,8 @@ def read_stat(path, top):
         match = CELL_ROW.match(line)
         if match is None:
             fail(f"{path}: unparsed cell row '{line.strip()}'")
+        if match.group(3) == "submodules":
+            break
         cells[match.group(3)] = int(match.group(1))
         try:
             cell_areas[match.group(3)] = float(match.group(2))
@@ -51,27 +59,24 @@ def read_stat(path, top):
         fail(f"{path} lists no cells for {top}")
 
     # Read the total area of the top module
-    areas = {name: float(value) for name, value in AREA_LINE.findall(text)}
-    if top not in areas:
+    # With kept hierarchy the top's area line comes twice, and the last one counts the submodules in.
+    area_lines = [match for match in AREA_LINE.finditer(text) if match.group(1) == top]
+    if not area_lines:
         fail(f"{path} has no chip area line for {top}")
-    sequential = SEQUENTIAL_LINE.search(text[header.end():])
+    sequential = SEQUENTIAL_LINE.search(text[area_lines[-1].end():])
     if sequential is None:
         fail(f"{path} has no sequential area line for {top}")
-    return cells, cell_areas, areas[top], float(sequential.group(1))
+    return cells, cell_areas, float(area_lines[-1].group(2)), float(sequential.group(1))
 
 
-def read_netlist_macros(path):
+def read_netlist_macros(path, top):
     try:
-        with open(path, encoding="utf-8") as netlist_file:
-            lines = netlist_file.readlines()
-    except OSError as error:
-        fail(f"cannot read {path}: {error}")
-    macros = {}
-    for line in lines:
-        match = INSTANCE_LINE.match(line)
-        if match:
-            macros[match.group(1)] = macros.get(match.group(1), 0) + 1
-    return macros
+        modules = read_modules(path)
+        macros = collections.Counter(
+            cell_type for _, cell_type, _ in leaf_cells(modules, top) if MACRO_NAME.match(cell_type))
+    except NetlistError as error:
+        fail(str(error))
+    return dict(macros)
 
 
 def main():
@@ -80,7 +85,7 @@ def main():
     top, stat_path, netlist_path = sys.argv[1:]
 
     cells, cell_areas, area, sequential_area = read_stat(stat_path, top)
-    netlist_macros = read_netlist_macros(netlist_path)
+    netlist_macros = read_netlist_macros(netlist_path, top)
 
     # Check the netlist against the statistics
     stat_macros = {name: count for name, count in cells.items() if MACRO_NAME.match(name)}
