@@ -410,7 +410,11 @@ Per cycle, ``gve_bin`` emits either one context-coded bin or as many as four byp
 context index. It holds no neighbor state, because decision stores every neighbor-dependent value in the
 record. It takes the next syntax beat in the cycle that emits the last bin of the current one, skips
 uncoded elements without a cycle of their own, and selects each coefficient remainder one codeword ahead
-of its emission, so a bin leaves in every cycle while syntax waits. ``gve_cabac`` sustains one
+of its emission, so a bin leaves in every cycle while syntax waits. Its syntax ready is driven from a
+register. A beat that arrives while the current one still has bins goes into a hold of one beat, which
+keeps only the header or the level group that the beat carries, and the ready is low while the hold is full
+and while the unit is in reset. The engine takes the held beat before the port, so the hold costs no cycle.
+``gve_cabac`` sustains one
 context-coded bin per cycle, with the updated context forwarded when the next bin uses the same context,
 and codes up to four bypass bins per cycle. The LPS range is computed by a small multiplier from the range
 and the probability, and renormalization brings the range back into its bounds after each bin. A counter of
@@ -756,7 +760,10 @@ candidate it has freed, or a 32x32 chroma job for a candidate it has not named.
 Flow control
 ------------
 
-Units talk to each other through valid/ready handshakes and drive their outputs from registers. A stall at
+Units talk to each other through valid/ready handshakes and drive their outputs from registers.
+``o_cand_tready`` is the parser's ready register gated by the stop of ``gve_regs``, because the interface
+specification requires it to be low from the first cycle of an abort. The stop is a register too, so the
+gate is the only logic on that path. A stall at
 the ring travels back towards the source one stage at a time: the packer stops, then the coder and the
 binarizer, then the syntax FIFO fills and decision stops. Fetch stops once both source slots are occupied
 and the candidate buffer is full, and the stream is then held. No data is lost along the way. To keep one
@@ -776,8 +783,11 @@ raises the error interrupt. Lack of space in the ring only stalls the block and 
 error.
 
 An AXI error response and a malformed stream packet both start the abort sequence, which ends all jobs in
-flight. ``gve_fetch`` reports a read error response and a malformed packet in the cycle that accepts the
-failing beat, so the abort starts at that edge as the interface specification requires. The status written for the job that ran into the error names the error. Every other job in flight
+flight. ``gve_fetch`` reports a read error response and a malformed packet from a register in the cycle
+after the edge that accepts the failing beat, and ``gve_pack`` reports a write error response in the
+cycle after its B handshake, so every error starts the abort one edge after the failing transfer. The
+parser takes no stream beat after a malformed one. The status written for the job that ran into the error
+names the error. Every other job in flight
 is reported as aborted, and every job still in the queue as discarded. The codes are listed in the interface
 specification, section Status codes. An abort requested by the host runs the same sequence:
 

@@ -1272,8 +1272,10 @@ Abort
 
 An abort ends all allocated jobs. You start one by writing 1 to
 ``CTRL.ABORT``, and an AXI error response or a malformed packet starts one on
-its own. The abort starts at the access edge of the write or at the edge that
-accepts the failing beat, and ``STATUS.ABORTING`` is 1 from the next cycle.
+its own. The abort starts at the access edge of the write, or at the edge
+after the one that accepts the failing R beat, B response or stream beat, and
+``STATUS.ABORTING`` is 1 from the next cycle. No stream beat is accepted after
+a malformed one.
 The sequence is:
 
 1. The block stops issuing new AXI requests and holds ``o_cand_tready`` low. An

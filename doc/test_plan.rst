@@ -769,7 +769,7 @@ whether a test has landed.
      - landed, passes
    * - ``unit_bin``
      - The ``gve_bin`` testbench against the model's binarization, with its bins per cycle without
-       backpressure.
+       backpressure. It fails if ``o_syntax_ready`` is high in a reset cycle.
      - landed, passes
    * - ``unit_regs``
      - The ``gve_regs`` testbench against a model of the register map, the job queue and the abort
@@ -789,14 +789,14 @@ whether a test has landed.
        packets by a decision that takes no entries (with releases that meet the start of a block of the
        same table, and a job that ends before its last packet), and a packet cut by a reset and by a host
        abort. It checks each candidate entry, every read port beat, that every block is free after each
-       CTU, and that each malformed packet is reported in the cycle that accepts its failing beat. The
-       second drives the source walk, the AXI read port and the source buffer of ``gve_fetch`` with six
+       CTU, and that each malformed packet is reported in the cycle after its failing beat, with no beat
+       accepted in that cycle. The second drives the source walk, the AXI read port and the source buffer of ``gve_fetch`` with six
        jobs (whole and partial CTUs, slices that start mid-row, one CTU of 8x8 samples, and strides that
        split row segments at 4 KB boundaries) from a memory model with random AR backpressure, latencies
        and gaps in the read data, and an error response on about one burst in 40. It checks every AR
        against the picture rows and the 4 KB rule, each CTU offered to decision in order, every source
        word of each filled slot against memory, and that each error response is reported with its job and
-       burst address in the cycle that accepts its beat.
+       burst address in the cycle after its beat.
      - landed, passes
    * - ``unit_nbr``
      - The ``gve_nbr`` testbench: a picture of three by two CTUs, partial at the right and bottom, in two

@@ -37,6 +37,10 @@ module gve_bin
     ST_TERM
   } state_e;
 
+  localparam int HEADER_W = $bits(cu_record_t);
+  localparam int GROUP_W = $bits(level_group_t);
+  localparam int HOLD_W = (HEADER_W > GROUP_W) ? HEADER_W : GROUP_W;
+
   state_e state_r;
   state_e state_step;
   state_e state_nxt;
@@ -59,6 +63,17 @@ module gve_bin
   logic header_load;
   logic group_load;
 
+  // Input hold
+  logic active_r;
+  logic hold_valid_r;
+  logic hold_valid_nxt;
+  logic hold_is_group_r;
+  logic [HOLD_W-1:0] hold_bits_r;
+  logic in_fire;
+  logic beat_valid;
+  syntax_beat_t beat;
+  logic beat_take;
+
   // Residual engine
   logic resid_active;
   logic resid_take;
@@ -73,7 +88,7 @@ module gve_bin
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_load     (group_load),
-      .i_group    (i_syntax.group),
+      .i_group    (beat.group),
       .o_active   (resid_active),
       .o_bin      (resid_bin),
       .o_group_end(resid_group_end),
@@ -247,16 +262,64 @@ module gve_bin
     if (!emit) state_step = state_r;
   end
 
+  // Hold off transfers while in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  // Take beats into a one-beat hold so that the ready is registered
+  // The engine reads the held beat first and otherwise the port, so a beat
+  // that arrives while the engine wants one costs no cycle. The hold keeps
+  // only the part of the beat that its kind uses.
+  assign o_syntax_ready = active_r && !hold_valid_r;
+  assign in_fire = i_syntax_valid && o_syntax_ready;
+  assign beat_valid = hold_valid_r || in_fire;
+
+  always_comb begin
+    beat = i_syntax;
+    if (hold_valid_r) begin
+      beat.is_group = hold_is_group_r;
+      beat.header = cu_record_t'(hold_bits_r[HEADER_W-1:0]);
+      beat.group = level_group_t'(hold_bits_r[GROUP_W-1:0]);
+    end
+  end
+
   // Fetch the next beat behind the last bin of the current one
   assign resid_idle_next = !resid_active || (resid_take && resid_group_end);
   assign want_header = (state_step == ST_IDLE);
   assign want_group = is_resid(state_step) && resid_idle_next;
-  assign o_syntax_ready = want_header || want_group;
-  assign header_load = want_header && i_syntax_valid;
-  assign group_load = want_group && i_syntax_valid;
+  assign header_load = want_header && beat_valid;
+  assign group_load = want_group && beat_valid;
+  assign beat_take = header_load || group_load;
   assign state_nxt = header_load ? first_state(
-      i_syntax.header.split0_coded, i_syntax.header.split1_coded, i_syntax.header.inter_slice
+      beat.header.split0_coded, beat.header.split1_coded, beat.header.inter_slice
   ) : state_step;
+
+  always_comb begin
+    hold_valid_nxt = hold_valid_r;
+    if (beat_take) hold_valid_nxt = 1'b0;
+    if (in_fire && !beat_take) hold_valid_nxt = 1'b1;
+    if (i_flush) hold_valid_nxt = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+    end else begin
+      hold_valid_r <= hold_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_fire) begin
+      hold_is_group_r <= i_syntax.is_group;
+      hold_bits_r <= i_syntax.is_group ? HOLD_W'(i_syntax.group) : HOLD_W'(i_syntax.header);
+    end
+  end
 
   // Load the codeword of a bypass state on entry
   always_comb begin
@@ -287,12 +350,12 @@ module gve_bin
   always_comb begin
     slice_start_nxt = slice_start_r;
     if (emit) slice_start_nxt = 1'b0;
-    if (header_load) slice_start_nxt = i_syntax.header.ctu.first && (i_syntax.header.zidx == '0);
+    if (header_load) slice_start_nxt = beat.header.ctu.first && (beat.header.zidx == '0);
   end
 
   // Header capture
   always_ff @(posedge i_clk) begin
-    if (header_load) header_r <= i_syntax.header;
+    if (header_load) header_r <= beat.header;
   end
 
   always_ff @(posedge i_clk) begin
@@ -333,12 +396,11 @@ module gve_bin
 
   a_header_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      header_load |-> !i_syntax.is_group)
+      header_load |-> !beat.is_group)
   else $error("level group arrived without a CU header");
 
   a_group_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      group_load |-> i_syntax.is_group)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) group_load |-> beat.is_group)
   else $error("CU header arrived inside a residual block");
 
   a_code_length :
@@ -352,6 +414,17 @@ module gve_bin
       i_syntax
   ))
   else $error("syntax input changed while stalled");
+
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> !o_syntax_ready)
+  else $error("syntax ready high in reset");
+
+  a_hold_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      hold_valid_r && !beat_take |=> hold_valid_r && $stable(
+      hold_bits_r
+  ))
+  else $error("held syntax beat lost");
 `endif
 
 endmodule

@@ -82,6 +82,10 @@ module gve_fetch_axi
   logic fill_done_r;
   logic fill_slot_r;
   logic idle_r;
+  logic err_valid_r;
+  job_idx_t err_job_r;
+  logic [1:0] err_resp_r;
+  logic [BURST_ADDR_W-1:0] err_addr_r;
   word_addr_t word_addr;
   logic unused_rid;
 
@@ -244,11 +248,27 @@ module gve_fetch_axi
     end
   end
 
-  // Report an error response at the edge that accepts its beat
-  assign o_err_valid = r_fire && i_axi_rresp[1] && !i_flush;
-  assign o_err_job = info.job;
-  assign o_err_resp = i_axi_rresp;
-  assign o_err_addr = {info_addr, 3'b000};
+  // Report an error response in the cycle after its beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= r_fire && i_axi_rresp[1] && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_fire && i_axi_rresp[1]) begin
+      err_job_r  <= info.job;
+      err_resp_r <= i_axi_rresp;
+      err_addr_r <= info_addr;
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err_job = err_job_r;
+  assign o_err_resp = err_resp_r;
+  assign o_err_addr = {err_addr_r, 3'b000};
 
   // Write the word straight from the gather registers
   // The source buffer takes it in the cycle of the fourth beat, which saves a 256-bit stage, and
@@ -294,7 +314,10 @@ module gve_fetch_axi
 
   assign oldest_addr = accepted_addr_r[accepted_head_r];
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> o_err_addr == oldest_addr)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_fire && i_axi_rresp[1] && !i_flush |=> o_err_valid && o_err_addr == $past(
+      oldest_addr
+  ))
   else $error("gve_fetch_axi: error address is not that of the oldest outstanding read");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

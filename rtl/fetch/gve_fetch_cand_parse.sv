@@ -159,6 +159,10 @@ module gve_fetch_cand_parse
   logic [1:0] cu_count;
   logic cu_space;
   logic cu_ready;
+  logic err_now;
+  logic err_valid_r;
+  job_idx_t err_job_r;
+  cand_cause_e err_cause_r;
   logic unused_bits;
 
   // Hold off the stream in reset and during an abort
@@ -170,6 +174,9 @@ module gve_fetch_cand_parse
     end
   end
 
+  // Gate the registered ready with the stop of gve_regs, itself a register
+  // TREADY must be low from the first cycle in which STATUS.ABORTING is 1, so
+  // this one gate between two registers stays in front of the port.
   assign o_cand_tready = ready_r && !i_stop;
   assign fire = i_cand_tvalid && o_cand_tready;
 
@@ -624,20 +631,36 @@ module gve_fetch_cand_parse
       .o_count     (beat_count)
   );
 
-  // Report a malformed packet at the edge that accepts its failing beat
-  assign o_err_valid = fire && !i_flush && ((mode_r == MODE_LOOK && decide_r == DECIDE_BAD)
+  // Report a malformed packet in the cycle after its failing beat
+  // The parser refuses every beat after the failing one, so no beat is taken
+  // before the abort stops the stream.
+  assign err_now = fire && !i_flush && ((mode_r == MODE_LOOK && decide_r == DECIDE_BAD)
       || (mode_r == MODE_LOOK && decide_r == DECIDE_START && i_cand_tlast)
       || (mode_r == MODE_PACKET && cause != CAUSE_NONE));
 
-  always_comb begin
-    if (mode_r == MODE_LOOK) begin
-      o_err_job   = match_job;
-      o_err_cause = (decide_r == DECIDE_BAD) ? CAUSE_CTU_ADDR : CAUSE_TLAST_EARLY;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
     end else begin
-      o_err_job   = packet_job_r;
-      o_err_cause = cause;
+      err_valid_r <= err_now;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (err_now) begin
+      if (mode_r == MODE_LOOK) begin
+        err_job_r   <= match_job;
+        err_cause_r <= (decide_r == DECIDE_BAD) ? CAUSE_CTU_ADDR : CAUSE_TLAST_EARLY;
+      end else begin
+        err_job_r   <= packet_job_r;
+        err_cause_r <= cause;
+      end
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err_job = err_job_r;
+  assign o_err_cause = err_cause_r;
 
   assign unused_bits = ^{pjob_count, beat_ready, cu_ready, i_cand_tdata[15:8], head_desc.src_y_base,
       head_desc.src_y_stride, head_desc.src_cb_base, head_desc.src_cb_stride, head_desc.src_cr_base,
@@ -662,6 +685,9 @@ module gve_fetch_cand_parse
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> !o_cand_tready)
   else $error("gve_fetch_cand_parse: TREADY high in reset");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_valid_r |-> !fire)
+  else $error("gve_fetch_cand_parse: beat taken after a malformed one");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_drop |-> late_count_r + LATE_W'(late_now) >= LATE_W'(head_left_r))

@@ -592,9 +592,8 @@ module tb_gve_bin #(
         slices_run, beats_sent, bins_checked, context_bins, bypass_bins, term_bins);
     $display("tb_gve_bin: bypass beats of 1, 2, 3 and 4 bins: %0d %0d %0d %0d", bypass_width[1],
              bypass_width[2], bypass_width[3], bypass_width[4]);
-    $display(
-        "tb_gve_bin: o_syntax_ready high in %0d reset cycles, with no beat taken into the next slice",
-        ready_in_reset);
+    $display("tb_gve_bin: o_syntax_ready high in %0d reset cycles", ready_in_reset);
+    if (ready_in_reset != 0) fail("o_syntax_ready high in a reset cycle");
     missing = tb_bin_coverage();
     if (missing != 0) fail($sformatf("%0d coverage items never hit", missing));
     if (errors == 0) $display("PASS tb_gve_bin");

@@ -398,6 +398,8 @@ module tb_gve_fetch_cand #(
 
   // Watch the 32x32 chroma hold, stalls, reset and stop
   initial begin : monitor
+    bit accepted_before;
+    accepted_before = 0;
     forever begin
       @(negedge clk);
       #2;
@@ -422,10 +424,12 @@ module tb_gve_fetch_cand #(
       if (rst_n && u_dut.u_buf.write_fire && u_dut.u_buf.block_start
           && u_dut.u_buf.release_hit[u_dut.u_buf.i_beat.table_idx])
         release_meets_write++;
-      // The report must come with the failing beat, so the abort starts at the
-      // edge that accepts it
-      if (err_valid && !(tvalid && tready))
-        fail("malformed-packet report in a cycle that accepts no beat");
+      // The report must come in the cycle after the failing beat, and no beat
+      // may be accepted with it
+      if (err_valid && !accepted_before)
+        fail("malformed-packet report not in the cycle after an accepted beat");
+      if (err_valid && tvalid && tready) fail("beat accepted with a malformed-packet report");
+      accepted_before = tvalid && tready && rst_n;
       if (err_valid) begin
         err_seen++;
         err_seen_job   = err_job;

@@ -450,22 +450,25 @@ module tb_gve_fetch_src #(
   end
 
   // The CTU on offer must be the next one expected, and an error response is
-  // reported in the cycle that accepts its beat, with the burst's job and address
+  // reported in the cycle after its beat, with the burst's job and address
   initial begin : monitor
+    bit error_before;
+    int job_before;
+    logic [1:0] resp_before;
+    logic [31:0] addr_before;
+    error_before = 0;
     forever begin
       @(negedge clk);
       #2;
       if (rst_n && ctu_valid && ctu_expect.size() != 0 && ctu != ctu_expect[0])
         fail($sformatf("CTU %p offered, expected %p", ctu, ctu_expect[0]));
-      if (rst_n && rvalid && rready && rresp[1]) begin
-        int job;
-        errors_sent++;
-        job = burst_job(ar_queue[0].addr, ar_queue[0].len);
-        if (!err_valid || int'(err_job) != job || err_resp != rresp || err_addr != ar_queue[0].addr)
+      if (rst_n && error_before) begin
+        if (!err_valid || int'(err_job) != job_before || err_resp != resp_before
+            || err_addr != addr_before)
           fail($sformatf(
                "error response on the burst at 0x%08h of job %0d: report %0d, job %0d, response %0d, address 0x%08h",
-               ar_queue[0].addr,
-               job,
+               addr_before,
+               job_before,
                err_valid,
                err_job,
                err_resp,
@@ -473,6 +476,13 @@ module tb_gve_fetch_src #(
                ));
       end else if (rst_n && err_valid) begin
         fail($sformatf("read error reported for job %0d without an error response", err_job));
+      end
+      error_before = rst_n && rvalid && rready && rresp[1];
+      if (error_before) begin
+        errors_sent++;
+        job_before  = burst_job(ar_queue[0].addr, ar_queue[0].len);
+        resp_before = rresp;
+        addr_before = ar_queue[0].addr;
       end
     end
   end
