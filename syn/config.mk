@@ -38,6 +38,22 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Whole design
+# Flat synthesis of gve_top hands ABC about a million cells in one piece and
+# did not finish technology mapping in two hours. The whole design therefore
+# keeps every unit and every module above 20,000 gate equivalents as a module
+# of its own, so ABC maps one module at a time, with the flow's area script.
+# The read_slang frontend names each module after its instance path, and $$
+# passes one dollar sign on to Yosys.
+SYN_UNITS = regs fetch nbr intra xfm inv rate dec bin cabac pack
+
+ifeq ($(SYN_TOP),gve_top)
+  export SYNTH_HIERARCHICAL = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 20000
+  export SYNTH_KEEP_MODULES = $(foreach unit,$(SYN_UNITS),gve_$(unit)$$gve_top.u_$(unit))
+  export ABC_AREA = 1
+endif
+
 # SRAM macros instantiated by the RAM wrappers
 SYN_MACROS = \
 	fakeram_64x20 \

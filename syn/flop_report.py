@@ -14,6 +14,13 @@ def fail(message):
     sys.exit(1)
 
 
+def fold_indices(name):
+    """Fold the bit and entry indices of a register, but not those of generate blocks"""
+    parts = name.split(".")
+    return ".".join(part if part.startswith("g_") else re.sub(r"\[\d+\]", "[]", part)
+                    for part in parts)
+
+
 def main():
     if len(sys.argv) != 6:
         fail("usage: flop_report.py TOP NETLIST SYNTH_STAT DEPTH ROWS")
@@ -33,20 +40,21 @@ def main():
         fail(str(error))
     print(f"flop report: {top}, {len(modules)} modules in the netlist, {len(kept)} kept instances")
 
-    # Count flip-flops by register name and sum cell area by kept instance
+    # Count flip-flops by register name, and cells and flip-flops by kept instance
     counts = collections.Counter()
     instance_area = collections.Counter()
+    instance_flops = collections.Counter()
     for path, cell_type, name in leaves:
         if cell_type not in unit_area:
             fail(f"cell type {cell_type} of {path}.{name} is not in {stat_path}")
         instance_area[path] += unit_area[cell_type]
         if not cell_type.startswith("DFF"):
             continue
+        instance_flops[path] += 1
         register = re.sub(r"\$.*$", "", name)
-        register = re.sub(r"\[\d+\]", "[]", register)
         if re.fullmatch(r"_\d+_", register):
             register = "(unnamed)"
-        counts[f"{path}.{register}" if path else register] += 1
+        counts[fold_indices(f"{path}.{register}" if path else register)] += 1
     if not counts:
         fail(f"{netlist_path} has no flip-flop")
 
@@ -58,11 +66,12 @@ def main():
         counts = grouped
 
     # Give the area of a group only where synthesis kept it as a module
-    def group_area(group):
-        if group not in kept:
-            return None
-        return sum(area for path, area in instance_area.items()
+    def below(group, totals):
+        return sum(value for path, value in totals.items()
                    if path == group or path.startswith(group + "."))
+
+    def group_area(group):
+        return below(group, instance_area) if group in kept else None
 
     # Check the walk against the statistics
     total_area = sum(instance_area.values())
@@ -76,6 +85,13 @@ def main():
         area_text = f"{area:10.1f}" if area is not None else f"{'-':>10}"
         print(f"  {count:>7}  {area_text}  {name}")
     print("  (area - : the group was merged into its parent by synthesis, so its cells carry no path)")
+
+    # List the kept instances with their kept submodules included
+    if kept:
+        print("flop report: kept instances, submodules included")
+        print(f"  {'flops':>7}  {'area um2':>10}  instance")
+        for path in sorted(kept):
+            print(f"  {below(path, instance_flops):>7}  {below(path, instance_area):10.1f}  {path}")
 
 
 if __name__ == "__main__":
