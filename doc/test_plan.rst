@@ -834,6 +834,18 @@ whether a test has landed.
      - The ``gve_pack`` testbench against the slices, ring positions and recon bytes that it draws, with
        a ring stall, an abort and a reset described above.
      - landed, passes
+   * - ``unit_dec_sfifo``
+     - A small testbench of the syntax FIFO of ``gve_dec`` that carries the concurrent form of
+       ``gve_dec_sfifo_check`` (section Formal proofs). It writes random beats under CTU and quadrant
+       marks, rolls back to either mark, commits, flushes and resets, with random stalls on both
+       outputs, and compares every committed beat and every replay beat with its own model.
+     - landed, passes
+   * - ``formal``
+     - Every proof of the section Formal proofs except the candidate buffer check.
+     - landed, passes
+   * - ``formal_known``
+     - The RREADY and BREADY proofs of the section Formal proofs.
+     - landed, fails (listed in the known issues)
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes
@@ -844,11 +856,12 @@ whether a test has landed.
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys proof in ``dv/formal/`` one after the other and prints one line per
-proof with its engine and either ``proved`` or, for a bounded check, the depth it reached. It fails on a
-failed or undecided proof, a missing tool, a proof that reaches its time limit (``FORMAL_TIME_LIMIT``, 600 s
-by default) and a bounded check that states no depth. ``make test`` runs the proofs that must pass as the
-test ``formal`` and the proof of a known fault as ``formal_known``, which the known-issues list carries.
+``make formal`` runs every SymbiYosys proof and bounded check in ``dv/formal/`` one after the other and
+prints one line per proof with its engine and either ``proved`` or, for a bounded check, the depth it
+reached. It fails on a failed or undecided proof, a missing tool, a proof that reaches its time limit
+(``FORMAL_TIME_LIMIT``, 1,800 s by default) and a bounded check that states no depth. ``make test`` runs the
+proofs that must pass, except the candidate buffer check, as the test ``formal``, and the proofs of a known
+fault as ``formal_known``, which the known-issues list carries.
 
 Each checker is a module of its own, bound to the RTL with ``bind``, so that no RTL file changes. Yosys
 proves only immediate assertions and one-expression clocked assertions, so the proof form of each property
@@ -861,9 +874,11 @@ The order proofs follow one item that the solver picks freely at its push (an ``
 checker) and count the items ahead of it. A wrong, lost or duplicated item then shows as a different value
 when the tracked item is popped, or as a count that differs from the buffer's own. In simulation a 16-bit
 LFSR in the checker picks about one push in four, so that the testbench's random sequence does not change.
-The proofs of the job queue and the read channel use k-induction, and their checkers add invariants that
-tie the RTL's pointers, flags and burst records to the checker's model, so that induction closes. These
-invariants name internal registers and must be updated when those registers change.
+The proofs of the job queue and of the read and write channels use k-induction, and their checkers add
+invariants that tie the RTL's pointers, flags, burst records and order FIFO to the checker's model, so that
+induction closes. These invariants name internal registers and must be updated when those registers
+change. The other proofs use abc pdr, which needs no such invariants. The syntax FIFO check keeps the FIFO's RAM
+as an SMT array, which bitwuzla handles several times faster than yices.
 
 .. list-table::
    :header-rows: 1
@@ -926,6 +941,20 @@ invariants name internal registers and must be updated when those registers chan
        AW, and at most 4 bursts per ID are outstanding.
      - smtbmc yices, k-induction at depth 6
      - proved
+   * - ``sfifo:regions``
+     - ``gve_dec_sfifo``
+     - Only committed beats are read, in write order and unchanged (the job tag of a level group does not
+       pass through), a committed beat is never rolled back, and ``o_uncommitted`` is high exactly while
+       written beats wait for a commit.
+     - smtbmc bitwuzla
+     - no failure to depth 12
+   * - ``cand:buf_blocks``
+     - ``gve_fetch_cand`` (parser, buffer and read ports), with RAMs that return free data
+     - A block is allocated only while no chain holds it, a free returns only a block of the chain being
+       freed, a chain holds no block after its last free, and the free map equals the blocks that no
+       chain holds, through releases and flushes.
+     - smtbmc bitwuzla
+     - no failure to depth 24
    * - ``fetch:axi_rready``, ``pack:axi_bready``
      - ``gve_fetch_axi``, ``gve_pack_axi``
      - ``o_axi_rready`` and ``o_axi_bready`` are high in every cycle that is not a reset cycle (interface
@@ -933,8 +962,11 @@ invariants name internal registers and must be updated when those registers chan
      - smtbmc yices, bounded to depth 6
      - fail in the first cycle after a reset, listed in the known issues
 
-``make formal`` took 100 s for all nine proofs on the shared build machine at a load average of about 35,
-between 1 and 26 s a proof.
+In one ``make formal`` on the shared build machine, at a load average of about 30 on its 8 cores, the ten
+proofs of the test ``formal`` took 282 s in all: 1 to 16 s each, except ``pack:axi_drain`` (59 s) and
+``sfifo:regions`` (179 s). ``cand:buf_blocks`` took 236 s (814 s in an earlier run at a load average of
+35), and its cover run ``cand:buf_cover``, which finds the first block allocation at step 16, took 79 s
+with its trace file turned off. The two known failures fail at step 1 in 2 s each.
 
 The proofs assume these rules of their inputs:
 
@@ -984,6 +1016,16 @@ The proofs assume these rules of their inputs:
    * - ``pack:axi_drain``
      - The flush comes only after the wait for outstanding responses, during the stop.
      - Interface specification, section Abort
+   * - ``sfifo:regions``
+     - A rollback never returns behind the committed beats, to a mark set before the last commit or to
+       a quadrant mark left behind by a CTU rollback.
+     - Microarchitecture document, section Syntax FIFO and coding back end (a rewind returns to the mark
+       of its node, set after the last commit), also an assertion in ``gve_dec_sfifo``
+   * - ``cand:buf_blocks``
+     - None beyond the first reset cycle. The stream, the job table, the jobs, frees, winners and
+       releases are free.
+     - The stream rules of the interface specification are not assumed, so malformed packets are
+       covered too.
 
 The concurrent forms run in these unit tests:
 
@@ -1006,6 +1048,10 @@ The concurrent forms run in these unit tests:
      - ``unit_fetch`` (source path). The RREADY check is left out, because it fails in every run.
    * - ``gve_pack_axi_check``
      - ``unit_pack``. The BREADY check is left out, because it fails in every run.
+   * - ``gve_dec_sfifo_check``
+     - ``unit_dec_sfifo``
+   * - ``gve_fetch_cand_buf_check``
+     - ``unit_fetch`` (candidate path)
 
 These parts are not proved:
 
@@ -1022,9 +1068,16 @@ These parts are not proved:
   not a bound, because its W data comes from the packer's own buffers. The chain from an error through
   ``gve_top`` to the flush is left to ``top_abort_mid_frame``, ``top_axi_error_read`` and
   ``top_axi_error_write``.
-* The candidate buffer free list of ``gve_fetch``, the syntax FIFO marks of ``gve_dec``, the ownership of
-  the level and recon slots of ``gve_dec`` and the tag order through the decision pipe have no proof.
-  ``unit_fetch`` checks that every block is free after each CTU.
+* ``cand:buf_blocks`` starts from reset with a free stream, and a cover run of the same harness first
+  allocates a block at step 16. Within its depth of 24 it therefore checks the first allocations,
+  releases and flushes, but no chain is freed. The frees, the 32x32 chroma hold and the cut sections are
+  checked only by the concurrent form in ``unit_fetch``, which also checks that every block is free after
+  each CTU. The check takes too long for CI and runs only in ``make formal``.
+* ``sfifo:regions`` is bounded at depth 12, which holds a few marks, rollbacks and commits but never fills
+  the 128-beat FIFO. ``unit_dec_sfifo`` fills it. Neither checks that ``gve_dec`` marks, rolls back and
+  commits at the right records, which the top-level tests cover through the bitstream.
+* The ownership of the level and recon slots of ``gve_dec`` and the tag order through the decision pipe
+  have no proof.
 
 Later CI targets
 ----------------

@@ -5,6 +5,7 @@ buf_cover
 [options]
 buf_blocks: mode bmc
 buf_cover: mode cover
+buf_cover: vcd off
 depth 24
 
 [engines]
