@@ -170,7 +170,8 @@ Three invariants hold in every run, and a violation fails the test:
   scoreboard).
 * After every bin, the coder's range lies within the normalized bounds given in the format specification's
   section Arithmetic coder. An assertion in ``gve_cabac`` checks this every cycle, and ``unit_cabac`` also
-  checks it in the testbench.
+  checks it in the testbench. ``make formal`` proves it for every input that the format allows (section
+  Formal proofs).
 * The cost of the chosen candidate of every CU and node is not above the cost of any candidate evaluated
   for it. An assertion in ``gve_dec`` compares the winner with every cost returned for the node.
 
