@@ -10,8 +10,10 @@
 typedef struct {
   int count;
   int angular;
+  int chroma_count;
   int mode[MAX_LIST];
   int64_t cost[MAX_LIST];
+  int64_t chroma[MAX_LIST];
 } presel_list;
 
 /* Decision variants */
@@ -26,7 +28,7 @@ void gve_variant_default(gve_decision_variant *variant) {
 }
 
 int gve_variant_parse(gve_decision_variant *variant, const char *text) {
-  static const char *const names[] = {"keep", "children", "angular", "axes", "rank"};
+  static const char *const names[] = {"keep", "children", "angular", "axes", "rank", "search", "chroma", "estimate"};
   const char *cursor = text;
 
   while (*cursor) {
@@ -35,14 +37,17 @@ int gve_variant_parse(gve_decision_variant *variant, const char *text) {
     int value;
     int used = 0;
     int field = -1;
-    int *fields[5];
+    int *fields[8];
     if (sscanf(cursor, "%15[a-z]%d=%d%n", key, &size, &value, &used) != 3 || used == 0) return -1;
     fields[0] = variant->keep;
     fields[1] = variant->children;
     fields[2] = variant->child_angular;
     fields[3] = variant->axes;
     fields[4] = variant->whole_rank;
-    for (int i = 0; i < 5; i++) {
+    fields[5] = variant->search;
+    fields[6] = variant->chroma;
+    fields[7] = variant->estimate;
+    for (int i = 0; i < 8; i++) {
       if (!strcmp(key, names[i])) field = i;
     }
     if (field < 0 || (size != 8 && size != 16 && size != 32) || value < 0 || value > MAX_LIST) return -1;
@@ -239,6 +244,57 @@ static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, i
   return 16 * satd + (int64_t)gve_lambda_s(encoder->job.qp) * (mode < 2 ? 2 : 6);
 }
 
+/* Chroma SATD of a mode, Cb and Cr, on the grid of the luma cost. The 4x4
+   blocks of an 8x8 CU share one 8x8 Hadamard, Cb on the left and Cr on the
+   right of its upper half, so that they cost one SATD block. */
+static int64_t presel_chroma_cost(gve_encoder *encoder, int x0, int y0, int log2size, int mode) {
+  int n = 1 << (log2size - 1);
+  int width = encoder->job.width >> 1;
+  int step = n == 16 ? 2 : 1;
+  int diff[64];
+  int64_t satd = 0;
+
+  memset(diff, 0, sizeof(diff));
+  for (int cidx = 1; cidx <= 2; cidx++) {
+    const uint8_t *src = encoder->src->plane[cidx];
+    uint8_t line[GVE_REF_MAX];
+    uint8_t pred[16 * 16];
+    gve_ref_source source;
+    int xc = x0 >> 1;
+    int yc = y0 >> 1;
+
+    source.upper = encoder->recon->plane[cidx];
+    source.lower = src;
+    source.stride = width;
+    source.split_y = encoder->ctu_y >> 1;
+    gve_intra_refs(&encoder->state.geom, &source, 1, xc, yc, n, line);
+    gve_intra_predict(line, n, mode, 0, pred);
+
+    /* Fill the block of this component */
+    if (n == 4) {
+      for (int y = 0; y < 4; y++) {
+        for (int x = 0; x < 4; x++) diff[y * 8 + (cidx - 1) * 4 + x] = src[(yc + y) * width + xc + x] - pred[y * 4 + x];
+      }
+      continue;
+    }
+    for (int y = 0; y < 8; y++) {
+      for (int x = 0; x < 8; x++) {
+        int sx = x * step;
+        int sy = y * step;
+        diff[y * 8 + x] = src[(yc + sy) * width + xc + sx] - pred[sy * n + sx];
+      }
+    }
+    satd += gve_satd8(diff, 8);
+    encoder->presel_blocks++;
+  }
+  if (n == 4) {
+    satd = gve_satd8(diff, 8);
+    encoder->presel_blocks++;
+  }
+  if (step == 2) satd *= 4;
+  return 16 * satd;
+}
+
 static void presel_add(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size, int mode) {
   if (mode < 0 || mode > 34) return;
   for (int i = 0; i < list->count; i++) {
@@ -246,6 +302,7 @@ static void presel_add(gve_encoder *encoder, presel_list *list, int x0, int y0, 
   }
   list->mode[list->count] = mode;
   list->cost[list->count] = presel_cost(encoder, x0, y0, log2size, mode);
+  list->chroma[list->count] = 0;
   list->count++;
 }
 
@@ -262,10 +319,43 @@ static void presel_rank(presel_list *list) {
   }
 }
 
+/* Add the chroma SATD to the first modes of a ranked list, and rank those
+   again by the sum when the shortlist variant asks for it */
+static void presel_shortlist(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size) {
+  const gve_decision_variant *variant = &encoder->opt.variant;
+  int level = log2size - 3;
+  int count = variant->chroma[level];
+
+  if (!count && variant->estimate[level]) count = variant->keep[level];
+  if (count > list->count) count = list->count;
+  list->chroma_count = count;
+  for (int i = 0; i < count; i++) list->chroma[i] = presel_chroma_cost(encoder, x0, y0, log2size, list->mode[i]);
+  if (!variant->chroma[level]) return;
+
+  /* Rank the shortlist by luma plus chroma */
+  for (int i = 1; i < count; i++) {
+    for (int j = i; j > 0 && presel_better(list->cost[j] + list->chroma[j], list->mode[j],
+                                           list->cost[j - 1] + list->chroma[j - 1], list->mode[j - 1]); j--) {
+      int64_t cost = list->cost[j];
+      int64_t chroma = list->chroma[j];
+      int mode = list->mode[j];
+      list->cost[j] = list->cost[j - 1];
+      list->chroma[j] = list->chroma[j - 1];
+      list->mode[j] = list->mode[j - 1];
+      list->cost[j - 1] = cost;
+      list->chroma[j - 1] = chroma;
+      list->mode[j - 1] = mode;
+    }
+  }
+}
+
 static void trace_presel(gve_encoder *encoder, int x0, int y0, int log2size, const presel_list *list) {
   if (!encoder->opt.trace) return;
   fprintf(encoder->opt.trace, "  presel %d %d %d", x0, y0, 1 << log2size);
-  for (int i = 0; i < list->count; i++) fprintf(encoder->opt.trace, " %d:%lld", list->mode[i], (long long)list->cost[i]);
+  for (int i = 0; i < list->count; i++) {
+    fprintf(encoder->opt.trace, " %d:%lld", list->mode[i], (long long)list->cost[i]);
+    if (i < list->chroma_count) fprintf(encoder->opt.trace, "+%lld", (long long)list->chroma[i]);
+  }
   fprintf(encoder->opt.trace, "\n");
 }
 
@@ -278,24 +368,30 @@ static int best_angular(const presel_list *list) {
   return best < 0 ? -1 : list->mode[best];
 }
 
-static void presel_8(gve_encoder *encoder, int x0, int y0, presel_list *list) {
+/* Planar, DC and every fourth angular mode, refined by two and by one */
+static void presel_search(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size) {
   int a;
 
-  list->count = 0;
-  presel_add(encoder, list, x0, y0, 3, GVE_MODE_PLANAR);
-  presel_add(encoder, list, x0, y0, 3, GVE_MODE_DC);
-  for (int mode = 2; mode <= 34; mode += 4) presel_add(encoder, list, x0, y0, 3, mode);
+  presel_add(encoder, list, x0, y0, log2size, GVE_MODE_PLANAR);
+  presel_add(encoder, list, x0, y0, log2size, GVE_MODE_DC);
+  for (int mode = 2; mode <= 34; mode += 4) presel_add(encoder, list, x0, y0, log2size, mode);
 
   /* Refine around the best angular mode */
   a = best_angular(list);
-  if (a - 2 >= 2) presel_add(encoder, list, x0, y0, 3, a - 2);
-  if (a + 2 <= 34) presel_add(encoder, list, x0, y0, 3, a + 2);
+  if (a - 2 >= 2) presel_add(encoder, list, x0, y0, log2size, a - 2);
+  if (a + 2 <= 34) presel_add(encoder, list, x0, y0, log2size, a + 2);
   a = best_angular(list);
-  if (a - 1 >= 2) presel_add(encoder, list, x0, y0, 3, a - 1);
-  if (a + 1 <= 34) presel_add(encoder, list, x0, y0, 3, a + 1);
+  if (a - 1 >= 2) presel_add(encoder, list, x0, y0, log2size, a - 1);
+  if (a + 1 <= 34) presel_add(encoder, list, x0, y0, log2size, a + 1);
+}
 
+static void presel_8(gve_encoder *encoder, int x0, int y0, presel_list *list) {
+  list->count = 0;
+  list->chroma_count = 0;
+  presel_search(encoder, list, x0, y0, 3);
   list->angular = best_angular(list);
   presel_rank(list);
+  presel_shortlist(encoder, list, x0, y0, 3);
   trace_presel(encoder, x0, y0, 3, list);
   if (list->count > encoder->opt.variant.keep[0]) list->count = encoder->opt.variant.keep[0];
 }
@@ -307,6 +403,8 @@ static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, con
   int level = log2size - 3;
 
   list->count = 0;
+  list->chroma_count = 0;
+  if (variant->search[level]) presel_search(encoder, list, x0, y0, log2size);
   presel_add(encoder, list, x0, y0, log2size, GVE_MODE_PLANAR);
   presel_add(encoder, list, x0, y0, log2size, GVE_MODE_DC);
   for (int i = 0; i < 4; i++) {
@@ -321,20 +419,32 @@ static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, con
   }
   list->angular = best_angular(list);
   presel_rank(list);
+  presel_shortlist(encoder, list, x0, y0, log2size);
   trace_presel(encoder, x0, y0, log2size, list);
   if (list->count > variant->keep[level]) list->count = variant->keep[level];
 }
 
 /* Quadtree decision */
 
+/* Chroma SATD of pre-selection on the scale of J. LambdaS is 16 times the
+   square root of lambda, the factor between a SATD cost and an SSD cost, so
+   16 * SATD times LambdaS[QP] * 2^13 / 256 is the chroma J that it predicts. */
+static int64_t chroma_estimate(const gve_encoder *encoder, int64_t chroma) {
+  return chroma * gve_lambda_s(encoder->job.qp) * 32;
+}
+
 static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, int log2size, const presel_list *intra,
                       gve_cu_result *winner) {
   gve_inter_cands cands;
   gve_cu_result trial;
   int64_t costs[MAX_LIST + GVE_MAX_INTER_CAND];
+  int64_t ranks[MAX_LIST];
+  int64_t winner_rank = 0;
+  int best_intra = 0;
   int evaluated = 0;
   int level = log2size - 3;
   int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE || encoder->opt.variant.whole_rank[level];
+  int estimate = !whole && encoder->opt.variant.estimate[level];
 
   memset(&cands, 0, sizeof(cands));
   if (encoder->job.frame_type == GVE_FRAME_P && encoder->opt.cands) {
@@ -345,9 +455,12 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
   /* Cost every luma candidate, earlier wins on a tie. The exhaustive search,
      and a variant that asks for it, ranks each candidate by its whole CU cost,
      chroma included, because the chroma follows the luma mode and can outweigh
-     a small luma gain. */
+     a small luma gain. The estimate variant ranks the intra candidates by luma
+     J plus their chroma estimate, and the best of them meets the inter
+     candidates, which have no estimate, by luma J alone. */
   for (int i = 0; i < intra->count + cands.count; i++) {
     gve_cu_result *target = evaluated == 0 ? winner : &trial;
+    int64_t rank;
     if (i < intra->count) {
       eval_luma(encoder, target, bank, x0, y0, log2size, 0, intra->mode[i], 0, 0);
     } else {
@@ -359,13 +472,36 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
       eval_chroma(encoder, target, bank);
       encoder->chroma_jobs[level]++;
     }
-    costs[evaluated++] = target->cost;
+    costs[evaluated] = target->cost;
+    rank = target->cost;
+    if (estimate && i < intra->count) {
+      if (i < intra->chroma_count) rank += chroma_estimate(encoder, intra->chroma[i]);
+      ranks[i] = rank;
+    }
     trace_candidate(encoder, target);
-    if (target == &trial && trial.cost < winner->cost) *winner = trial;
+    if (target == winner) {
+      winner_rank = rank;
+    } else if (estimate && i < intra->count) {
+      if (rank < winner_rank) {
+        *winner = trial;
+        winner_rank = rank;
+        best_intra = i;
+      }
+    } else if (trial.cost < winner->cost) {
+      *winner = trial;
+    }
+    evaluated++;
   }
 
+  /* Check the chosen cost against every candidate, intra candidates by their
+     rank when the estimate variant ranks them */
   for (int i = 0; i < evaluated; i++) {
-    if (winner->cost > costs[i]) encoder->cost_violations++;
+    if (estimate && i < intra->count) {
+      if (ranks[best_intra] > ranks[i]) encoder->cost_violations++;
+      if (i == best_intra && winner->cost > costs[i]) encoder->cost_violations++;
+    } else if (winner->cost > costs[i]) {
+      encoder->cost_violations++;
+    }
   }
   if (!whole) {
     eval_chroma(encoder, winner, bank);
@@ -397,6 +533,7 @@ static void update_cu(gve_encoder *encoder, gve_context *bank, const gve_cu *cu)
 static void all_modes(presel_list *list) {
   list->count = MAX_LIST;
   list->angular = -1;
+  list->chroma_count = 0;
   for (int mode = 0; mode < MAX_LIST; mode++) {
     list->mode[mode] = mode;
     list->cost[mode] = 0;
@@ -424,6 +561,7 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     zorder_position(z, &bx, &by);
     list8[z].count = 0;
     list8[z].angular = -1;
+    list8[z].chroma_count = 0;
     if (!inside(encoder, cx + bx * 8, cy + by * 8)) continue;
     if (exhaustive) {
       all_modes(&list8[z]);
@@ -437,6 +575,7 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     coded16[q] = inside(encoder, x1, y1) && gve_split_coded(&encoder->state, x1, y1, 4);
     list16[q].count = 0;
     list16[q].angular = -1;
+    list16[q].chroma_count = 0;
     if (!coded16[q]) continue;
     if (exhaustive) {
       all_modes(&list16[q]);

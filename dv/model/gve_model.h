@@ -275,6 +275,9 @@ typedef struct {
   int child_angular[3]; /* each child's best angular mode as well */
   int axes[3];          /* modes 10 and 26 as well */
   int whole_rank[3];    /* rank the candidates by luma plus chroma cost */
+  int search[3];        /* the coarse-to-fine search of 8x8 at 16x16 and 32x32 */
+  int chroma[3];        /* modes shortlisted by luma for the chroma SATD term */
+  int estimate[3];      /* rank intra candidates by luma J plus their chroma estimate */
 } gve_decision_variant;
 
 void gve_variant_default(gve_decision_variant *variant);

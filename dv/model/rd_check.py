@@ -141,6 +141,7 @@ def report(variant, frame_type, results, cases, size):
         print(f"{clip:10} {qp:>3} {result['slices']:>6} {result['full_bytes']:>10} {result['exhaustive_bytes']:>10} "
               f"{inter:>11} {result['full']:>16} {result['exhaustive']:>16} {ratio:>7.4f}")
     mean = sum(ratios) / len(ratios)
+    worst_clip, worst_qp = cases[ratios.index(max(ratios))]
     luma = counts[1:4]
     chroma = counts[4:7]
     transform = sum(n * c for n, c in zip(luma, LUMA_CYCLES)) + sum(n * c for n, c in zip(chroma, CHROMA_CYCLES))
@@ -149,7 +150,7 @@ def report(variant, frame_type, results, cases, size):
           f"{sum(luma) / ctus:.2f} luma and {sum(chroma) / ctus:.2f} chroma cost jobs, "
           f"{transform / ctus:.0f} forward transform cycles without regeneration")
     print(f"rd-check: {frame_type} frames: mean ratio {mean:.4f} over {len(ratios)} clip and QP pairs at "
-          f"{size[0]}x{size[1]}, worst {max(ratios):.4f}, limit {LIMIT}")
+          f"{size[0]}x{size[1]}, worst {max(ratios):.4f} ({worst_clip} QP {worst_qp}), limit {LIMIT}")
     return mean
 
 
