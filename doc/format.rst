@@ -738,3 +738,48 @@ Restricted decision
 The reference encoder also has a restricted mode, in which every node is split
 (coded or implicit) and every 8x8 CU is intra with mode 1 (DC). Its stream is
 valid in the format above. The hardware runs the full decision only.
+
+Pre-selection variants
+~~~~~~~~~~~~~~~~~~~~~~
+
+The reference encoder can also run the full decision with the pre-selection
+variants below, which ``make rd-check`` measures against the rate-distortion
+target. They are off by default, and the hardware and the default decision
+do not use them. Every variant is named per CU size (for example
+``search32=1``).
+
+- ``search``: at 16x16 or 32x32 the list starts with the 8x8 search above
+  (planar, DC, modes 2, 6, ..., 34 and the two refinement rounds), on the
+  2:1 grid at 32x32. Planar, DC and the children's modes follow without
+  repeats. With ``children32=1`` a 32x32 CU therefore has at most 19 modes.
+- ``chroma=N``: after the modes are ranked by luma cost, each of the first
+  ``N`` modes gets the chroma SATD cost ``C`` below added to its cost, and
+  these ``N`` modes are ranked again by the sum, then by mode number. The kept
+  modes are taken from the new order.
+- ``estimate``: each kept mode also gets ``C`` (when ``chroma`` is off, the
+  kept modes only, in luma order). The decision ranks the CU's intra
+  candidates by ``Jluma + E`` with ``E = C * LambdaS[QP] * 32``, the earlier
+  on equal values. The best of them is then compared with the inter
+  candidates by luma cost alone, as in Candidates and decision, and the
+  winner's chroma is costed as there.
+
+``C`` is ``16 * (SATD(Cb) + SATD(Cr))``, where each component is predicted
+with the CU's mode from chroma references gathered as for luma pre-selection
+(source samples inside the CTU and in the column to its left, the
+reconstruction of the CTU row above), with chroma availability and
+substitution and without smoothing. At 16x16 each component is one 8x8
+block. At 32x32 only the samples at even ``x`` and even ``y`` of each 16x16
+component enter one 8x8 SATD, which is multiplied by 4. At 8x8 the two 4x4
+components share one 8x8 SATD, with Cb in columns 0 to 3 and Cr in columns
+4 to 7 of rows 0 to 3 and zeros in rows 4 to 7.
+
+The weight of ``E`` follows from lambda. ``LambdaS[QP]`` is 16 times the
+square root of lambda, which is the factor between a cost on the SATD scale
+and a cost on the scale of squared differences. ``C * LambdaS[QP] / 256`` is
+therefore the chroma cost that the SATD predicts in units of ``D``, and the
+factor ``2^13 / 256 = 32`` puts it on the scale of ``J``.
+
+The chosen-cost invariant for ``estimate`` is stated on this rule: no intra
+candidate has a lower ``Jluma + E`` than the best intra candidate, and the
+winner's luma cost is not above the best intra candidate's or any inter
+candidate's luma cost.

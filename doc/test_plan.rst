@@ -242,8 +242,11 @@ from it.
 reference model's candidate lists, and ``RD_ARGS="--size 200x120 --hold-out"`` measures the clips at
 another size without judging the target. A variant names, per CU size, the modes kept (``keep``), the
 modes taken from each child's list (``children``), each child's best angular mode (``angular``), modes 10
-and 26 (``axes``) and ranking by luma plus chroma cost (``rank``). Fields that a variant does not name keep
-their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,children32=2``. For each variant the check
+and 26 (``axes``), ranking by luma plus chroma cost (``rank``), the coarse-to-fine search of 8x8
+(``search``), a shortlist of that many modes whose chroma SATD is added to the pre-selection cost
+(``chroma``) and ranking of the intra candidates by luma J plus the chroma estimate (``estimate``). The
+format specification, section Pre-selection variants, gives the last three. Fields that a variant does not
+name keep their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,children32=2``. For each variant the check
 also prints, per CTU, the 8x8 SATD blocks of pre-selection (eight core cycles each), the luma and chroma
 cost jobs, and the forward transform cycles of those jobs without regenerations.
 
@@ -431,6 +434,138 @@ chosen mode only, and the last column names the rule that a variant breaks. Ever
      - 55.59
      - 26.79
      - 3 kept at 16x16 and 32x32, chroma of every 16x16 and 32x32 candidate
+
+The pre-selection variants below stay within the requirements, because they change only which modes are
+kept and how the intra candidates of a CU are ranked, and chroma is still costed for the winner alone.
+They were measured with ``make rd-check`` on commit 9428911. The SATD blocks include the chroma blocks, and
+the worst case is the largest number of blocks that one CTU can need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 9 9 20 9 9
+
+   * - Variant
+     - I frames
+     - P frames
+     - Worst I ratio
+     - SATD blocks
+     - Worst case
+   * - **default**
+     - **1.0713**
+     - **1.0253**
+     - **1.2481 (gradient, QP 37)**
+     - **278.2**
+     - **440**
+   * - ``search32=1,children32=1``
+     - 1.0702
+     - 1.0253
+     - 1.2411 (gradient, QP 32)
+     - 310.4
+     - 476
+   * - ``chroma16=4,chroma32=4``
+     - 1.0736
+     - 1.0263
+     - 1.2839 (gradient, QP 37)
+     - 307.7
+     - 480
+   * - ``estimate16=1,estimate32=1``
+     - 1.0748
+     - 1.0291
+     - 1.3548 (gradient, QP 37)
+     - 295.8
+     - 460
+   * - ``chroma16=4,chroma32=4,estimate16=1,estimate32=1``
+     - 1.0774
+     - 1.0287
+     - 1.3943 (gradient, QP 37)
+     - 307.7
+     - 480
+   * - ``chroma8=3``
+     - 1.0685
+     - 1.0240
+     - 1.2438 (gradient, QP 37)
+     - 323.4
+     - 488
+   * - ``chroma8=4``
+     - 1.0666
+     - 1.0237
+     - 1.2296 (gradient, QP 32)
+     - 337.8
+     - 504
+   * - ``estimate8=1``
+     - 1.0709
+     - 1.0253
+     - 1.2481 (gradient, QP 37)
+     - 321.5
+     - 488
+   * - ``chroma8=4,estimate8=1``
+     - 1.0676
+     - 1.0238
+     - 1.2296 (gradient, QP 32)
+     - 337.9
+     - 504
+   * - ``chroma8=4,chroma16=4``
+     - 1.0683
+     - 1.0244
+     - 1.2347 (gradient, QP 32)
+     - 362.4
+     - 536
+   * - ``search32=1,children32=1,chroma16=4,chroma32=4``
+     - 1.0696
+     - 1.0251
+     - 1.2262 (gradient, QP 37)
+     - 341.5
+     - 516
+   * - ``search32=1,children32=1,estimate16=1,estimate32=1``
+     - 1.0690
+     - 1.0261
+     - 1.2448 (gradient, QP 37)
+     - 328.0
+     - 496
+   * - ``search32=1,children32=1,chroma16=4,chroma32=4,estimate16=1,estimate32=1``
+     - 1.0708
+     - 1.0270
+     - 1.2902 (gradient, QP 37)
+     - 341.5
+     - 516
+   * - the same with ``chroma8=4,estimate8=1``
+     - 1.0708
+     - 1.0260
+     - 1.2741 (gradient, QP 37)
+     - 401.0
+     - 580
+   * - ``search32=1,children32=1,chroma8=4``
+     - 1.0654
+     - 1.0237
+     - 1.2335 (gradient, QP 32)
+     - 369.8
+     - 540
+   * - ``search32=1,children32=1,chroma8=4,chroma16=4``
+     - 1.0666
+     - 1.0244
+     - 1.2426 (gradient, QP 32)
+     - 394.6
+     - 572
+   * - ``search32=1,children32=1,chroma8=4,estimate8=1``
+     - 1.0666
+     - 1.0239
+     - 1.2335 (gradient, QP 32)
+     - 369.9
+     - 540
+
+No pre-selection variant reaches 1.04 on intra frames. The best, ``search32=1,children32=1,chroma8=4``,
+gives 1.0654 and costs 91.6 more SATD blocks per CTU than the default (about 730 core cycles), with a
+worst case of 540 blocks, above the 516 that the pre-selection budget allows. ``chroma8=4`` alone gives
+1.0666 for 59.6 more blocks and a worst case of 504. At 200x120 (``make rd-check RD_ARGS="--size 200x120
+--hold-out"``, same commit) they give 1.0562 and 1.0558 against 1.0596 for the default, and 1.0235 on P
+frames against 1.0253.
+
+The chroma term at 16x16 and 32x32 makes the result worse, in the shortlist and in the ranking alike. The
+chroma SATD of pre-selection is taken against the source column of the left CTU, while the candidate's
+chroma is predicted from its reconstruction, and at high QP many 32x32 CUs get the same chroma cost from
+every mode. Ranking every mode of these CUs by luma J plus the estimate was also tried outside the check
+with the estimate scaled by 0.25 to 2 and with the chroma SATD at full resolution, and none of them did
+better than luma J alone at 32x32 on gradient.
 
 Unit testbenches
 ----------------
