@@ -333,6 +333,28 @@ the SATD accumulators (64 values of 15 bits), the saved column and corner, the w
 
 ``make test-unit_presel`` measures the core at 3,152 cycles per CTU with a source port that never stalls.
 
+The core is built from these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Module
+     - Contents
+   * - ``gve_intra_presel``
+     - CTU start and hand-over, the working and output ``presel_t``, the source request port and the routing
+       of returning beats
+   * - ``gve_intra_presel_load``
+     - CU order, reference requests to ``gve_fetch`` and ``gve_nbr``, the saved column and corner, and the two
+       reference lines (``gve_intra_presel_line``)
+   * - ``gve_intra_presel_sched``
+     - the two CU slots, their kept lists and refinement rounds, the mode lists of 16x16 and 32x32 CUs, and
+       the issue of 8x8 blocks
+   * - ``gve_intra_presel_pred``
+     - the prediction pipe and its queue
+   * - ``gve_intra_presel_satd``
+     - the Hadamard transform, SATD accumulators and mode cost
+
 Rate estimator
 --------------
 

@@ -74,6 +74,7 @@ rtl/pack/gve_pack_axi.sv
 rtl/pack/gve_pack.sv
 rtl/nbr/gve_nbr_pkg.sv
 rtl/intra/gve_intra_pkg.sv
+rtl/intra/gve_intra_presel_pkg.sv
 rtl/nbr/gve_nbr_edge.sv
 rtl/nbr/gve_nbr_query.sv
 rtl/nbr/gve_nbr_recon.sv
@@ -87,6 +88,8 @@ rtl/intra/gve_intra_core.sv
 rtl/intra/gve_intra_presel_line.sv
 rtl/intra/gve_intra_presel_pred.sv
 rtl/intra/gve_intra_presel_satd.sv
+rtl/intra/gve_intra_presel_load.sv
+rtl/intra/gve_intra_presel_sched.sv
 rtl/intra/gve_intra_presel.sv
 rtl/intra/gve_intra.sv
 rtl/gve_top.sv

@@ -12,9 +12,12 @@ PRESEL_RTL := \
 	rtl/fetch/gve_fetch_pkg.sv \
 	rtl/nbr/gve_nbr_pkg.sv \
 	rtl/intra/gve_intra_pkg.sv \
+	rtl/intra/gve_intra_presel_pkg.sv \
 	rtl/intra/gve_intra_presel_line.sv \
 	rtl/intra/gve_intra_presel_pred.sv \
 	rtl/intra/gve_intra_presel_satd.sv \
+	rtl/intra/gve_intra_presel_load.sv \
+	rtl/intra/gve_intra_presel_sched.sv \
 	rtl/intra/gve_intra_presel.sv
 
 PRESEL_TB := dv/unit/presel/tb_gve_intra_presel.sv dv/unit/presel/tb_presel_dpi.c

@@ -592,7 +592,7 @@ module tb_gve_intra_presel;
         int n;
         int line[129];
         int cu;
-        cu = int'(dut.load_cu_r);
+        cu = int'(dut.load_cu);
         cu_place(cu, x0, y0, n);
         x0 += cur_x * 32;
         y0 += cur_y * 32;
@@ -603,7 +603,7 @@ module tb_gve_intra_presel;
           sum = n;
           for (int i = 0; i < n; i++) sum += line[2*n-1-i] + line[2*n+1+i];
           sum = sum / (2 * n);
-          dc  = (slot == 1) ? int'(dut.u_line1.dc) : int'(dut.u_line0.dc);
+          dc  = (slot == 1) ? int'(dut.u_load.u_line1.dc) : int'(dut.u_load.u_line0.dc);
           if (sum != dc) begin
             $display("ERROR CTU (%0d,%0d) CU %0d DC: %0d, expected %0d", cur_x, cur_y, cu, dc, sum);
             errors++;
