@@ -16,6 +16,8 @@ typedef struct {
   int64_t chroma[MAX_LIST];
 } presel_list;
 
+static void presel_distinct(gve_encoder *encoder, presel_list *list, int log2size);
+
 /* Decision variants */
 
 void gve_variant_default(gve_decision_variant *variant) {
@@ -28,7 +30,9 @@ void gve_variant_default(gve_decision_variant *variant) {
 }
 
 int gve_variant_parse(gve_decision_variant *variant, const char *text) {
-  static const char *const names[] = {"keep", "children", "angular", "axes", "rank", "search", "chroma", "estimate"};
+  static const char *const names[] = {"keep",   "children", "angular", "axes",  "rank",     "search", "chroma", "estimate",
+                                       "oracle", "refs",     "late",    "fine",  "above",    "distinct", "energy"};
+  enum { FIELDS = sizeof(names) / sizeof(names[0]) };
   const char *cursor = text;
 
   while (*cursor) {
@@ -37,7 +41,7 @@ int gve_variant_parse(gve_decision_variant *variant, const char *text) {
     int value;
     int used = 0;
     int field = -1;
-    int *fields[8];
+    int *fields[FIELDS];
     if (sscanf(cursor, "%15[a-z]%d=%d%n", key, &size, &value, &used) != 3 || used == 0) return -1;
     fields[0] = variant->keep;
     fields[1] = variant->children;
@@ -47,7 +51,14 @@ int gve_variant_parse(gve_decision_variant *variant, const char *text) {
     fields[5] = variant->search;
     fields[6] = variant->chroma;
     fields[7] = variant->estimate;
-    for (int i = 0; i < 8; i++) {
+    fields[8] = variant->oracle;
+    fields[9] = variant->recon_refs;
+    fields[10] = variant->late;
+    fields[11] = variant->fine;
+    fields[12] = variant->above;
+    fields[13] = variant->distinct;
+    fields[14] = variant->energy;
+    for (int i = 0; i < FIELDS; i++) {
       if (!strcmp(key, names[i])) field = i;
     }
     if (field < 0 || (size != 8 && size != 16 && size != 32) || value < 0 || value > MAX_LIST) return -1;
@@ -80,8 +91,8 @@ static void trace_candidate(gve_encoder *encoder, const gve_cu_result *result) {
     fprintf(encoder->opt.trace, "  cand %d %d %d inter %d %d luma %lld\n", cu->x0, cu->y0, 1 << cu->log2size, cu->mvx,
             cu->mvy, (long long)result->luma_cost);
   } else {
-    fprintf(encoder->opt.trace, "  cand %d %d %d intra %d luma %lld\n", cu->x0, cu->y0, 1 << cu->log2size, cu->mode,
-            (long long)result->luma_cost);
+    fprintf(encoder->opt.trace, "  cand %d %d %d intra %d luma %lld cost %lld\n", cu->x0, cu->y0, 1 << cu->log2size,
+            cu->mode, (long long)result->luma_cost, (long long)result->cost);
   }
 }
 
@@ -207,6 +218,21 @@ static int presel_better(int64_t cost_a, int mode_a, int64_t cost_b, int mode_b)
   return cost_a < cost_b || (cost_a == cost_b && mode_a < mode_b);
 }
 
+/* Squared Hadamard coefficients of an 8x8 block, each at most Lambda[QP]. The
+   sum is 64 times the squared error of the block where nothing is coded, and a
+   coefficient that would be coded counts as 4 bits of rate instead. */
+static int64_t presel_energy(const int *diff, int64_t lambda) {
+  int coef[64];
+  int64_t sum = 0;
+
+  gve_hadamard8(diff, 8, coef);
+  for (int i = 0; i < 64; i++) {
+    int64_t square = (int64_t)coef[i] * coef[i];
+    sum += square < lambda ? square : lambda;
+  }
+  return sum;
+}
+
 static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, int mode) {
   int n = 1 << log2size;
   int width = encoder->job.width;
@@ -216,11 +242,14 @@ static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, i
   int diff[16 * 16];
   gve_ref_source source;
   int64_t satd = 0;
-  int step = n == 32 ? 2 : 1;
+  int step = n == 32 && !encoder->presel_full ? 2 : 1;
   int size = n / step;
+  int bits = mode < 2 ? 2 : 6;
+  int energy = encoder->opt.variant.energy[log2size - 3];
+  int64_t lambda = gve_lambda(encoder->job.qp);
 
   source.upper = encoder->recon->plane[0];
-  source.lower = src;
+  source.lower = encoder->presel_recon ? encoder->recon->plane[0] : src;
   source.stride = width;
   source.split_y = encoder->ctu_y;
   gve_intra_refs(&encoder->state.geom, &source, 0, x0, y0, n, line);
@@ -236,12 +265,20 @@ static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, i
           diff[y * 8 + x] = src[(y0 + sy) * width + x0 + sx] - pred[sy * n + sx];
         }
       }
-      satd += gve_satd8(diff, 8);
+      satd += energy ? presel_energy(diff, lambda) : gve_satd8(diff, 8);
     }
   }
   if (step == 2) satd *= 4;
-  encoder->presel_blocks += n == 8 ? 1 : 4;
-  return 16 * satd + (int64_t)gve_lambda_s(encoder->job.qp) * (mode < 2 ? 2 : 6);
+  encoder->presel_blocks += (size / 8) * (size / 8);
+
+  /* Cost the mode of the CU above as a most probable mode where the top line holds it */
+  if (encoder->opt.variant.above[log2size - 3] && y0 == encoder->ctu_y &&
+      gve_available(&encoder->state.geom, x0, y0 - 1, x0, y0)) {
+    int index = ((y0 - 1) >> 3) * encoder->state.blocks_w + (x0 >> 3);
+    if (!encoder->state.inter[index] && encoder->state.mode[index] == mode) bits = 2;
+  }
+  if (energy) return satd + lambda * bits / 4;
+  return 16 * satd + (int64_t)gve_lambda_s(encoder->job.qp) * bits;
 }
 
 /* Chroma SATD of a mode, Cb and Cr, on the grid of the luma cost. The 4x4
@@ -253,6 +290,8 @@ static int64_t presel_chroma_cost(gve_encoder *encoder, int x0, int y0, int log2
   int step = n == 16 ? 2 : 1;
   int diff[64];
   int64_t satd = 0;
+  int energy = encoder->opt.variant.energy[log2size - 3];
+  int64_t lambda = gve_lambda(encoder->job.qp);
 
   memset(diff, 0, sizeof(diff));
   for (int cidx = 1; cidx <= 2; cidx++) {
@@ -264,7 +303,7 @@ static int64_t presel_chroma_cost(gve_encoder *encoder, int x0, int y0, int log2
     int yc = y0 >> 1;
 
     source.upper = encoder->recon->plane[cidx];
-    source.lower = src;
+    source.lower = encoder->presel_recon ? encoder->recon->plane[cidx] : src;
     source.stride = width;
     source.split_y = encoder->ctu_y >> 1;
     gve_intra_refs(&encoder->state.geom, &source, 1, xc, yc, n, line);
@@ -284,15 +323,15 @@ static int64_t presel_chroma_cost(gve_encoder *encoder, int x0, int y0, int log2
         diff[y * 8 + x] = src[(yc + sy) * width + xc + sx] - pred[sy * n + sx];
       }
     }
-    satd += gve_satd8(diff, 8);
+    satd += energy ? presel_energy(diff, lambda) : gve_satd8(diff, 8);
     encoder->presel_blocks++;
   }
   if (n == 4) {
-    satd = gve_satd8(diff, 8);
+    satd = energy ? presel_energy(diff, lambda) : gve_satd8(diff, 8);
     encoder->presel_blocks++;
   }
   if (step == 2) satd *= 4;
-  return 16 * satd;
+  return energy ? satd : 16 * satd;
 }
 
 static void presel_add(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size, int mode) {
@@ -391,9 +430,68 @@ static void presel_8(gve_encoder *encoder, int x0, int y0, presel_list *list) {
   presel_search(encoder, list, x0, y0, 3);
   list->angular = best_angular(list);
   presel_rank(list);
+  presel_distinct(encoder, list, 3);
   presel_shortlist(encoder, list, x0, y0, 3);
   trace_presel(encoder, x0, y0, 3, list);
+  if (encoder->opt.variant.oracle[0] == 3) return;
   if (list->count > encoder->opt.variant.keep[0]) list->count = encoder->opt.variant.keep[0];
+}
+
+/* Keep a mode only when it lies far enough from every mode kept before it,
+   planar and DC counting as one pair, and fill the list with the rest */
+static int presel_close(int mode_a, int mode_b, int distance) {
+  if (mode_a < 2 || mode_b < 2) return mode_a < 2 && mode_b < 2;
+  return abs(mode_a - mode_b) < distance;
+}
+
+static void presel_distinct(gve_encoder *encoder, presel_list *list, int log2size) {
+  int distance = encoder->opt.variant.distinct[log2size - 3];
+  int keep = encoder->opt.variant.keep[log2size - 3];
+  presel_list order;
+  int used[MAX_LIST] = {0};
+
+  if (!distance) return;
+  order.count = 0;
+  for (int i = 0; i < list->count && order.count < keep; i++) {
+    int close = 0;
+    for (int k = 0; k < order.count; k++) close |= presel_close(list->mode[i], order.mode[k], distance);
+    if (close) continue;
+    order.mode[order.count] = list->mode[i];
+    order.cost[order.count] = list->cost[i];
+    order.count++;
+    used[i] = 1;
+  }
+  for (int i = 0; i < list->count; i++) {
+    if (used[i]) continue;
+    order.mode[order.count] = list->mode[i];
+    order.cost[order.count] = list->cost[i];
+    order.count++;
+  }
+  for (int i = 0; i < list->count; i++) {
+    list->mode[i] = order.mode[i];
+    list->cost[i] = order.cost[i];
+  }
+}
+
+/* Cost the first modes of a 32x32 list again on every sample and rank them again */
+static void presel_refine(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size) {
+  presel_list head;
+  int count = encoder->opt.variant.fine[log2size - 3];
+
+  if (log2size != 5 || !count) return;
+  if (count > list->count) count = list->count;
+  head.count = count;
+  encoder->presel_full = 1;
+  for (int i = 0; i < count; i++) {
+    head.mode[i] = list->mode[i];
+    head.cost[i] = presel_cost(encoder, x0, y0, log2size, list->mode[i]);
+  }
+  encoder->presel_full = 0;
+  presel_rank(&head);
+  for (int i = 0; i < count; i++) {
+    list->mode[i] = head.mode[i];
+    list->cost[i] = head.cost[i];
+  }
 }
 
 /* A 16x16 or 32x32 list from planar, DC and the modes of the four children */
@@ -419,8 +517,11 @@ static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, con
   }
   list->angular = best_angular(list);
   presel_rank(list);
+  presel_refine(encoder, list, x0, y0, log2size);
+  presel_distinct(encoder, list, log2size);
   presel_shortlist(encoder, list, x0, y0, log2size);
   trace_presel(encoder, x0, y0, log2size, list);
+  if (variant->oracle[level] == 3) return;
   if (list->count > variant->keep[level]) list->count = variant->keep[level];
 }
 
@@ -428,9 +529,35 @@ static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, con
 
 /* Chroma SATD of pre-selection on the scale of J. LambdaS is 16 times the
    square root of lambda, the factor between a SATD cost and an SSD cost, so
-   16 * SATD times LambdaS[QP] * 2^13 / 256 is the chroma J that it predicts. */
-static int64_t chroma_estimate(const gve_encoder *encoder, int64_t chroma) {
+   16 * SATD times LambdaS[QP] * 2^13 / 256 is the chroma J that it predicts.
+   The clipped Hadamard energy is already 64 times a squared error, so it
+   takes the factor 2^13 / 64. */
+static int64_t chroma_estimate(const gve_encoder *encoder, int log2size, int64_t chroma) {
+  if (encoder->opt.variant.energy[log2size - 3]) return chroma * 128;
   return chroma * gve_lambda_s(encoder->job.qp) * 32;
+}
+
+static void all_modes(presel_list *list);
+
+/* Replace the kept modes by the modes of lowest real luma J among every mode
+   or among the searched ones, or by every mode */
+static void oracle_list(gve_encoder *encoder, gve_context *bank, int x0, int y0, int log2size,
+                        const presel_list *searched, presel_list *list) {
+  static gve_cu_result trial;
+  int level = log2size - 3;
+
+  if (encoder->opt.variant.oracle[level] == 3) {
+    *list = *searched;
+  } else {
+    all_modes(list);
+  }
+  if (encoder->opt.variant.oracle[level] == 2) return;
+  for (int i = 0; i < list->count; i++) {
+    eval_luma(encoder, &trial, bank, x0, y0, log2size, 0, list->mode[i], 0, 0);
+    list->cost[i] = trial.luma_cost;
+  }
+  presel_rank(list);
+  if (list->count > encoder->opt.variant.keep[level]) list->count = encoder->opt.variant.keep[level];
 }
 
 static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, int log2size, const presel_list *intra,
@@ -443,8 +570,29 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
   int best_intra = 0;
   int evaluated = 0;
   int level = log2size - 3;
-  int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE || encoder->opt.variant.whole_rank[level];
-  int estimate = !whole && encoder->opt.variant.estimate[level];
+  int oracle = encoder->opt.decision != GVE_DECIDE_EXHAUSTIVE ? encoder->opt.variant.oracle[level] : 0;
+  int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE || encoder->opt.variant.whole_rank[level] || oracle == 2;
+  int late = !whole && encoder->opt.variant.late[level];
+  int estimate = !whole && (encoder->opt.variant.estimate[level] || late);
+  presel_list replaced;
+
+  if (oracle) {
+    oracle_list(encoder, bank, x0, y0, log2size, intra, &replaced);
+    intra = &replaced;
+  }
+
+  /* Estimate the chroma of every kept mode from the reconstruction */
+  if (late) {
+    if (intra != &replaced) replaced = *intra;
+    encoder->presel_recon = 1;
+    for (int i = 0; i < replaced.count; i++) {
+      replaced.chroma[i] = presel_chroma_cost(encoder, x0, y0, log2size, replaced.mode[i]);
+    }
+    encoder->presel_recon = 0;
+    replaced.chroma_count = replaced.count;
+    intra = &replaced;
+    trace_presel(encoder, x0, y0, log2size, intra);
+  }
 
   memset(&cands, 0, sizeof(cands));
   if (encoder->job.frame_type == GVE_FRAME_P && encoder->opt.cands) {
@@ -475,7 +623,7 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
     costs[evaluated] = target->cost;
     rank = target->cost;
     if (estimate && i < intra->count) {
-      if (i < intra->chroma_count) rank += chroma_estimate(encoder, intra->chroma[i]);
+      if (i < intra->chroma_count) rank += chroma_estimate(encoder, log2size, intra->chroma[i]);
       ranks[i] = rank;
     }
     trace_candidate(encoder, target);
@@ -604,6 +752,11 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
       int x2 = x1 + (i & 1) * 8;
       int y2 = y1 + (i >> 1) * 8;
       if (!inside(encoder, x2, y2)) continue;
+      if (!exhaustive && encoder->opt.variant.recon_refs[0]) {
+        encoder->presel_recon = 1;
+        presel_8(encoder, x2, y2, &list8[q * 4 + i]);
+        encoder->presel_recon = 0;
+      }
       decide_cu(encoder, encoder->work, x2, y2, 3, &list8[q * 4 + i], &result);
       gve_commit_result(encoder, &result);
       update_cu(encoder, encoder->work, &result.cu);
@@ -616,6 +769,11 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     if (coded16[q]) {
       int64_t split_cost = sum8 + split_flag_cost(encoder, quad_bank, x1, y1, 1, 1);
       int64_t whole_cost;
+      if (!exhaustive && encoder->opt.variant.recon_refs[1]) {
+        encoder->presel_recon = 1;
+        presel_large(encoder, x1, y1, 4, &list8[q * 4], &list16[q]);
+        encoder->presel_recon = 0;
+      }
       decide_cu(encoder, quad_bank, x1, y1, 4, &list16[q], &alternative);
       whole_cost = alternative.cost + split_flag_cost(encoder, quad_bank, x1, y1, 1, 0);
       trace_split(encoder, x1, y1, 16, split_cost, whole_cost);
@@ -645,7 +803,9 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     if (exhaustive) {
       all_modes(&list32);
     } else {
+      encoder->presel_recon = encoder->opt.variant.recon_refs[2];
       presel_large(encoder, cx, cy, 5, list16, &list32);
+      encoder->presel_recon = 0;
     }
     decide_cu(encoder, ctu_bank, cx, cy, 5, &list32, &alternative);
     whole_cost = alternative.cost + split_flag_cost(encoder, ctu_bank, cx, cy, 0, 0);

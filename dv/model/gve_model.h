@@ -278,6 +278,13 @@ typedef struct {
   int search[3];        /* the coarse-to-fine search of 8x8 at 16x16 and 32x32 */
   int chroma[3];        /* modes shortlisted by luma for the chroma SATD term */
   int estimate[3];      /* rank intra candidates by luma J plus their chroma estimate */
+  int oracle[3];        /* diagnosis only: 1 keeps the modes of lowest real luma J, 2 tries every mode by CU cost */
+  int recon_refs[3];    /* diagnosis only: pre-select at decision time from the reconstruction */
+  int late[3];          /* the chroma estimate of the kept modes from the reconstruction at decision time */
+  int fine[3];          /* first modes by luma cost costed again at full resolution at 32x32 */
+  int distinct[3];      /* kept modes after the first at least this far from the modes kept before them */
+  int energy[3];        /* rank by Hadamard energy, each coefficient clipped at lambda, instead of SATD */
+  int above[3];         /* the mode of the CU above, from the top line, costed as a most probable mode */
 } gve_decision_variant;
 
 void gve_variant_default(gve_decision_variant *variant);
@@ -399,6 +406,7 @@ int64_t gve_code_block(int log2n, int qp, int intra, const uint8_t *src, int src
                        uint8_t *rec, int *level, int *cbf);
 void gve_recon_block(int log2n, int qp, const uint8_t *pred, const int *level, int cbf, uint8_t *rec);
 int gve_satd8(const int *diff, int stride);
+void gve_hadamard8(const int *diff, int stride, int *coef);
 
 #ifdef __cplusplus
 }

@@ -265,6 +265,25 @@ int64_t gve_code_block(int log2n, int qp, int intra, const uint8_t *src, int src
   return distortion;
 }
 
+void gve_hadamard8(const int *diff, int stride, int *coef) {
+  int t[8][8];
+
+  for (int i = 0; i < 8; i++) {
+    for (int j = 0; j < 8; j++) {
+      int s = 0;
+      for (int k = 0; k < 8; k++) s += ((__builtin_popcount(i & k) & 1) ? -1 : 1) * diff[k * stride + j];
+      t[i][j] = s;
+    }
+  }
+  for (int i = 0; i < 8; i++) {
+    for (int j = 0; j < 8; j++) {
+      int s = 0;
+      for (int k = 0; k < 8; k++) s += t[i][k] * ((__builtin_popcount(k & j) & 1) ? -1 : 1);
+      coef[i * 8 + j] = s;
+    }
+  }
+}
+
 int gve_satd8(const int *diff, int stride) {
   int m[8][8];
   int t[8][8];
