@@ -783,3 +783,39 @@ The chosen-cost invariant for ``estimate`` is stated on this rule: no intra
 candidate has a lower ``Jluma + E`` than the best intra candidate, and the
 winner's luma cost is not above the best intra candidate's or any inter
 candidate's luma cost.
+
+With ``energy`` at a CU size, every luma and chroma pre-selection cost of
+that size is a clipped Hadamard energy instead of a SATD. For each 8x8 block
+it sums ``min(c * c, Lambda[QP])`` over the 64 coefficients ``c`` of
+``H8 * E * H8``, and the luma cost adds ``Lambda[QP] * bits / 4``. Because
+``H8`` is not normalized, ``c * c`` is 64 times the squared error that the
+coefficient carries, so the sum estimates 64 times the distortion when a
+coefficient is left uncoded and counts a coded coefficient as 4 bits of rate
+at lambda. The 2:1 grid at 32x32 and the factor of 4 stay as above. Chroma
+energies are added to luma energies unchanged, and the estimate of
+``estimate`` becomes ``E = 128 * C``, which is ``C / 64`` on the scale of
+``D`` shifted by 13.
+
+The remaining variants change only which modes are kept:
+
+- ``fine=N`` (32x32 only): the first ``N`` modes by cost are costed again
+  on every sample (16 blocks each) and ranked again among themselves.
+- ``above``: for a CU on the top edge of its CTU whose neighbor above is an
+  intra CU of the CTU row above, that neighbor's mode costs 2 bits instead
+  of 6.
+- ``distinct=N``: the kept modes are taken in rank order, skipping a mode
+  that lies less than ``N`` mode numbers from a mode kept before it.
+  Planar and DC count as close to each other and to no angular mode.
+
+Three further variants exist only to locate the loss against the
+exhaustive search. They cannot be built, because they need the
+reconstruction or real costs of modes that the decision never evaluates.
+
+- ``oracle=1`` keeps the modes of lowest real luma cost among all 35 modes,
+  ``oracle=3`` among the modes that pre-selection evaluated, and
+  ``oracle=2`` tries every mode and ranks by luma plus chroma cost, as the
+  exhaustive search does at that size.
+- ``refs`` runs pre-selection at decision time with the reconstruction as
+  reference wherever it is available.
+- ``late`` computes ``C`` for every kept mode at decision time from the
+  reconstruction and ranks the intra candidates as ``estimate`` does.

@@ -244,8 +244,11 @@ another size without judging the target. A variant names, per CU size, the modes
 modes taken from each child's list (``children``), each child's best angular mode (``angular``), modes 10
 and 26 (``axes``), ranking by luma plus chroma cost (``rank``), the coarse-to-fine search of 8x8
 (``search``), a shortlist of that many modes whose chroma SATD is added to the pre-selection cost
-(``chroma``) and ranking of the intra candidates by luma J plus the chroma estimate (``estimate``). The
-format specification, section Pre-selection variants, gives the last three. Fields that a variant does not
+(``chroma``), ranking of the intra candidates by luma J plus the chroma estimate (``estimate``), the
+clipped Hadamard energy in place of the SATD (``energy``), a second costing of the first 32x32 modes at full
+resolution (``fine``), the mode above costed as a most probable mode (``above``), kept modes spread apart
+(``distinct``), and the oracle variants ``oracle``, ``refs`` and ``late``. The format specification,
+section Pre-selection variants, gives the rules from ``search`` on. Fields that a variant does not
 name keep their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,children32=2``. For each variant the check
 also prints, per CTU, the 8x8 SATD blocks of pre-selection (eight core cycles each), the luma and chroma
 cost jobs, and the forward transform cycles of those jobs without regenerations.
@@ -566,6 +569,261 @@ chroma is predicted from its reconstruction, and at high QP many 32x32 CUs get t
 every mode. Ranking every mode of these CUs by luma J plus the estimate was also tried outside the check
 with the estimate scaled by 0.25 to 2 and with the chroma SATD at full resolution, and none of them did
 better than luma J alone at 32x32 on gradient.
+
+Where the loss is
+~~~~~~~~~~~~~~~~~
+
+The oracle variants of the format specification, section Pre-selection variants, each make one step of
+the decision exact and leave the rest as it is. The table gives their intra-frame figures at 256x144 and,
+for some, at 200x120. They cannot be built and were run only to locate the loss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12
+
+   * - Step made exact
+     - Variant
+     - I frames
+     - Gradient, QP 37
+     - 200x120
+   * - none (the default decision)
+     - default
+     - 1.0713
+     - 1.2481
+     - 1.0596
+   * - 8x8, luma ranking
+     - ``oracle8=1``
+     - 1.0658
+     - 1.2467
+     -
+   * - 8x8, luma and chroma ranking
+     - ``oracle8=2``
+     - 1.0512
+     - 1.2449
+     - 1.0313
+   * - 16x16, luma ranking
+     - ``oracle16=1``
+     - 1.0636
+     - 1.2070
+     -
+   * - 16x16, luma and chroma ranking
+     - ``oracle16=2``
+     - 1.0584
+     - 1.1976
+     -
+   * - 32x32, luma ranking of the modes searched
+     - ``oracle32=3``
+     - 1.0549
+     - 1.2812
+     -
+   * - 32x32, luma ranking of every mode
+     - ``oracle32=1``
+     - 1.0454
+     - 1.1493
+     - 1.0449
+   * - 32x32, luma and chroma ranking
+     - ``oracle32=2``
+     - 1.0263
+     - 1.0495
+     - 1.0351
+   * - luma ranking at every size
+     - ``oracle8=1,oracle16=1,oracle32=1``
+     - 1.0359
+     - 1.0980
+     - 1.0293
+   * - every size (the exhaustive search)
+     - ``oracle8=2,oracle16=2,oracle32=2``
+     - 1.0000
+     - 1.0000
+     -
+   * - references from the reconstruction at 8x8, 16x16, 32x32
+     - ``refs8=1``, ``refs16=1``, ``refs32=1``
+     - 1.0674, 1.0729, 1.0738
+     - 1.2481, 1.2891, 1.2839
+     -
+   * - chroma SATD estimate from the reconstruction at 8x8, 16x16, 32x32
+     - ``late8=1``, ``late16=1``, ``late32=1``
+     - 1.0686, 1.0706, 1.0735
+     - 1.2481, 1.2598, 1.3452
+     -
+
+The 32x32 CU carries most of the excess. Ranking its modes by real luma J would take the mean from 1.0713
+to 1.0454, and ranking them by luma and chroma J to 1.0263. Most of the 32x32 luma loss lies in the SATD
+ranking of modes that pre-selection already evaluates (1.0549 with the real luma J of those modes alone,
+1.0479 when the coarse-to-fine search of ``search32=1,children32=1`` is added). At 8x8 the loss is mainly
+chroma, on testsrc2 and scroll, where ``oracle8=2`` gives 1.0038 to 1.0136. With every size exact the ratio
+is exactly 1, so the split comparison and the regeneration, which use real costs in both searches, add
+nothing of their own. Source references are not the cause, because pre-selection from the reconstruction
+does worse at 16x16 and 32x32. On gradient at QP 37 the two searches write nearly the same number of
+bytes, and two thirds of the extra distortion is chroma (over three frames, Cb and Cr 402,004 against
+256,782, luma 226,739 against 170,149).
+
+Pre-selection by clipped Hadamard energy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Because a 32x32 CU at high QP codes few coefficients, its luma J is close to the squared error of the
+prediction, which a SATD ranks poorly. The ``energy`` variant ranks by the squared Hadamard coefficients,
+each clipped at the cost of coding it, and gives the chroma estimate on the same scale. Its rule is in
+the format specification, section Pre-selection variants, and its one constant (4 bits per coded
+coefficient) was set from the binarization before any run and not varied. The rows below were measured
+with ``make rd-check`` and ``make rd-check RD_ARGS="--size 200x120 --hold-out"`` on the commit that adds
+the variants. The worst case is the largest number of SATD blocks that one CTU can need, which must stay
+within 516.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 8 8 18 8 8 8
+
+   * - Variant
+     - I frames
+     - P frames
+     - Worst I ratio
+     - SATD blocks
+     - Worst case
+     - 200x120 I, P
+   * - **default**
+     - **1.0713**
+     - **1.0253**
+     - **1.2481 (gradient, QP 37)**
+     - **278.2**
+     - **440**
+     - **1.0596, 1.0253**
+   * - ``search32=1,children32=1,energy32=1``
+     - 1.0570
+     - 1.0245
+     - 1.2070 (gradient, QP 37)
+     - 310.3
+     - 476
+     - 1.0663, not run
+   * - ``search32=1,children32=1,energy32=1,estimate32=1``
+     - 1.0492
+     - 1.0235
+     - 1.1963 (gradient, QP 37)
+     - 313.5
+     - 480
+     - 1.0631, 1.0257
+   * - the same with ``chroma8=4,children16=1``
+     - 1.0473
+     - 1.0231
+     - 1.1742 (gradient, QP 37)
+     - 352.9
+     - 480
+     - 1.0632, not run
+   * - the same with ``energy16=1,estimate16=1``
+     - 1.0464
+     - 1.0225
+     - 1.1752 (gradient, QP 37)
+     - 367.3
+     - 496
+     - 1.0641, 1.0248
+
+No variant within the requirements reaches 1.04 on intra frames. The best at 256x144 gives 1.0464, but at
+200x120 it gives 1.0641 against 1.0596 for the default, so its gain does not carry over to another size
+and it is not proposed for the block. The other variants were screened on intra frames only, with the
+same encodes and J as ``make rd-check`` but outside it, some of them also at 200x120. None of them does
+better than the default at 200x120 by more than 0.0011, while ``chroma8=4`` of the earlier table gives
+1.0558 there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 10 10 10
+
+   * - Variant
+     - I frames
+     - Worst case
+     - 200x120
+   * - ``energy32=1``
+     - 1.0702
+     - 440
+     - 1.0585
+   * - ``energy16=1,energy32=1``
+     - 1.0706
+     - 440
+     -
+   * - ``energy8=1,energy16=1,energy32=1``
+     - 1.1021
+     - 440
+     -
+   * - ``energy32=1,chroma8=4``
+     - 1.0644
+     - 504
+     - 1.0585
+   * - ``energy32=1,estimate32=1``
+     - 1.0672
+     - 444
+     - 1.0619
+   * - ``energy32=1,estimate32=1,chroma8=4``
+     - 1.0582
+     - 508
+     - 1.0590
+   * - ``search32=1,children32=1,energy32=1`` with ``chroma8=4``
+     - 1.0524
+     - 540
+     -
+   * - the same with ``chroma8=4,children16=1``
+     - 1.0542
+     - 476
+     -
+   * - the same with ``children16=3``
+     - 1.0548
+     - 540
+     -
+   * - the same with ``energy16=1``
+     - 1.0572
+     - 476
+     -
+   * - the same with ``search16=1,energy16=1``
+     - 1.0563
+     - 684
+     -
+   * - the same with ``fine32=4``
+     - 1.0634
+     - 540
+     -
+   * - the same with ``fine32=8``
+     - 1.0609
+     - 604
+     -
+   * - the same with ``distinct32=3``
+     - 1.0596
+     - 476
+     -
+   * - the same with ``above32=1``
+     - 1.0575
+     - 476
+     -
+   * - the same with ``chroma32=2``
+     - 1.0570
+     - 480
+     -
+   * - the same with ``chroma32=4``
+     - 1.0588
+     - 484
+     -
+   * - the same with ``chroma32=4,estimate32=1``
+     - 1.0493
+     - 484
+     -
+   * - ``search32=1,children32=1,energy32=1,estimate32=1`` with ``chroma8=4``
+     - 1.0453
+     - 544
+     -
+   * - the same with ``energy16=1,estimate16=1``
+     - 1.0491
+     - 496
+     -
+   * - the same with ``chroma8=4,children16=1,energy16=1,estimate16=1,chroma16=4``
+     - 1.0462
+     - 512
+     -
+   * - the same with ``chroma8=4,children16=1,energy16=1,estimate16=1,above16=1,above32=1``
+     - 1.0463
+     - 496
+     -
+   * - the same with ``chroma8=4,children16=1,energy16=1,estimate16=1,distinct32=2``
+     - 1.0495
+     - 496
+     -
 
 Unit testbenches
 ----------------

@@ -141,13 +141,15 @@ unit figures are in `syn/README.rst`.
   it in `gve_rate` (about 1,550 cycles of gate wait per CTU at QP 22, measured with `+cycle_profile` on
   `top_cycles_qp_sweep`). Writing the luma part of a record at the decision and a lane of two context bins
   per cycle are the remedies left to try.
-- The rate-distortion target is missed on intra frames of the reference model itself (`make rd-check`, mean 1.0713, worst
-  gradient at QP 37 with 1.248). The decision keeps 2 candidates at 16x16 and 32x32, offers these CUs
-  planar, DC and the two best modes of each child, ranks candidates by luma cost alone and costs chroma
-  for the luma winner only, as the requirements ask. The variants that reach 1.04 in the verification
-  plan, section Rate-distortion check, all keep 3 candidates at 32x32 and cost the chroma of every 32x32
-  candidate, which the requirements do not allow. Within the requirements, taking each 8x8 child's three
-  modes at 16x16 gives 1.0709, too small a gain for 26 more SATD blocks per CTU and a longer 16x16 list.
+- The rate-distortion target is missed on intra frames of the reference model itself (`make rd-check`, mean
+  1.0713, worst gradient at QP 37 with 1.248). Oracle variants of the model put most of the excess on the
+  choice between the two kept 32x32 modes: with the two of lowest real luma J the mean would be 1.0454, and
+  with chroma ranked as well 1.0263. No pre-selection variant within the requirements (3 candidates kept at
+  8x8 and 2 at 16x16 and 32x32, chroma costed for the winner only, at most 516 SATD blocks per CTU) reaches
+  1.04. The best at 256x144, which ranks 16x16 and 32x32 modes by clipped Hadamard energy, widens the 32x32
+  search and adds chroma estimates, gives 1.0464, but 1.0641 at 200x120 against 1.0596 for the default. The
+  variants that reach 1.04 keep 3 candidates at 32x32 and cost the chroma of every 32x32 candidate. The
+  figures are in the verification plan, section Rate-distortion check.
 - Inter candidates of an 8x8 CU are issued only after the decision of the CU before it, because
   `gve_rate` holds a working-bank job until that CU's luma replay, which waits for the CU's chroma cost.
   `gve_dec` therefore never sets `mvp_late` and keeps the predictor hand-over to `gve_rate` low. With four
