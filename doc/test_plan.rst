@@ -240,7 +240,8 @@ then compared with it on the same inputs. The default decision always runs, beca
 from it.
 ``make rd-check RD_ARGS="--variant children16=3"`` compares the default decision with a variant of the
 reference model's candidate lists, and ``RD_ARGS="--size 200x120 --hold-out"`` measures the clips at
-another size without judging the target. A variant names, per CU size, the modes kept (``keep``), the
+another size without judging the target. ``--intra-only`` leaves out the P frames to screen variants
+faster, and it gives no verdict either. A variant names, per CU size, the modes kept (``keep``), the
 modes taken from each child's list (``children``), each child's best angular mode (``angular``), modes 10
 and 26 (``axes``), ranking by luma plus chroma cost (``rank``), the coarse-to-fine search of 8x8
 (``search``), a shortlist of that many modes whose chroma SATD is added to the pre-selection cost
@@ -560,7 +561,7 @@ No pre-selection variant reaches 1.04 on intra frames. The best, ``search32=1,ch
 gives 1.0654 and costs 91.6 more SATD blocks per CTU than the default (about 730 core cycles), with a
 worst case of 540 blocks, above the 516 that the pre-selection budget allows. ``chroma8=4`` alone gives
 1.0666 for 59.6 more blocks and a worst case of 504. At 200x120 (``make rd-check RD_ARGS="--size 200x120
---hold-out"``, same commit) they give 1.0562 and 1.0558 against 1.0596 for the default, and 1.0235 on P
+--hold-out"``, same commit) they give 1.0558 and 1.0562 against 1.0596 for the default, and 1.0235 on P
 frames against 1.0253.
 
 The chroma term at 16x16 and 32x32 makes the result worse, in the shortlist and in the ranking alike. The
@@ -667,7 +668,7 @@ each clipped at the cost of coding it, and gives the chroma estimate on the same
 the format specification, section Pre-selection variants, and its one constant (4 bits per coded
 coefficient) was set from the binarization before any run and not varied. The rows below were measured
 with ``make rd-check`` and ``make rd-check RD_ARGS="--size 200x120 --hold-out"`` on the commit that adds
-the variants. The worst case is the largest number of SATD blocks that one CTU can need, which must stay
+the variants, and where the P figure at 200x120 was not run, with ``--intra-only`` as well. The worst case is the largest number of SATD blocks that one CTU can need, which must stay
 within 516.
 
 .. list-table::
@@ -719,109 +720,134 @@ within 516.
 
 No variant within the requirements reaches 1.04 on intra frames. The best at 256x144 gives 1.0464, but at
 200x120 it gives 1.0641 against 1.0596 for the default, so its gain does not carry over to another size
-and it is not proposed for the block. The other variants were screened on intra frames only, with the
-same encodes and J as ``make rd-check`` but outside it, some of them also at 200x120. None of them does
-better than the default at 200x120 by more than 0.0011, while ``chroma8=4`` of the earlier table gives
-1.0558 there.
+and it is not proposed for the block. The other variants were screened on intra frames only with
+``make rd-check RD_ARGS="--intra-only --variant ..."``, and some of them also at 200x120 on intra
+frames. In the table, A stands for ``search32=1,children32=1,energy32=1`` and B for A with
+``estimate32=1``. None of them does better than the default at 200x120 by more than 0.0011, while
+``search32=1,children32=1,chroma8=4`` of the earlier table gives 1.0558 there and ``chroma8=4`` 1.0562.
 
 .. list-table::
    :header-rows: 1
-   :widths: 56 10 10 10
+   :widths: 52 9 9 9 9
 
    * - Variant
      - I frames
+     - SATD blocks
      - Worst case
      - 200x120
    * - ``energy32=1``
      - 1.0702
+     - 278.0
      - 440
      - 1.0585
    * - ``energy16=1,energy32=1``
      - 1.0706
+     - 277.8
      - 440
      -
    * - ``energy8=1,energy16=1,energy32=1``
      - 1.1021
+     - 278.1
      - 440
      -
    * - ``energy32=1,chroma8=4``
      - 1.0644
+     - 337.7
      - 504
      - 1.0585
    * - ``energy32=1,estimate32=1``
      - 1.0672
+     - 281.3
      - 444
      - 1.0619
    * - ``energy32=1,estimate32=1,chroma8=4``
      - 1.0582
+     - 340.8
      - 508
      - 1.0590
-   * - ``search32=1,children32=1,energy32=1`` with ``chroma8=4``
+   * - A with ``chroma8=4``
      - 1.0524
+     - 369.7
      - 540
      -
-   * - the same with ``chroma8=4,children16=1``
+   * - A with ``chroma8=4,children16=1``
      - 1.0542
+     - 349.7
      - 476
      -
-   * - the same with ``children16=3``
+   * - A with ``children16=3``
      - 1.0548
+     - 335.9
      - 540
      -
-   * - the same with ``energy16=1``
+   * - A with ``energy16=1``
      - 1.0572
+     - 310.4
      - 476
      -
-   * - the same with ``search16=1,energy16=1``
+   * - A with ``search16=1,energy16=1``
      - 1.0563
+     - 460.4
      - 684
      -
-   * - the same with ``fine32=4``
+   * - A with ``fine32=4``
      - 1.0634
+     - 361.5
      - 540
      -
-   * - the same with ``fine32=8``
+   * - A with ``fine32=8``
      - 1.0609
+     - 412.8
      - 604
      -
-   * - the same with ``distinct32=3``
+   * - A with ``distinct32=3``
      - 1.0596
+     - 310.3
      - 476
      -
-   * - the same with ``above32=1``
+   * - A with ``above32=1``
      - 1.0575
+     - 310.3
      - 476
      -
-   * - the same with ``chroma32=2``
+   * - A with ``chroma32=2``
      - 1.0570
+     - 313.5
      - 480
      -
-   * - the same with ``chroma32=4``
+   * - A with ``chroma32=4``
      - 1.0588
+     - 316.7
      - 484
      -
-   * - the same with ``chroma32=4,estimate32=1``
+   * - A with ``chroma32=4,estimate32=1``
      - 1.0493
+     - 316.7
      - 484
      -
-   * - ``search32=1,children32=1,energy32=1,estimate32=1`` with ``chroma8=4``
+   * - B with ``chroma8=4``
      - 1.0453
+     - 372.9
      - 544
      -
-   * - the same with ``energy16=1,estimate16=1``
+   * - B with ``energy16=1,estimate16=1``
      - 1.0491
+     - 327.9
      - 496
      -
-   * - the same with ``chroma8=4,children16=1,energy16=1,estimate16=1,chroma16=4``
+   * - B with ``chroma8=4,children16=1,energy16=1,estimate16=1,chroma16=4``
      - 1.0462
+     - 373.8
      - 512
      -
-   * - the same with ``chroma8=4,children16=1,energy16=1,estimate16=1,above16=1,above32=1``
+   * - B with ``chroma8=4,children16=1,energy16=1,estimate16=1,above16=1,above32=1``
      - 1.0463
+     - 367.3
      - 496
      -
-   * - the same with ``chroma8=4,children16=1,energy16=1,estimate16=1,distinct32=2``
+   * - B with ``chroma8=4,children16=1,energy16=1,estimate16=1,distinct32=2``
      - 1.0495
+     - 367.3
      - 496
      -
 

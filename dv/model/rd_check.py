@@ -174,6 +174,8 @@ def main():
                         help="decision variant of the full encode, repeatable (see gve_model --variant)")
     parser.add_argument("--hold-out", action="store_true",
                         help="report another picture size, which is not the size of the target")
+    parser.add_argument("--intra-only", action="store_true",
+                        help="encode the intra frames only, to screen variants, and give no verdict")
     args = parser.parse_args()
     size = tuple(int(value) for value in args.size.split("x"))
     variants = args.variant or [""]
@@ -204,8 +206,9 @@ def main():
         with tempfile.TemporaryDirectory(prefix="rd_check_") as work, \
                 concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             # Code the reference chains of the P frames
-            futures = [pool.submit(run_chain, args.tool, args.cases, work, clip, size, qp) for clip, qp in cases]
             chains = {}
+            futures = [] if args.intra_only else \
+                [pool.submit(run_chain, args.tool, args.cases, work, clip, size, qp) for clip, qp in cases]
             for future in concurrent.futures.as_completed(futures):
                 chain = future.result()
                 chains[(chain["clip"], chain["qp"])] = chain
@@ -213,10 +216,11 @@ def main():
 
             # Encode every case exhaustively once, then with each variant
             keys = [("I", clip, qp, 0) for clip, qp in cases]
-            keys += [("P", clip, qp, frame) for clip, qp in cases for frame in P_FRAMES]
+            if not args.intra_only:
+                keys += [("P", clip, qp, frame) for clip, qp in cases for frame in P_FRAMES]
             futures = {}
             for frame_type, clip, qp, frame in keys:
-                chain = chains[(clip, qp)]
+                chain = chains.get((clip, qp))
                 key = (frame_type, clip, qp, frame)
                 futures[pool.submit(run_encode, args.tool, args.cases, frame_type, clip, size, qp, "exhaustive", "",
                                     chain, frame)] = (None, key)
@@ -234,13 +238,15 @@ def main():
                           f"({result['seconds']:.1f} s)", flush=True)
                 else:
                     full[variant][key] = result
-        check_chain(chains, full[""], cases)
+        if not args.intra_only:
+            check_chain(chains, full[""], cases)
 
         # Sum each clip and QP over its encodes
+        frame_types = ("I",) if args.intra_only else ("I", "P")
         results = {variant: {} for variant in variants}
         for variant in variants:
             for clip, qp in cases:
-                for frame_type in ("I", "P"):
+                for frame_type in frame_types:
                     frames = [0] if frame_type == "I" else P_FRAMES
                     parts = [full[variant][(frame_type, clip, qp, f)] for f in frames]
                     baseline = [exhaustive[(frame_type, clip, qp, f)] for f in frames]
@@ -251,8 +257,11 @@ def main():
 
     # Print each variant's table and mean
     means = {(variant, frame_type): report(variant, frame_type, results[variant], cases, size)
-             for variant in variants for frame_type in ("I", "P")}
+             for variant in variants for frame_type in frame_types}
     print(f"rd-check: {seconds:.1f} s of encoder run time summed over the encodes")
+    if args.intra_only:
+        print("rd-check: intra frames only, so no verdict on the target is given")
+        return 0
 
     # The P line means nothing unless both searches coded inter CUs
     for variant in variants:

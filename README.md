@@ -87,7 +87,7 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make elab` | Yosys `read_slang` of `gve_top`, fails on latches, combinational loops, undriven or multiply driven nets |
 | `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests and the mutants of the units that have their own testbench |
 | `make test-<name>` | one test, for example `make test-top_full_decision` |
-| `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants or a hold-out size |
+| `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants, a hold-out size or `--intra-only` |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
 | `make mutants-top` | the mutant rows of the units without a testbench of their own, against `top_partial_ctu`, outside `make test` |
 | `make mutant-eqy MUTANT_ID=<id>` | the eqy equivalence check of one mutant row |
