@@ -805,7 +805,8 @@ The remaining variants change only which modes are kept:
   of 6.
 - ``distinct=N``: the kept modes are taken in rank order, skipping a mode
   that lies less than ``N`` mode numbers from a mode kept before it.
-  Planar and DC count as close to each other and to no angular mode.
+  Planar and DC count as close to each other and to no angular mode. The
+  skipped modes follow in rank order, so the list is still filled.
 
 Three further variants exist only to locate the loss against the
 exhaustive search. They cannot be built, because they need the
