@@ -241,10 +241,17 @@ then compared with it on the same inputs. The default decision always runs, beca
 from it.
 ``make rd-check RD_ARGS="--variant children16=3"`` compares the default decision with a variant of the
 reference model's candidate lists, and ``RD_ARGS="--size 200x120 --hold-out"`` measures the clips at
-another size without judging the target. A variant names, per CU size, the modes kept (``keep``), the
+another size without judging the target. ``--intra-only`` leaves out the P frames to screen variants
+faster, and it gives no verdict either. A variant names, per CU size, the modes kept (``keep``), the
 modes taken from each child's list (``children``), each child's best angular mode (``angular``), modes 10
-and 26 (``axes``) and ranking by luma plus chroma cost (``rank``). Fields that a variant does not name keep
-their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,children32=2``. For each variant the check
+and 26 (``axes``), ranking by luma plus chroma cost (``rank``), the coarse-to-fine search of 8x8
+(``search``), a shortlist of that many modes whose chroma SATD is added to the pre-selection cost
+(``chroma``), ranking of the intra candidates by luma J plus the chroma estimate (``estimate``), the
+clipped Hadamard energy in place of the SATD (``energy``), a second costing of the first 32x32 modes at full
+resolution (``fine``), the mode above costed as a most probable mode (``above``), kept modes spread apart
+(``distinct``), and the oracle variants ``oracle``, ``refs`` and ``late``. The format specification,
+section Pre-selection variants, gives the rules from ``search`` on. Fields that a variant does not
+name keep their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,children32=2``. For each variant the check
 also prints, per CTU, the 8x8 SATD blocks of pre-selection (eight core cycles each), the luma and chroma
 cost jobs, and the forward transform cycles of those jobs without regenerations.
 
@@ -432,6 +439,418 @@ chosen mode only, and the last column names the rule that a variant breaks. Ever
      - 55.59
      - 26.79
      - 3 kept at 16x16 and 32x32, chroma of every 16x16 and 32x32 candidate
+
+The pre-selection variants below stay within the requirements, because they change only which modes are
+kept and how the intra candidates of a CU are ranked, and chroma is still costed for the winner alone.
+They were measured with ``make rd-check`` on commit 9428911. The SATD blocks include the chroma blocks, and
+the worst case is the largest number of blocks that one CTU can need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 9 9 20 9 9
+
+   * - Variant
+     - I frames
+     - P frames
+     - Worst I ratio
+     - SATD blocks
+     - Worst case
+   * - **default**
+     - **1.0713**
+     - **1.0253**
+     - **1.2481 (gradient, QP 37)**
+     - **278.2**
+     - **440**
+   * - ``search32=1,children32=1``
+     - 1.0702
+     - 1.0253
+     - 1.2411 (gradient, QP 32)
+     - 310.4
+     - 476
+   * - ``chroma16=4,chroma32=4``
+     - 1.0736
+     - 1.0263
+     - 1.2839 (gradient, QP 37)
+     - 307.7
+     - 480
+   * - ``estimate16=1,estimate32=1``
+     - 1.0748
+     - 1.0291
+     - 1.3548 (gradient, QP 37)
+     - 295.8
+     - 460
+   * - ``chroma16=4,chroma32=4,estimate16=1,estimate32=1``
+     - 1.0774
+     - 1.0287
+     - 1.3943 (gradient, QP 37)
+     - 307.7
+     - 480
+   * - ``chroma8=3``
+     - 1.0685
+     - 1.0240
+     - 1.2438 (gradient, QP 37)
+     - 323.4
+     - 488
+   * - ``chroma8=4``
+     - 1.0666
+     - 1.0237
+     - 1.2296 (gradient, QP 32)
+     - 337.8
+     - 504
+   * - ``estimate8=1``
+     - 1.0709
+     - 1.0253
+     - 1.2481 (gradient, QP 37)
+     - 321.5
+     - 488
+   * - ``chroma8=4,estimate8=1``
+     - 1.0676
+     - 1.0238
+     - 1.2296 (gradient, QP 32)
+     - 337.9
+     - 504
+   * - ``chroma8=4,chroma16=4``
+     - 1.0683
+     - 1.0244
+     - 1.2347 (gradient, QP 32)
+     - 362.4
+     - 536
+   * - ``search32=1,children32=1,chroma16=4,chroma32=4``
+     - 1.0696
+     - 1.0251
+     - 1.2262 (gradient, QP 37)
+     - 341.5
+     - 516
+   * - ``search32=1,children32=1,estimate16=1,estimate32=1``
+     - 1.0690
+     - 1.0261
+     - 1.2448 (gradient, QP 37)
+     - 328.0
+     - 496
+   * - ``search32=1,children32=1,chroma16=4,chroma32=4,estimate16=1,estimate32=1``
+     - 1.0708
+     - 1.0270
+     - 1.2902 (gradient, QP 37)
+     - 341.5
+     - 516
+   * - the same with ``chroma8=4,estimate8=1``
+     - 1.0708
+     - 1.0260
+     - 1.2741 (gradient, QP 37)
+     - 401.0
+     - 580
+   * - ``search32=1,children32=1,chroma8=4``
+     - 1.0654
+     - 1.0237
+     - 1.2335 (gradient, QP 32)
+     - 369.8
+     - 540
+   * - ``search32=1,children32=1,chroma8=4,chroma16=4``
+     - 1.0666
+     - 1.0244
+     - 1.2426 (gradient, QP 32)
+     - 394.6
+     - 572
+   * - ``search32=1,children32=1,chroma8=4,estimate8=1``
+     - 1.0666
+     - 1.0239
+     - 1.2335 (gradient, QP 32)
+     - 369.9
+     - 540
+
+No pre-selection variant reaches 1.04 on intra frames. The best, ``search32=1,children32=1,chroma8=4``,
+gives 1.0654 and costs 91.6 more SATD blocks per CTU than the default (about 730 core cycles), with a
+worst case of 540 blocks, above the 516 that the pre-selection budget allows. ``chroma8=4`` alone gives
+1.0666 for 59.6 more blocks and a worst case of 504. At 200x120 (``make rd-check RD_ARGS="--size 200x120
+--hold-out"``, same commit) they give 1.0558 and 1.0562 against 1.0596 for the default, and 1.0235 on P
+frames against 1.0253.
+
+The chroma term at 16x16 and 32x32 makes the result worse, in the shortlist and in the ranking alike. The
+chroma SATD of pre-selection is taken against the source column of the left CTU, while the candidate's
+chroma is predicted from its reconstruction, and at high QP many 32x32 CUs get the same chroma cost from
+every mode. Ranking every mode of these CUs by luma J plus the estimate was also tried outside the check
+with the estimate scaled by 0.25 to 2 and with the chroma SATD at full resolution, and none of them did
+better than luma J alone at 32x32 on gradient.
+
+Where the loss is
+~~~~~~~~~~~~~~~~~
+
+The oracle variants of the format specification, section Pre-selection variants, each make one step of
+the decision exact and leave the rest as it is. The table gives their intra-frame figures at 256x144 and,
+for some, at 200x120. They cannot be built and were run only to locate the loss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12
+
+   * - Step made exact
+     - Variant
+     - I frames
+     - Gradient, QP 37
+     - 200x120
+   * - none (the default decision)
+     - default
+     - 1.0713
+     - 1.2481
+     - 1.0596
+   * - 8x8, luma ranking
+     - ``oracle8=1``
+     - 1.0658
+     - 1.2467
+     -
+   * - 8x8, luma and chroma ranking
+     - ``oracle8=2``
+     - 1.0512
+     - 1.2449
+     - 1.0313
+   * - 16x16, luma ranking
+     - ``oracle16=1``
+     - 1.0636
+     - 1.2070
+     -
+   * - 16x16, luma and chroma ranking
+     - ``oracle16=2``
+     - 1.0584
+     - 1.1976
+     -
+   * - 32x32, luma ranking of the modes searched
+     - ``oracle32=3``
+     - 1.0549
+     - 1.2812
+     -
+   * - 32x32, luma ranking of every mode
+     - ``oracle32=1``
+     - 1.0454
+     - 1.1493
+     - 1.0449
+   * - 32x32, luma and chroma ranking
+     - ``oracle32=2``
+     - 1.0263
+     - 1.0495
+     - 1.0351
+   * - luma ranking at every size
+     - ``oracle8=1,oracle16=1,oracle32=1``
+     - 1.0359
+     - 1.0980
+     - 1.0293
+   * - every size (the exhaustive search)
+     - ``oracle8=2,oracle16=2,oracle32=2``
+     - 1.0000
+     - 1.0000
+     -
+   * - references from the reconstruction at 8x8, 16x16, 32x32
+     - ``refs8=1``, ``refs16=1``, ``refs32=1``
+     - 1.0674, 1.0729, 1.0738
+     - 1.2481, 1.2891, 1.2839
+     -
+   * - chroma SATD estimate from the reconstruction at 8x8, 16x16, 32x32
+     - ``late8=1``, ``late16=1``, ``late32=1``
+     - 1.0686, 1.0706, 1.0735
+     - 1.2481, 1.2598, 1.3452
+     -
+
+The 32x32 CU carries most of the excess. Ranking its modes by real luma J would take the mean from 1.0713
+to 1.0454, and ranking them by luma and chroma J to 1.0263. Most of the 32x32 luma loss lies in the SATD
+ranking of modes that pre-selection already evaluates (1.0549 with the real luma J of those modes alone,
+1.0479 when the coarse-to-fine search of ``search32=1,children32=1`` is added). At 8x8 the loss is mainly
+chroma, on testsrc2 and scroll, where ``oracle8=2`` gives 1.0038 to 1.0136. With every size exact the ratio
+is exactly 1, so the split comparison and the regeneration, which use real costs in both searches, add
+nothing of their own. Source references are not the cause, because pre-selection from the reconstruction
+does worse at 16x16 and 32x32. On gradient at QP 37 the two searches write nearly the same number of
+bytes, and two thirds of the extra distortion is chroma (over three frames, Cb and Cr 402,004 against
+256,782, luma 226,739 against 170,149).
+
+Pre-selection by clipped Hadamard energy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Because a 32x32 CU at high QP codes few coefficients, its luma J is close to the squared error of the
+prediction, which a SATD ranks poorly. The ``energy`` variant ranks by the squared Hadamard coefficients,
+each clipped at the cost of coding it, and gives the chroma estimate on the same scale. Its rule is in
+the format specification, section Pre-selection variants, and its one constant (4 bits per coded
+coefficient) was set from the binarization before any run and not varied. The rows below were measured
+with ``make rd-check`` and ``make rd-check RD_ARGS="--size 200x120 --hold-out"`` on the commit that adds
+the variants, and where the P figure at 200x120 was not run, with ``--intra-only`` as well. The worst case is the largest number of SATD blocks that one CTU can need, which must stay
+within 516.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 8 8 18 8 8 8
+
+   * - Variant
+     - I frames
+     - P frames
+     - Worst I ratio
+     - SATD blocks
+     - Worst case
+     - 200x120 I, P
+   * - **default**
+     - **1.0713**
+     - **1.0253**
+     - **1.2481 (gradient, QP 37)**
+     - **278.2**
+     - **440**
+     - **1.0596, 1.0253**
+   * - ``search32=1,children32=1,energy32=1``
+     - 1.0570
+     - 1.0245
+     - 1.2070 (gradient, QP 37)
+     - 310.3
+     - 476
+     - 1.0663, not run
+   * - ``search32=1,children32=1,energy32=1,estimate32=1``
+     - 1.0492
+     - 1.0235
+     - 1.1963 (gradient, QP 37)
+     - 313.5
+     - 480
+     - 1.0631, 1.0257
+   * - the same with ``chroma8=4,children16=1``
+     - 1.0473
+     - 1.0231
+     - 1.1742 (gradient, QP 37)
+     - 352.9
+     - 480
+     - 1.0632, not run
+   * - the same with ``energy16=1,estimate16=1``
+     - 1.0464
+     - 1.0225
+     - 1.1752 (gradient, QP 37)
+     - 367.3
+     - 496
+     - 1.0641, 1.0248
+
+No variant within the requirements reaches 1.04 on intra frames. The best at 256x144 gives 1.0464, but at
+200x120 it gives 1.0641 against 1.0596 for the default, so its gain does not carry over to another size
+and it is not proposed for the block. The other variants were screened on intra frames only with
+``make rd-check RD_ARGS="--intra-only --variant ..."``, and some of them also at 200x120 on intra
+frames. In the table, A stands for ``search32=1,children32=1,energy32=1`` and B for A with
+``estimate32=1``. None of them does better than the default at 200x120 by more than 0.0011, while
+``search32=1,children32=1,chroma8=4`` of the earlier table gives 1.0558 there and ``chroma8=4`` 1.0562.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 9 9 9 9
+
+   * - Variant
+     - I frames
+     - SATD blocks
+     - Worst case
+     - 200x120
+   * - ``energy32=1``
+     - 1.0702
+     - 278.0
+     - 440
+     - 1.0585
+   * - ``energy16=1,energy32=1``
+     - 1.0706
+     - 277.8
+     - 440
+     -
+   * - ``energy8=1,energy16=1,energy32=1``
+     - 1.1021
+     - 278.1
+     - 440
+     -
+   * - ``energy32=1,chroma8=4``
+     - 1.0644
+     - 337.7
+     - 504
+     - 1.0585
+   * - ``energy32=1,estimate32=1``
+     - 1.0672
+     - 281.3
+     - 444
+     - 1.0619
+   * - ``energy32=1,estimate32=1,chroma8=4``
+     - 1.0582
+     - 340.8
+     - 508
+     - 1.0590
+   * - A with ``chroma8=4``
+     - 1.0524
+     - 369.7
+     - 540
+     -
+   * - A with ``chroma8=4,children16=1``
+     - 1.0542
+     - 349.7
+     - 476
+     -
+   * - A with ``children16=3``
+     - 1.0548
+     - 335.9
+     - 540
+     -
+   * - A with ``energy16=1``
+     - 1.0572
+     - 310.4
+     - 476
+     -
+   * - A with ``search16=1,energy16=1``
+     - 1.0563
+     - 460.4
+     - 684
+     -
+   * - A with ``fine32=4``
+     - 1.0634
+     - 361.5
+     - 540
+     -
+   * - A with ``fine32=8``
+     - 1.0609
+     - 412.8
+     - 604
+     -
+   * - A with ``distinct32=3``
+     - 1.0596
+     - 310.3
+     - 476
+     -
+   * - A with ``above32=1``
+     - 1.0575
+     - 310.3
+     - 476
+     -
+   * - A with ``chroma32=2``
+     - 1.0570
+     - 313.5
+     - 480
+     -
+   * - A with ``chroma32=4``
+     - 1.0588
+     - 316.7
+     - 484
+     -
+   * - A with ``chroma32=4,estimate32=1``
+     - 1.0493
+     - 316.7
+     - 484
+     -
+   * - B with ``chroma8=4``
+     - 1.0453
+     - 372.9
+     - 544
+     -
+   * - B with ``energy16=1,estimate16=1``
+     - 1.0491
+     - 327.9
+     - 496
+     -
+   * - B with ``chroma8=4,children16=1,energy16=1,estimate16=1,chroma16=4``
+     - 1.0462
+     - 373.8
+     - 512
+     -
+   * - B with ``chroma8=4,children16=1,energy16=1,estimate16=1,above16=1,above32=1``
+     - 1.0463
+     - 367.3
+     - 496
+     -
+   * - B with ``chroma8=4,children16=1,energy16=1,estimate16=1,distinct32=2``
+     - 1.0495
+     - 367.3
+     - 496
+     -
 
 Unit testbenches
 ----------------

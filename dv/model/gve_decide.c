@@ -10,9 +10,13 @@
 typedef struct {
   int count;
   int angular;
+  int chroma_count;
   int mode[MAX_LIST];
   int64_t cost[MAX_LIST];
+  int64_t chroma[MAX_LIST];
 } presel_list;
+
+static void presel_distinct(gve_encoder *encoder, presel_list *list, int log2size);
 
 /* Decision variants */
 
@@ -26,7 +30,9 @@ void gve_variant_default(gve_decision_variant *variant) {
 }
 
 int gve_variant_parse(gve_decision_variant *variant, const char *text) {
-  static const char *const names[] = {"keep", "children", "angular", "axes", "rank"};
+  static const char *const names[] = {"keep",   "children", "angular", "axes",  "rank",     "search", "chroma", "estimate",
+                                       "oracle", "refs",     "late",    "fine",  "above",    "distinct", "energy"};
+  enum { FIELDS = sizeof(names) / sizeof(names[0]) };
   const char *cursor = text;
 
   while (*cursor) {
@@ -35,14 +41,24 @@ int gve_variant_parse(gve_decision_variant *variant, const char *text) {
     int value;
     int used = 0;
     int field = -1;
-    int *fields[5];
+    int *fields[FIELDS];
     if (sscanf(cursor, "%15[a-z]%d=%d%n", key, &size, &value, &used) != 3 || used == 0) return -1;
     fields[0] = variant->keep;
     fields[1] = variant->children;
     fields[2] = variant->child_angular;
     fields[3] = variant->axes;
     fields[4] = variant->whole_rank;
-    for (int i = 0; i < 5; i++) {
+    fields[5] = variant->search;
+    fields[6] = variant->chroma;
+    fields[7] = variant->estimate;
+    fields[8] = variant->oracle;
+    fields[9] = variant->recon_refs;
+    fields[10] = variant->late;
+    fields[11] = variant->fine;
+    fields[12] = variant->above;
+    fields[13] = variant->distinct;
+    fields[14] = variant->energy;
+    for (int i = 0; i < FIELDS; i++) {
       if (!strcmp(key, names[i])) field = i;
     }
     if (field < 0 || (size != 8 && size != 16 && size != 32) || value < 0 || value > MAX_LIST) return -1;
@@ -75,8 +91,8 @@ static void trace_candidate(gve_encoder *encoder, const gve_cu_result *result) {
     fprintf(encoder->opt.trace, "  cand %d %d %d inter %d %d luma %lld\n", cu->x0, cu->y0, 1 << cu->log2size, cu->mvx,
             cu->mvy, (long long)result->luma_cost);
   } else {
-    fprintf(encoder->opt.trace, "  cand %d %d %d intra %d luma %lld\n", cu->x0, cu->y0, 1 << cu->log2size, cu->mode,
-            (long long)result->luma_cost);
+    fprintf(encoder->opt.trace, "  cand %d %d %d intra %d luma %lld cost %lld\n", cu->x0, cu->y0, 1 << cu->log2size,
+            cu->mode, (long long)result->luma_cost, (long long)result->cost);
   }
 }
 
@@ -202,6 +218,21 @@ static int presel_better(int64_t cost_a, int mode_a, int64_t cost_b, int mode_b)
   return cost_a < cost_b || (cost_a == cost_b && mode_a < mode_b);
 }
 
+/* Squared Hadamard coefficients of an 8x8 block, each at most Lambda[QP]. The
+   sum is 64 times the squared error of the block where nothing is coded, and a
+   coefficient that would be coded counts as 4 bits of rate instead. */
+static int64_t presel_energy(const int *diff, int64_t lambda) {
+  int coef[64];
+  int64_t sum = 0;
+
+  gve_hadamard8(diff, 8, coef);
+  for (int i = 0; i < 64; i++) {
+    int64_t square = (int64_t)coef[i] * coef[i];
+    sum += square < lambda ? square : lambda;
+  }
+  return sum;
+}
+
 static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, int mode) {
   int n = 1 << log2size;
   int width = encoder->job.width;
@@ -211,11 +242,14 @@ static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, i
   int diff[16 * 16];
   gve_ref_source source;
   int64_t satd = 0;
-  int step = n == 32 ? 2 : 1;
+  int step = n == 32 && !encoder->presel_full ? 2 : 1;
   int size = n / step;
+  int bits = mode < 2 ? 2 : 6;
+  int energy = encoder->opt.variant.energy[log2size - 3];
+  int64_t lambda = gve_lambda(encoder->job.qp);
 
   source.upper = encoder->recon->plane[0];
-  source.lower = src;
+  source.lower = encoder->presel_recon ? encoder->recon->plane[0] : src;
   source.stride = width;
   source.split_y = encoder->ctu_y;
   gve_intra_refs(&encoder->state.geom, &source, 0, x0, y0, n, line);
@@ -231,12 +265,73 @@ static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, i
           diff[y * 8 + x] = src[(y0 + sy) * width + x0 + sx] - pred[sy * n + sx];
         }
       }
-      satd += gve_satd8(diff, 8);
+      satd += energy ? presel_energy(diff, lambda) : gve_satd8(diff, 8);
     }
   }
   if (step == 2) satd *= 4;
-  encoder->presel_blocks += n == 8 ? 1 : 4;
-  return 16 * satd + (int64_t)gve_lambda_s(encoder->job.qp) * (mode < 2 ? 2 : 6);
+  encoder->presel_blocks += (size / 8) * (size / 8);
+
+  /* Cost the mode of the CU above as a most probable mode where the top line holds it */
+  if (encoder->opt.variant.above[log2size - 3] && y0 == encoder->ctu_y &&
+      gve_available(&encoder->state.geom, x0, y0 - 1, x0, y0)) {
+    int index = ((y0 - 1) >> 3) * encoder->state.blocks_w + (x0 >> 3);
+    if (!encoder->state.inter[index] && encoder->state.mode[index] == mode) bits = 2;
+  }
+  if (energy) return satd + lambda * bits / 4;
+  return 16 * satd + (int64_t)gve_lambda_s(encoder->job.qp) * bits;
+}
+
+/* Chroma SATD of a mode, Cb and Cr, on the grid of the luma cost. The 4x4
+   blocks of an 8x8 CU share one 8x8 Hadamard, Cb on the left and Cr on the
+   right of its upper half, so that they cost one SATD block. */
+static int64_t presel_chroma_cost(gve_encoder *encoder, int x0, int y0, int log2size, int mode) {
+  int n = 1 << (log2size - 1);
+  int width = encoder->job.width >> 1;
+  int step = n == 16 ? 2 : 1;
+  int diff[64];
+  int64_t satd = 0;
+  int energy = encoder->opt.variant.energy[log2size - 3];
+  int64_t lambda = gve_lambda(encoder->job.qp);
+
+  memset(diff, 0, sizeof(diff));
+  for (int cidx = 1; cidx <= 2; cidx++) {
+    const uint8_t *src = encoder->src->plane[cidx];
+    uint8_t line[GVE_REF_MAX];
+    uint8_t pred[16 * 16];
+    gve_ref_source source;
+    int xc = x0 >> 1;
+    int yc = y0 >> 1;
+
+    source.upper = encoder->recon->plane[cidx];
+    source.lower = encoder->presel_recon ? encoder->recon->plane[cidx] : src;
+    source.stride = width;
+    source.split_y = encoder->ctu_y >> 1;
+    gve_intra_refs(&encoder->state.geom, &source, 1, xc, yc, n, line);
+    gve_intra_predict(line, n, mode, 0, pred);
+
+    /* Fill the block of this component */
+    if (n == 4) {
+      for (int y = 0; y < 4; y++) {
+        for (int x = 0; x < 4; x++) diff[y * 8 + (cidx - 1) * 4 + x] = src[(yc + y) * width + xc + x] - pred[y * 4 + x];
+      }
+      continue;
+    }
+    for (int y = 0; y < 8; y++) {
+      for (int x = 0; x < 8; x++) {
+        int sx = x * step;
+        int sy = y * step;
+        diff[y * 8 + x] = src[(yc + sy) * width + xc + sx] - pred[sy * n + sx];
+      }
+    }
+    satd += energy ? presel_energy(diff, lambda) : gve_satd8(diff, 8);
+    encoder->presel_blocks++;
+  }
+  if (n == 4) {
+    satd = energy ? presel_energy(diff, lambda) : gve_satd8(diff, 8);
+    encoder->presel_blocks++;
+  }
+  if (step == 2) satd *= 4;
+  return energy ? satd : 16 * satd;
 }
 
 static void presel_add(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size, int mode) {
@@ -246,6 +341,7 @@ static void presel_add(gve_encoder *encoder, presel_list *list, int x0, int y0, 
   }
   list->mode[list->count] = mode;
   list->cost[list->count] = presel_cost(encoder, x0, y0, log2size, mode);
+  list->chroma[list->count] = 0;
   list->count++;
 }
 
@@ -262,10 +358,43 @@ static void presel_rank(presel_list *list) {
   }
 }
 
+/* Add the chroma SATD to the first modes of a ranked list, and rank those
+   again by the sum when the shortlist variant asks for it */
+static void presel_shortlist(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size) {
+  const gve_decision_variant *variant = &encoder->opt.variant;
+  int level = log2size - 3;
+  int count = variant->chroma[level];
+
+  if (!count && variant->estimate[level]) count = variant->keep[level];
+  if (count > list->count) count = list->count;
+  list->chroma_count = count;
+  for (int i = 0; i < count; i++) list->chroma[i] = presel_chroma_cost(encoder, x0, y0, log2size, list->mode[i]);
+  if (!variant->chroma[level]) return;
+
+  /* Rank the shortlist by luma plus chroma */
+  for (int i = 1; i < count; i++) {
+    for (int j = i; j > 0 && presel_better(list->cost[j] + list->chroma[j], list->mode[j],
+                                           list->cost[j - 1] + list->chroma[j - 1], list->mode[j - 1]); j--) {
+      int64_t cost = list->cost[j];
+      int64_t chroma = list->chroma[j];
+      int mode = list->mode[j];
+      list->cost[j] = list->cost[j - 1];
+      list->chroma[j] = list->chroma[j - 1];
+      list->mode[j] = list->mode[j - 1];
+      list->cost[j - 1] = cost;
+      list->chroma[j - 1] = chroma;
+      list->mode[j - 1] = mode;
+    }
+  }
+}
+
 static void trace_presel(gve_encoder *encoder, int x0, int y0, int log2size, const presel_list *list) {
   if (!encoder->opt.trace) return;
   fprintf(encoder->opt.trace, "  presel %d %d %d", x0, y0, 1 << log2size);
-  for (int i = 0; i < list->count; i++) fprintf(encoder->opt.trace, " %d:%lld", list->mode[i], (long long)list->cost[i]);
+  for (int i = 0; i < list->count; i++) {
+    fprintf(encoder->opt.trace, " %d:%lld", list->mode[i], (long long)list->cost[i]);
+    if (i < list->chroma_count) fprintf(encoder->opt.trace, "+%lld", (long long)list->chroma[i]);
+  }
   fprintf(encoder->opt.trace, "\n");
 }
 
@@ -278,26 +407,91 @@ static int best_angular(const presel_list *list) {
   return best < 0 ? -1 : list->mode[best];
 }
 
-static void presel_8(gve_encoder *encoder, int x0, int y0, presel_list *list) {
+/* Planar, DC and every fourth angular mode, refined by two and by one */
+static void presel_search(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size) {
   int a;
 
-  list->count = 0;
-  presel_add(encoder, list, x0, y0, 3, GVE_MODE_PLANAR);
-  presel_add(encoder, list, x0, y0, 3, GVE_MODE_DC);
-  for (int mode = 2; mode <= 34; mode += 4) presel_add(encoder, list, x0, y0, 3, mode);
+  presel_add(encoder, list, x0, y0, log2size, GVE_MODE_PLANAR);
+  presel_add(encoder, list, x0, y0, log2size, GVE_MODE_DC);
+  for (int mode = 2; mode <= 34; mode += 4) presel_add(encoder, list, x0, y0, log2size, mode);
 
   /* Refine around the best angular mode */
   a = best_angular(list);
-  if (a - 2 >= 2) presel_add(encoder, list, x0, y0, 3, a - 2);
-  if (a + 2 <= 34) presel_add(encoder, list, x0, y0, 3, a + 2);
+  if (a - 2 >= 2) presel_add(encoder, list, x0, y0, log2size, a - 2);
+  if (a + 2 <= 34) presel_add(encoder, list, x0, y0, log2size, a + 2);
   a = best_angular(list);
-  if (a - 1 >= 2) presel_add(encoder, list, x0, y0, 3, a - 1);
-  if (a + 1 <= 34) presel_add(encoder, list, x0, y0, 3, a + 1);
+  if (a - 1 >= 2) presel_add(encoder, list, x0, y0, log2size, a - 1);
+  if (a + 1 <= 34) presel_add(encoder, list, x0, y0, log2size, a + 1);
+}
 
+static void presel_8(gve_encoder *encoder, int x0, int y0, presel_list *list) {
+  list->count = 0;
+  list->chroma_count = 0;
+  presel_search(encoder, list, x0, y0, 3);
   list->angular = best_angular(list);
   presel_rank(list);
+  presel_distinct(encoder, list, 3);
+  presel_shortlist(encoder, list, x0, y0, 3);
   trace_presel(encoder, x0, y0, 3, list);
+  if (encoder->opt.variant.oracle[0] == 3) return;
   if (list->count > encoder->opt.variant.keep[0]) list->count = encoder->opt.variant.keep[0];
+}
+
+/* Keep a mode only when it lies far enough from every mode kept before it,
+   planar and DC counting as one pair, and fill the list with the rest */
+static int presel_close(int mode_a, int mode_b, int distance) {
+  if (mode_a < 2 || mode_b < 2) return mode_a < 2 && mode_b < 2;
+  return abs(mode_a - mode_b) < distance;
+}
+
+static void presel_distinct(gve_encoder *encoder, presel_list *list, int log2size) {
+  int distance = encoder->opt.variant.distinct[log2size - 3];
+  int keep = encoder->opt.variant.keep[log2size - 3];
+  presel_list order;
+  int used[MAX_LIST] = {0};
+
+  if (!distance) return;
+  order.count = 0;
+  for (int i = 0; i < list->count && order.count < keep; i++) {
+    int close = 0;
+    for (int k = 0; k < order.count; k++) close |= presel_close(list->mode[i], order.mode[k], distance);
+    if (close) continue;
+    order.mode[order.count] = list->mode[i];
+    order.cost[order.count] = list->cost[i];
+    order.count++;
+    used[i] = 1;
+  }
+  for (int i = 0; i < list->count; i++) {
+    if (used[i]) continue;
+    order.mode[order.count] = list->mode[i];
+    order.cost[order.count] = list->cost[i];
+    order.count++;
+  }
+  for (int i = 0; i < list->count; i++) {
+    list->mode[i] = order.mode[i];
+    list->cost[i] = order.cost[i];
+  }
+}
+
+/* Cost the first modes of a 32x32 list again on every sample and rank them again */
+static void presel_refine(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size) {
+  presel_list head;
+  int count = encoder->opt.variant.fine[log2size - 3];
+
+  if (log2size != 5 || !count) return;
+  if (count > list->count) count = list->count;
+  head.count = count;
+  encoder->presel_full = 1;
+  for (int i = 0; i < count; i++) {
+    head.mode[i] = list->mode[i];
+    head.cost[i] = presel_cost(encoder, x0, y0, log2size, list->mode[i]);
+  }
+  encoder->presel_full = 0;
+  presel_rank(&head);
+  for (int i = 0; i < count; i++) {
+    list->mode[i] = head.mode[i];
+    list->cost[i] = head.cost[i];
+  }
 }
 
 /* A 16x16 or 32x32 list from planar, DC and the modes of the four children */
@@ -307,6 +501,8 @@ static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, con
   int level = log2size - 3;
 
   list->count = 0;
+  list->chroma_count = 0;
+  if (variant->search[level]) presel_search(encoder, list, x0, y0, log2size);
   presel_add(encoder, list, x0, y0, log2size, GVE_MODE_PLANAR);
   presel_add(encoder, list, x0, y0, log2size, GVE_MODE_DC);
   for (int i = 0; i < 4; i++) {
@@ -321,20 +517,82 @@ static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, con
   }
   list->angular = best_angular(list);
   presel_rank(list);
+  presel_refine(encoder, list, x0, y0, log2size);
+  presel_distinct(encoder, list, log2size);
+  presel_shortlist(encoder, list, x0, y0, log2size);
   trace_presel(encoder, x0, y0, log2size, list);
+  if (variant->oracle[level] == 3) return;
   if (list->count > variant->keep[level]) list->count = variant->keep[level];
 }
 
 /* Quadtree decision */
+
+/* Chroma SATD of pre-selection on the scale of J. LambdaS is 16 times the
+   square root of lambda, the factor between a SATD cost and an SSD cost, so
+   16 * SATD times LambdaS[QP] * 2^13 / 256 is the chroma J that it predicts.
+   The clipped Hadamard energy is already 64 times a squared error, so it
+   takes the factor 2^13 / 64. */
+static int64_t chroma_estimate(const gve_encoder *encoder, int log2size, int64_t chroma) {
+  if (encoder->opt.variant.energy[log2size - 3]) return chroma * 128;
+  return chroma * gve_lambda_s(encoder->job.qp) * 32;
+}
+
+static void all_modes(presel_list *list);
+
+/* Replace the kept modes by the modes of lowest real luma J among every mode
+   or among the searched ones, or by every mode */
+static void oracle_list(gve_encoder *encoder, gve_context *bank, int x0, int y0, int log2size,
+                        const presel_list *searched, presel_list *list) {
+  static gve_cu_result trial;
+  int level = log2size - 3;
+
+  if (encoder->opt.variant.oracle[level] == 3) {
+    *list = *searched;
+  } else {
+    all_modes(list);
+  }
+  if (encoder->opt.variant.oracle[level] == 2) return;
+  for (int i = 0; i < list->count; i++) {
+    eval_luma(encoder, &trial, bank, x0, y0, log2size, 0, list->mode[i], 0, 0);
+    list->cost[i] = trial.luma_cost;
+  }
+  presel_rank(list);
+  if (list->count > encoder->opt.variant.keep[level]) list->count = encoder->opt.variant.keep[level];
+}
 
 static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, int log2size, const presel_list *intra,
                       gve_cu_result *winner) {
   gve_inter_cands cands;
   gve_cu_result trial;
   int64_t costs[MAX_LIST + GVE_MAX_INTER_CAND];
+  int64_t ranks[MAX_LIST];
+  int64_t winner_rank = 0;
+  int best_intra = 0;
   int evaluated = 0;
   int level = log2size - 3;
-  int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE || encoder->opt.variant.whole_rank[level];
+  int oracle = encoder->opt.decision != GVE_DECIDE_EXHAUSTIVE ? encoder->opt.variant.oracle[level] : 0;
+  int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE || encoder->opt.variant.whole_rank[level] || oracle == 2;
+  int late = !whole && encoder->opt.variant.late[level];
+  int estimate = !whole && (encoder->opt.variant.estimate[level] || late);
+  presel_list replaced;
+
+  if (oracle) {
+    oracle_list(encoder, bank, x0, y0, log2size, intra, &replaced);
+    intra = &replaced;
+  }
+
+  /* Estimate the chroma of every kept mode from the reconstruction */
+  if (late) {
+    if (intra != &replaced) replaced = *intra;
+    encoder->presel_recon = 1;
+    for (int i = 0; i < replaced.count; i++) {
+      replaced.chroma[i] = presel_chroma_cost(encoder, x0, y0, log2size, replaced.mode[i]);
+    }
+    encoder->presel_recon = 0;
+    replaced.chroma_count = replaced.count;
+    intra = &replaced;
+    trace_presel(encoder, x0, y0, log2size, intra);
+  }
 
   memset(&cands, 0, sizeof(cands));
   if (encoder->job.frame_type == GVE_FRAME_P && encoder->opt.cands) {
@@ -345,9 +603,12 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
   /* Cost every luma candidate, earlier wins on a tie. The exhaustive search,
      and a variant that asks for it, ranks each candidate by its whole CU cost,
      chroma included, because the chroma follows the luma mode and can outweigh
-     a small luma gain. */
+     a small luma gain. The estimate variant ranks the intra candidates by luma
+     J plus their chroma estimate, and the best of them meets the inter
+     candidates, which have no estimate, by luma J alone. */
   for (int i = 0; i < intra->count + cands.count; i++) {
     gve_cu_result *target = evaluated == 0 ? winner : &trial;
+    int64_t rank;
     if (i < intra->count) {
       eval_luma(encoder, target, bank, x0, y0, log2size, 0, intra->mode[i], 0, 0);
     } else {
@@ -359,13 +620,36 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
       eval_chroma(encoder, target, bank);
       encoder->chroma_jobs[level]++;
     }
-    costs[evaluated++] = target->cost;
+    costs[evaluated] = target->cost;
+    rank = target->cost;
+    if (estimate && i < intra->count) {
+      if (i < intra->chroma_count) rank += chroma_estimate(encoder, log2size, intra->chroma[i]);
+      ranks[i] = rank;
+    }
     trace_candidate(encoder, target);
-    if (target == &trial && trial.cost < winner->cost) *winner = trial;
+    if (target == winner) {
+      winner_rank = rank;
+    } else if (estimate && i < intra->count) {
+      if (rank < winner_rank) {
+        *winner = trial;
+        winner_rank = rank;
+        best_intra = i;
+      }
+    } else if (trial.cost < winner->cost) {
+      *winner = trial;
+    }
+    evaluated++;
   }
 
+  /* Check the chosen cost against every candidate, intra candidates by their
+     rank when the estimate variant ranks them */
   for (int i = 0; i < evaluated; i++) {
-    if (winner->cost > costs[i]) encoder->cost_violations++;
+    if (estimate && i < intra->count) {
+      if (ranks[best_intra] > ranks[i]) encoder->cost_violations++;
+      if (i == best_intra && winner->cost > costs[i]) encoder->cost_violations++;
+    } else if (winner->cost > costs[i]) {
+      encoder->cost_violations++;
+    }
   }
   if (!whole) {
     eval_chroma(encoder, winner, bank);
@@ -397,6 +681,7 @@ static void update_cu(gve_encoder *encoder, gve_context *bank, const gve_cu *cu)
 static void all_modes(presel_list *list) {
   list->count = MAX_LIST;
   list->angular = -1;
+  list->chroma_count = 0;
   for (int mode = 0; mode < MAX_LIST; mode++) {
     list->mode[mode] = mode;
     list->cost[mode] = 0;
@@ -424,6 +709,7 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     zorder_position(z, &bx, &by);
     list8[z].count = 0;
     list8[z].angular = -1;
+    list8[z].chroma_count = 0;
     if (!inside(encoder, cx + bx * 8, cy + by * 8)) continue;
     if (exhaustive) {
       all_modes(&list8[z]);
@@ -437,6 +723,7 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     coded16[q] = inside(encoder, x1, y1) && gve_split_coded(&encoder->state, x1, y1, 4);
     list16[q].count = 0;
     list16[q].angular = -1;
+    list16[q].chroma_count = 0;
     if (!coded16[q]) continue;
     if (exhaustive) {
       all_modes(&list16[q]);
@@ -465,6 +752,11 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
       int x2 = x1 + (i & 1) * 8;
       int y2 = y1 + (i >> 1) * 8;
       if (!inside(encoder, x2, y2)) continue;
+      if (!exhaustive && encoder->opt.variant.recon_refs[0]) {
+        encoder->presel_recon = 1;
+        presel_8(encoder, x2, y2, &list8[q * 4 + i]);
+        encoder->presel_recon = 0;
+      }
       decide_cu(encoder, encoder->work, x2, y2, 3, &list8[q * 4 + i], &result);
       gve_commit_result(encoder, &result);
       update_cu(encoder, encoder->work, &result.cu);
@@ -477,6 +769,11 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     if (coded16[q]) {
       int64_t split_cost = sum8 + split_flag_cost(encoder, quad_bank, x1, y1, 1, 1);
       int64_t whole_cost;
+      if (!exhaustive && encoder->opt.variant.recon_refs[1]) {
+        encoder->presel_recon = 1;
+        presel_large(encoder, x1, y1, 4, &list8[q * 4], &list16[q]);
+        encoder->presel_recon = 0;
+      }
       decide_cu(encoder, quad_bank, x1, y1, 4, &list16[q], &alternative);
       whole_cost = alternative.cost + split_flag_cost(encoder, quad_bank, x1, y1, 1, 0);
       trace_split(encoder, x1, y1, 16, split_cost, whole_cost);
@@ -506,7 +803,9 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     if (exhaustive) {
       all_modes(&list32);
     } else {
+      encoder->presel_recon = encoder->opt.variant.recon_refs[2];
       presel_large(encoder, cx, cy, 5, list16, &list32);
+      encoder->presel_recon = 0;
     }
     decide_cu(encoder, ctu_bank, cx, cy, 5, &list32, &alternative);
     whole_cost = alternative.cost + split_flag_cost(encoder, ctu_bank, cx, cy, 0, 0);
