@@ -791,6 +791,127 @@ integrate the block, reset the instance's port on the interconnect together with
 complete or discard the instance's outstanding transactions before it accepts new ones. While the block is
 in reset, none of its ports accepts a transfer (interface specification, section Reset).
 
+Job and register unit
+---------------------
+
+``gve_regs`` holds the registers of the interface specification, the eight queue entries and the
+completion FIFO, and runs the abort sequence. The other units see it through the ports below. Every output
+of the unit comes from a register, so no output depends on an input in the same cycle. In this section an
+edge is a rising edge of ``i_clk`` that samples ``i_rst_n`` high, and a cycle's edge is the edge that ends
+it. An event "at" an edge takes effect in the cycle that follows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 52
+
+   * - Ports
+     - Peer
+     - Use
+   * - ``o_job_table``, ``o_job_valid``
+     - all units
+     - The queue entries, read through a CTU's job index
+   * - ``o_start_valid``, ``o_start_job``, ``i_start_ready``
+     - ``gve_fetch``
+     - Offers the oldest queued job
+   * - ``i_done_valid``, ``i_done_job``, ``i_done_status``, ``i_done_length``, ``i_done_offset``
+     - ``gve_pack``
+     - Completion report of one job, a one-cycle pulse without a ready
+   * - ``i_err_read_*``, ``i_err_stream_*``, ``i_err_write_*``
+     - ``gve_fetch``, ``gve_pack``
+     - Error reports, one-cycle pulses without a ready
+   * - ``o_stop``
+     - ``gve_fetch``, ``gve_pack``
+     - High while an abort is in progress
+   * - ``i_fetch_idle``, ``i_pack_idle``
+     - ``gve_fetch``, ``gve_pack``
+     - High while the unit has no AXI transaction or stream transfer outstanding or presented
+   * - ``o_flush``
+     - all units
+     - A one-cycle pulse that returns every unit to idle
+   * - ``o_ring_base``, ``o_ring_size``, ``o_ring_rdptr``, ``o_ring_restart``, ``i_ring_wrptr``
+     - ``gve_pack``
+     - Ring registers, and the restart of the packer's write position
+
+Entries and starts
+~~~~~~~~~~~~~~~~~~
+
+An accepted push writes its entry at the access edge of the write to ``JOB_PUSH``. From the next cycle the
+entry's bit of ``o_job_valid`` is high and its contents stay unchanged until the edge that writes the job's
+completion record, after which the bit is low.
+
+``o_start_valid`` is high in exactly those cycles in which ``CTRL.ENABLE`` is 1, ``o_stop`` is low and at
+least one allocated job has not started. ``o_start_job`` then names the entry of the oldest such job. The job
+starts at an edge where ``o_start_valid`` and ``i_start_ready`` are both high, and it is in flight from the
+next cycle, when ``o_start_job`` names the next queued job. ``i_start_ready`` may depend on
+``o_start_valid``. The offer is withdrawn without a start when ``CTRL.ENABLE`` is cleared or an abort starts.
+A job pushed at an edge can therefore start at the next edge.
+
+Completion reports and records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gve_pack`` reports each job once, after the job has started, and in push order. The report names the
+job's entry and carries its status, its slice length and the ring offset of its first byte. The unit takes
+a report at an edge where ``i_done_valid`` is high, ``o_stop`` is low and no abort starts. A report at
+another edge is dropped, and the abort sequence then writes the job's record.
+
+Records are written to the completion FIFO in push order, at most one per edge, always for the oldest
+allocated job. While no abort is in progress, that job's record is written at the edge of the first cycle
+after its report was taken in which the FIFO holds fewer than 8 records. A pop at an edge makes room only
+from the next cycle. The record holds the reported status unchanged, and it holds
+the length and offset only when the status is ``OK`` (both are zero otherwise). The edge that writes a
+record frees the job's entry and sets ``INT_STATUS.DONE``, and the record is visible in ``CPL_INFO`` from the
+next cycle. Reports taken at consecutive edges therefore give records at consecutive edges, each one edge
+after its report.
+
+Abort sequence
+~~~~~~~~~~~~~~
+
+Cycles are counted from the cycle whose edge starts the abort, which is cycle 0. An abort starts at the
+access edge of a write of 1 to ``CTRL.ABORT``, or at an edge where an error input is valid, in either case
+only while ``o_stop`` is low. A start at that edge still happens, a push at that edge is still checked as
+usual, and a record that is due at that edge is still written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Cycle
+     - Behavior
+   * - 1 onwards
+     - ``o_stop`` and ``STATUS.ABORTING`` are high, ``o_start_valid`` is low, pushes are refused,
+       completion reports are dropped and no record is written until the flush
+   * - first cycle d >= 1 in which ``i_fetch_idle`` and ``i_pack_idle`` are both high
+     - The drain ends at its edge. The idle inputs of cycle 0 are not used.
+   * - d + 1
+     - ``o_flush`` is high for this one cycle, and every unit is idle after its edge. If no entry is
+       allocated, this is the last cycle with ``o_stop`` high.
+   * - d + 2 onwards
+     - The edge of each cycle in which the FIFO holds fewer than 8 records writes one record, oldest job
+       first. The cycle whose edge writes the last record is the last cycle with ``o_stop`` high.
+
+The record of the job named by the error that started the abort carries that error's code. Every other job
+whose completion report was taken before cycle 0's edge keeps the reported status, length and offset. The
+remaining jobs that started at or before cycle 0's edge are ``ABORTED``, and those that never started are
+``DISCARDED``. When several errors arrive at the edge that starts the abort, the chosen one is the write
+error, then the read error, then the malformed packet. An error during an abort only
+sets its sticky bit and ``INT_STATUS.ERROR``, and an abort request during an abort is ignored.
+
+An error report names a job in flight whose completion report has not been taken. ``gve_fetch`` and
+``gve_pack`` hold their idle outputs low while a transaction of theirs is outstanding or presented, and from
+cycle 1 on they start no new one. ``gve_pack`` relies on ``o_stop`` staying high in the flush cycle.
+
+Ring registers and reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_ring_base``, ``o_ring_size`` and ``o_ring_rdptr`` always show the values that ``RING_BASE``,
+``RING_SIZE`` and ``RING_RPTR`` hold in the same cycle. A write of ``RING_BASE`` or ``RING_SIZE`` that is not
+refused raises ``o_ring_restart`` for the one cycle after its access edge, and ``gve_pack`` sets its write
+position and ``RING_WPTR`` to zero at the edge that ends that cycle. Because APB access edges are at least
+three cycles apart, no read can see the old ``RING_WPTR`` after such a write.
+
+In every reset cycle ``o_apb_pready``, ``o_start_valid``, ``o_stop``, ``o_flush``, ``o_ring_restart`` and
+both interrupt outputs are low, and the completion reports and error inputs change nothing.
+
 Cycle budget
 ------------
 

@@ -1285,15 +1285,18 @@ The sequence is:
    dropped.
 4. It writes one completion record per allocated job in push order, one per
    cycle while the FIFO has room. The job that met the error receives its
-   error code, the other in-flight jobs receive ``ABORTED`` and the queued
-   jobs receive ``DISCARDED``. Each record frees its entry and sets
+   error code. A job that had completed before the abort started, and whose
+   record was waiting for room in the FIFO, receives its own status with its
+   length and offset. The other in-flight jobs receive ``ABORTED`` and the
+   queued jobs receive ``DISCARDED``. Each record frees its entry and sets
    ``INT_STATUS.DONE``.
 5. ``STATUS.ABORTING`` returns to 0 in the cycle after the last record is
    written, or after the flush when no job was allocated.
 
-Whether a job at the boundary was still queued or already started depends on
-timing. ``STATUS.IN_FLIGHT`` tells you which jobs had started, and a job pushed
-while ``CTRL.ENABLE`` is 0 is always still queued.
+Whether a job at the boundary was still queued or already started, or had
+completed or was still in flight, depends on timing. ``STATUS.IN_FLIGHT``
+tells you which jobs had started, and a job pushed while ``CTRL.ENABLE`` is 0
+is always still queued.
 
 The abort leaves ``CTRL.ENABLE``, the staging registers and the ring registers
 unchanged. Bytes of unfinished slices stay in the ring, and ``RING_WPTR`` has

@@ -488,9 +488,14 @@ The units below have testbenches of their own. The other units are tested at the
   access phase is under way in the last reset cycle.
   Widths and heights above 2040 are left to ``unit_regs_push_range``, which pushes jobs with WIDTH or
   HEIGHT of 2056 and 4088 and checks that the RANGE check uses the values as written.
-  The internal ports have no cycle-exact specification, so the model waits eight cycles after a
-  completion report and after the flush of an abort before it compares the records, and it stands in for
-  the fetch unit and packer as units that report idle some random cycles after ``o_stop``.
+  The model also follows the cycle-level rules of the microarchitecture specification, section Job and
+  register unit, and compares ``o_start_valid``, ``o_start_job``, ``o_job_valid``, ``o_stop``,
+  ``o_flush``, the ring outputs with ``o_ring_restart`` and both interrupts in every cycle. It stands in
+  for the fetch unit and packer, which report idle some random cycles after ``o_stop`` and send
+  completion reports back to back, a quarter of them with a status other than ``OK``. Reports arrive one
+  cycle before an abort starts, at the abort edge and during the drain, and a pop during the drain
+  leaves room that no record may take before the flush. A report and every error input in a reset cycle
+  must change nothing.
 
 Transform check against SciPy
 -----------------------------

@@ -85,6 +85,7 @@ module gve_top
   logic                        [           31:0] ring_size;
   logic                        [           31:0] ring_rdptr;
   logic                        [           31:0] ring_wrptr;
+  logic                                          ring_restart;
   logic                                          err_read_valid;
   job_idx_t                                      err_read_job;
   logic                        [            1:0] err_read_resp;
@@ -260,6 +261,7 @@ module gve_top
       .o_ring_base       (ring_base),
       .o_ring_size       (ring_size),
       .o_ring_rdptr      (ring_rdptr),
+      .o_ring_restart    (ring_restart),
       .i_ring_wrptr      (ring_wrptr),
       .i_err_read_valid  (err_read_valid),
       .i_err_read_job    (err_read_job),
@@ -662,6 +664,7 @@ module gve_top
       .i_ring_base      (ring_base),
       .i_ring_size      (ring_size),
       .i_ring_rdptr     (ring_rdptr),
+      .i_ring_restart   (ring_restart),
       .o_done_valid     (done_valid),
       .o_done_job       (done_job),
       .o_done_status    (done_status),

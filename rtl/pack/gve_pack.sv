@@ -35,6 +35,7 @@ module gve_pack
     input  logic                     [31:0] i_ring_base,
     input  logic                     [31:0] i_ring_size,
     input  logic                     [31:0] i_ring_rdptr,
+    input  logic                            i_ring_restart,
     output logic                            o_done_valid,
     output gve_pkg::job_idx_t               o_done_job,
     output gve_job_pkg::job_status_e        o_done_status,
@@ -83,23 +84,24 @@ module gve_pack
 
   // Bitstream bursts
   gve_pack_bursts u_bursts (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_word_valid (word_valid),
-      .o_word_ready (word_ready),
-      .i_word       (word),
-      .i_ring_size  (i_ring_size),
-      .i_ring_wrptr (o_ring_wrptr),
-      .o_data_valid (stream_data_valid),
-      .i_data_ready (stream_data_ready),
-      .o_data       (stream_data),
-      .o_burst_valid(stream_burst_valid),
-      .i_burst_ready(stream_burst_ready),
-      .o_burst      (stream_burst),
-      .o_slice_valid(slice_valid),
-      .i_slice_ready(slice_ready),
-      .o_slice      (slice)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_word_valid  (word_valid),
+      .o_word_ready  (word_ready),
+      .i_word        (word),
+      .i_ring_size   (i_ring_size),
+      .i_ring_restart(i_ring_restart),
+      .i_ring_wrptr  (o_ring_wrptr),
+      .o_data_valid  (stream_data_valid),
+      .i_data_ready  (stream_data_ready),
+      .o_data        (stream_data),
+      .o_burst_valid (stream_burst_valid),
+      .i_burst_ready (stream_burst_ready),
+      .o_burst       (stream_burst),
+      .o_slice_valid (slice_valid),
+      .i_slice_ready (slice_ready),
+      .o_slice       (slice)
   );
 
   // Recon bursts
@@ -143,6 +145,7 @@ module gve_pack
       .i_ring_base         (i_ring_base),
       .i_ring_size         (i_ring_size),
       .i_ring_rdptr        (i_ring_rdptr),
+      .i_ring_restart      (i_ring_restart),
       .o_ring_wrptr        (o_ring_wrptr),
       .o_axi_awid          (o_axi_awid),
       .o_axi_awaddr        (o_axi_awaddr),

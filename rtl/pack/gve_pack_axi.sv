@@ -25,6 +25,7 @@ module gve_pack_axi
     input  offset_t                         i_ring_base,
     input  offset_t                         i_ring_size,
     input  offset_t                         i_ring_rdptr,
+    input  logic                            i_ring_restart,
     output offset_t                         o_ring_wrptr,
     output logic                     [ 1:0] o_axi_awid,
     output logic                     [31:0] o_axi_awaddr,
@@ -340,7 +341,7 @@ module gve_pack_axi
     if (stream_pending_ready) begin
       wrptr_nxt = stream_pending.end_offset;
     end
-    if (i_ring_size == '0) begin
+    if (i_ring_restart) begin
       wrptr_nxt = '0;
     end
   end

@@ -10,6 +10,7 @@ module gve_pack_bursts
     output logic          o_word_ready,
     input  stream_word_t  i_word,
     input  offset_t       i_ring_size,
+    input  logic          i_ring_restart,
     input  offset_t       i_ring_wrptr,
     output logic          o_data_valid,
     input  logic          i_data_ready,
@@ -111,7 +112,7 @@ module gve_pack_bursts
     end
 
     // Restart at the ring start or at the write pointer
-    if (i_ring_size == '0) begin
+    if (i_ring_restart) begin
       position_nxt = '0;
       burst_count_nxt = '0;
     end
@@ -211,7 +212,7 @@ module gve_pack_bursts
   else $error("gve_pack_bursts: slice does not open a burst");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ring_size != '0 |-> position_r < i_ring_size)
+      i_ring_size != '0 && !i_ring_restart |-> position_r < i_ring_size)
   else $error("gve_pack_bursts: write position outside the ring");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

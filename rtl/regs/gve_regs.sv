@@ -31,6 +31,7 @@ module gve_regs
     output logic              [    ADDR_WIDTH-1:0] o_ring_base,
     output logic              [    ADDR_WIDTH-1:0] o_ring_size,
     output logic              [    ADDR_WIDTH-1:0] o_ring_rdptr,
+    output logic                                   o_ring_restart,
     input  logic              [    ADDR_WIDTH-1:0] i_ring_wrptr,
     input  logic                                   i_err_read_valid,
     input  gve_pkg::job_idx_t                      i_err_read_job,
@@ -580,16 +581,15 @@ module gve_regs
   );
 
   // Outputs
-  // The ring size reads as zero for one cycle after a ring register write, which tells the packer
-  // to restart its pointers at offset zero.
   assign o_apb_prdata = prdata_r;
   assign o_apb_pready = pready_r;
   assign o_apb_pslverr = pslverr_r;
   assign o_irq_done = int_status_r[INT_DONE_BIT] && int_enable_r[INT_DONE_BIT];
   assign o_irq_error = int_status_r[INT_ERROR_BIT] && int_enable_r[INT_ERROR_BIT];
   assign o_ring_base = {ring_base_r, 12'd0};
-  assign o_ring_size = ring_restart_r ? '0 : {ring_size_r, 12'd0};
+  assign o_ring_size = {ring_size_r, 12'd0};
   assign o_ring_rdptr = {ring_rdptr_r, 3'd0};
+  assign o_ring_restart = ring_restart_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -621,9 +621,13 @@ module gve_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_start |=> aborting)
   else $error("gve_regs: abort did not start");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_write && !busy |=> o_ring_size == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_write && !busy |=> o_ring_restart)
   else $error("gve_regs: ring restart not signalled");
+
+  // Reset cycles are not disabled here, because they are what this checks
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready && !o_start_valid && !o_stop
+      && !o_flush && !o_ring_restart && !o_irq_done && !o_irq_error)
+  else $error("gve_regs: an output offers or accepts a transfer in a reset cycle");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       {ring_rdptr_r, 3'd0} < {ring_size_r, 12'd0} || ring_rdptr_r == '0)

@@ -160,6 +160,7 @@ module tb_gve_pack #(
       .i_ring_base(RING_BASE),
       .i_ring_size(RING_SIZE),
       .i_ring_rdptr(ring_rdptr),
+      .i_ring_restart(1'b0),
       .o_done_valid(done_valid),
       .o_done_job(done_job),
       .o_done_status(done_status),

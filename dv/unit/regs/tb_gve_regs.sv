@@ -7,7 +7,6 @@ module tb_gve_regs #(
 
   import gve_job_pkg::*;
 
-  localparam int SETTLE = 8;
   localparam int STAGING_REGS = 16;
   localparam logic [3:0] ALL_STROBES = 4'hF;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -20,11 +19,20 @@ module tb_gve_regs #(
     PHASE_READY
   } apb_phase_e;
 
+  // Abort sequence of the microarchitecture specification
+  typedef enum int {
+    MODEL_IDLE,
+    MODEL_DRAIN,
+    MODEL_FLUSH,
+    MODEL_WRITE
+  } model_abort_e;
+
   typedef struct {
     job_desc_t   desc;
+    int          serial;
     int          entry;
     logic        started;
-    logic        done;
+    logic        reported;
     job_status_e status;
     int unsigned length;
     int unsigned offset;
@@ -69,6 +77,7 @@ module tb_gve_regs #(
   logic [ADDR_WIDTH-1:0] ring_base;
   logic [ADDR_WIDTH-1:0] ring_size;
   logic [ADDR_WIDTH-1:0] ring_rdptr;
+  logic ring_restart;
   logic [ADDR_WIDTH-1:0] ring_wrptr;
   logic err_read_valid;
   gve_pkg::job_idx_t err_read_job;
@@ -114,6 +123,7 @@ module tb_gve_regs #(
       .o_ring_base       (ring_base),
       .o_ring_size       (ring_size),
       .o_ring_rdptr      (ring_rdptr),
+      .o_ring_restart    (ring_restart),
       .i_ring_wrptr      (ring_wrptr),
       .i_err_read_valid  (err_read_valid),
       .i_err_read_job    (err_read_job),
@@ -144,14 +154,13 @@ module tb_gve_regs #(
   logic [REG_WIDTH-1:0] model_ring_size;
   logic [REG_WIDTH-1:0] model_ring_rptr;
   logic [REG_WIDTH-1:0] model_staging[STAGING_REGS];
-  logic model_aborting;
-
-  // The size output reads zero in the cycle after a ring write. Only the
-  // register is specified, so that cycle is not compared.
-  logic ring_written = 1'b0;
-  logic model_abort_flushed;
-  int model_error_entry;
+  model_abort_e model_abort;
+  logic model_ring_restart;
+  logic ring_written;
+  logic host_abort;
+  int model_error_serial;
   job_status_e model_error_code;
+  int next_serial = 0;
   model_job_t jobs[$];
   record_t cpl[$];
 
@@ -160,14 +169,11 @@ module tb_gve_regs #(
   int errors = 0;
   longint unsigned cycle = 0;
   logic in_reset = 1'b1;
-  logic checks_on = 1'b0;
   logic entry_pending = 1'b0;
   int start_ready_percent = 0;
   int fetch_idle_delay = 0;
   int pack_idle_delay = 0;
   logic stop_seen = 1'b0;
-  logic flush_seen = 1'b0;
-  logic idle_seen = 1'b0;
 
   // APB driver state
   apb_phase_e phase = PHASE_IDLE;
@@ -180,7 +186,9 @@ module tb_gve_regs #(
 
   // Inputs for the next cycle, set by the script
   logic next_done_valid = 1'b0;
+  logic done_at_access = 1'b0;
   int next_done_entry = 0;
+  job_status_e next_done_status = JOB_OK;
   int unsigned next_done_length = 0;
   int unsigned next_done_offset = 0;
   logic next_err_read = 1'b0;
@@ -210,6 +218,9 @@ module tb_gve_regs #(
   int records_checked = 0;
   int starts = 0;
   int aborts = 0;
+  int reports_taken = 0;
+  int reports_dropped = 0;
+  int records_not_ok = 0;
 
   function automatic void fail(input string message);
     errors++;
@@ -251,15 +262,29 @@ module tb_gve_regs #(
     return count;
   endfunction
 
+  function automatic logic aborting();
+    return model_abort != MODEL_IDLE;
+  endfunction
+
   function automatic logic busy();
-    return jobs.size() != 0 || model_aborting;
+    return jobs.size() != 0 || aborting();
+  endfunction
+
+  // Index of the oldest job that has not started, or -1
+  function automatic int oldest_queued();
+    foreach (jobs[i]) if (!jobs[i].started) return i;
+    return -1;
+  endfunction
+
+  function automatic logic expected_start_valid();
+    return model_enable && !aborting() && oldest_queued() >= 0;
   endfunction
 
   function automatic logic [REG_WIDTH-1:0] model_status();
     logic [REG_WIDTH-1:0] value;
     value = '0;
     value[STATUS_BUSY_BIT] = busy();
-    value[STATUS_ABORTING_BIT] = model_aborting;
+    value[STATUS_ABORTING_BIT] = aborting();
     value[STATUS_QUEUE_FULL_BIT] = jobs.size() == QUEUE_DEPTH;
     value[STATUS_CPL_VALID_BIT] = cpl.size() != 0;
     value[STATUS_QUEUE_LEVEL_LSB+:4] = 4'(jobs.size());
@@ -390,9 +415,9 @@ module tb_gve_regs #(
     model_job_t job;
     checks = push_checks();
     full   = jobs.size() == QUEUE_DEPTH;
-    if (full || model_aborting || checks != '0) begin
+    if (full || aborting() || checks != '0) begin
       if (full) model_err_status[ERR_PUSH_FULL_BIT] = 1'b1;
-      if (model_aborting) model_err_status[ERR_PUSH_ABORT_BIT] = 1'b1;
+      if (aborting()) model_err_status[ERR_PUSH_ABORT_BIT] = 1'b1;
       if (checks != '0) begin
         model_err_status[ERR_PUSH_INVALID_BIT] = 1'b1;
         model_err_push = checks;
@@ -403,9 +428,10 @@ module tb_gve_regs #(
       return 1'b1;
     end
     job.desc = staged_desc();
+    job.serial = next_serial++;
     job.entry = -1;
     job.started = 1'b0;
-    job.done = 1'b0;
+    job.reported = 1'b0;
     job.status = JOB_OK;
     job.length = 0;
     job.offset = 0;
@@ -416,42 +442,34 @@ module tb_gve_regs #(
     return 1'b0;
   endfunction
 
-  // Move finished jobs into the completion FIFO in push order while it has room
-  function automatic void model_write_records();
-    while (jobs.size() != 0 && jobs[0].done && cpl.size() < CPL_DEPTH) begin
-      record_t record;
-      record.tag = jobs[0].desc.tag;
-      record.status = jobs[0].status;
-      record.length = (jobs[0].status == JOB_OK) ? jobs[0].length : 0;
-      record.offset = (jobs[0].status == JOB_OK) ? jobs[0].offset : 0;
-      cpl.push_back(record);
-      if (trace) $display("trace cycle %0d: record of tag %0d", cycle, record.tag);
-      void'(jobs.pop_front());
-      model_int_status[INT_DONE_BIT] = 1'b1;
+  // Status of the oldest job's record, written at this edge
+  function automatic job_status_e record_status();
+    if (model_abort == MODEL_WRITE) begin
+      if (jobs[0].serial == model_error_serial) return model_error_code;
+      if (jobs[0].reported) return jobs[0].status;
+      return jobs[0].started ? JOB_ABORTED : JOB_DISCARDED;
     end
-    if (model_aborting && model_abort_flushed && jobs.size() == 0) begin
-      model_aborting = 1'b0;
-      model_abort_flushed = 1'b0;
-    end
+    return jobs[0].status;
   endfunction
 
-  function automatic void model_start_abort();
-    model_aborting = 1'b1;
-    model_abort_flushed = 1'b0;
-    aborts++;
+  // Whether this edge writes the oldest job's record, from the state held in the cycle
+  function automatic logic record_due();
+    if (jobs.size() == 0 || cpl.size() >= CPL_DEPTH) return 1'b0;
+    return (model_abort == MODEL_IDLE && jobs[0].reported) || model_abort == MODEL_WRITE;
   endfunction
 
-  // Give every allocated job its abort status once the units are flushed
-  function automatic void model_abort_records();
-    foreach (jobs[i]) begin
-      if (jobs[i].entry == model_error_entry && jobs[i].started) jobs[i].status = model_error_code;
-      else if (jobs[i].started) jobs[i].status = JOB_ABORTED;
-      else jobs[i].status = JOB_DISCARDED;
-      jobs[i].done = 1'b1;
-    end
-    model_abort_flushed = 1'b1;
-    model_error_entry   = -1;
-    model_write_records();
+  function automatic void write_record();
+    record_t record;
+    record.tag = jobs[0].desc.tag;
+    record.status = record_status();
+    record.length = (record.status == JOB_OK) ? jobs[0].length : 0;
+    record.offset = (record.status == JOB_OK) ? jobs[0].offset : 0;
+    if (record.status != JOB_OK) records_not_ok++;
+    cpl.push_back(record);
+    if (trace)
+      $display("trace cycle %0d: record of tag %0d, %s", cycle, record.tag, record.status.name());
+    void'(jobs.pop_front());
+    model_int_status[INT_DONE_BIT] = 1'b1;
   endfunction
 
   // A write at its access edge; returns 1 when PSLVERR is expected
@@ -462,7 +480,7 @@ module tb_gve_regs #(
     case (offset)
       REG_CTRL: begin
         model_enable = data[CTRL_ENABLE_BIT];
-        if (data[CTRL_ABORT_BIT] && !model_aborting) model_start_abort();
+        if (data[CTRL_ABORT_BIT]) host_abort = 1'b1;
       end
       REG_INT_STATUS: model_int_status = model_int_status & ~data[1:0];
       REG_INT_ENABLE: model_int_enable = data[1:0];
@@ -499,13 +517,14 @@ module tb_gve_regs #(
     model_ring_size = '0;
     model_ring_rptr = '0;
     for (int i = 0; i < STAGING_REGS; i++) model_staging[i] = '0;
-    model_aborting = 1'b0;
-    model_abort_flushed = 1'b0;
-    model_error_entry = -1;
+    model_abort = MODEL_IDLE;
+    model_ring_restart = 1'b0;
+    model_error_serial = -1;
     model_error_code = JOB_OK;
     jobs.delete();
     cpl.delete();
     entry_pending = 1'b0;
+    stop_seen = 1'b0;
   endfunction
 
   function automatic int job_of_entry(input int entry);
@@ -513,9 +532,9 @@ module tb_gve_regs #(
     return -1;
   endfunction
 
-  // Errors sampled at one edge, chosen in the order write, read, stream
-  function automatic void model_errors(input logic read, input logic write, input logic stream,
-                                       input logic aborting_before);
+  // Errors sampled at one edge, chosen in the order write, read, stream; returns 1 when they
+  // start an abort
+  function automatic logic model_errors(input logic read, input logic write, input logic stream);
     int entry;
     job_status_e code;
     logic [1:0] resp;
@@ -524,9 +543,9 @@ module tb_gve_regs #(
     if (read) model_err_status[ERR_AXI_READ_BIT] = 1'b1;
     if (write) model_err_status[ERR_AXI_WRITE_BIT] = 1'b1;
     if (stream) model_err_status[ERR_CAND_MALFORMED_BIT] = 1'b1;
-    if (!(read || write || stream)) return;
+    if (!(read || write || stream)) return 1'b0;
     model_int_status[INT_ERROR_BIT] = 1'b1;
-    if (aborting_before) return;
+    if (aborting()) return 1'b0;
     if (write) begin
       entry = next_err_entry[1];
       code = JOB_WRITE_ERROR;
@@ -553,9 +572,9 @@ module tb_gve_regs #(
     model_err_job[ERR_JOB_RESP_LSB+:2] = resp;
     model_err_job[ERR_JOB_CAUSE_LSB+:3] = 3'(cause);
     model_err_addr = address;
-    model_error_entry = entry;
+    model_error_serial = (job_of_entry(entry) >= 0) ? jobs[job_of_entry(entry)].serial : -1;
     model_error_code = code;
-    model_start_abort();
+    return 1'b1;
   endfunction
 
   // One clock cycle: drive at the falling edge, check the cycle, then apply
@@ -569,8 +588,6 @@ module tb_gve_regs #(
   logic [REG_WIDTH-1:0] req_data;
   logic [3:0] req_strobes;
   logic err_at_access = 1'b0;
-  logic records_due = 1'b0;
-  logic records_popped = 1'b0;
   logic [REG_WIDTH-1:0] drive_addr;
   logic drive_write;
   logic [REG_WIDTH-1:0] drive_data;
@@ -581,8 +598,14 @@ module tb_gve_regs #(
   initial begin : engine
     logic start_now;
     logic drive_errors;
-    logic aborting_before;
+    logic drive_done;
+    logic error_abort;
+    logic abort_start;
+    logic record_now;
+    logic last_record;
+    logic both_idle;
     int start_index;
+    int done_index;
     reg_offset_t offset;
     forever begin
       @(negedge clk);
@@ -622,12 +645,13 @@ module tb_gve_regs #(
         end
       endcase
 
-      // Other inputs; errors meant for an access edge wait for its cycle
+      // Other inputs; errors and reports meant for an access edge wait for its cycle
       drive_errors = !err_at_access || phase == PHASE_ACCESS;
+      drive_done = !done_at_access || phase == PHASE_ACCESS;
       start_ready = ($urandom_range(0, 99) < start_ready_percent);
-      done_valid = next_done_valid;
+      done_valid = drive_done && next_done_valid;
       done_job = gve_pkg::job_idx_t'(next_done_entry);
-      done_status = JOB_OK;
+      done_status = next_done_status;
       done_length = next_done_length;
       done_offset = next_done_offset;
       err_read_valid = drive_errors && next_err_read;
@@ -641,7 +665,10 @@ module tb_gve_regs #(
       err_read_addr = next_err_addr[0];
       err_write_addr = next_err_addr[1];
       err_stream_cause = next_err_cause;
-      next_done_valid = 1'b0;
+      if (drive_done) begin
+        next_done_valid = 1'b0;
+        done_at_access  = 1'b0;
+      end
       if (drive_errors) begin
         next_err_read   = 1'b0;
         next_err_write  = 1'b0;
@@ -656,81 +683,40 @@ module tb_gve_regs #(
       pack_idle  = stop_seen ? (pack_idle_delay == 0) : (in_flight() == 0);
       #1;
 
-      // Checks of this cycle
+      // Check the outputs of this cycle against the model
       if (in_reset) begin
         if (pready) fail("o_apb_pready high in a reset cycle");
         if (irq_done || irq_error) fail("an interrupt output high in a reset cycle");
+        if (start_valid) fail("o_start_valid high in a reset cycle");
+        if (stop || flush) fail("o_stop or o_flush high in a reset cycle");
+        if (ring_restart) fail("o_ring_restart high in a reset cycle");
+        if (job_valid != '0) fail("o_job_valid not zero in a reset cycle");
       end else begin
         if (phase != PHASE_READY && pready) begin
           fail($sformatf(
                "o_apb_pready high outside the cycle after an access edge (%s)", phase.name()));
         end
         if (!pready && pslverr) fail("o_apb_pslverr high without o_apb_pready");
-        if (flush && !idle_seen) fail("o_flush before the units reported idle after the stop");
-      end
-      if (checks_on && !in_reset) begin
-        if (irq_done !== (model_int_status[INT_DONE_BIT] && model_int_enable[INT_DONE_BIT])) begin
-          fail($sformatf(
-               "o_irq_done %0d, INT_STATUS %b, INT_ENABLE %b",
-               irq_done,
-               model_int_status,
-               model_int_enable
-               ));
-        end
-        if (irq_error !== (model_int_status[INT_ERROR_BIT] && model_int_enable[INT_ERROR_BIT])) begin
-          fail($sformatf(
-               "o_irq_error %0d, INT_STATUS %b, INT_ENABLE %b",
-               irq_error,
-               model_int_status,
-               model_int_enable
-               ));
-        end
-        if (ring_base !== model_ring_base || (ring_size !== model_ring_size && !ring_written)
-            || ring_rdptr !== model_ring_rptr) begin
-          fail($sformatf(
-               "ring outputs %h %h %h, expected %h %h %h",
-               ring_base,
-               ring_size,
-               ring_rdptr,
-               model_ring_base,
-               model_ring_size,
-               model_ring_rptr
-               ));
-        end
-        check_entries();
+        check_outputs();
       end
       if (stop) stop_seen = 1'b1;
-      if (flush) flush_seen = 1'b1;
-      if (stop_seen && fetch_idle && pack_idle) idle_seen = 1'b1;
 
       // Start handshake, checked against the state of this cycle
       start_now   = rst_n && !in_reset && start_valid && start_ready;
-      start_index = -1;
+      start_index = oldest_queued();
       if (start_now) begin
-        foreach (jobs[i]) begin
-          if (!jobs[i].started && start_index < 0) start_index = i;
-        end
         if (!model_enable) fail("a job started while CTRL.ENABLE is 0");
-        if (start_index < 0) begin
-          fail($sformatf("start of entry %0d with no queued job", start_job));
-        end else if (jobs[start_index].entry >= 0 && int'(start_job) != jobs[start_index].entry) begin
-          fail($sformatf(
-               "start of entry %0d, expected entry %0d (oldest queued job, tag %0d)",
-               start_job,
-               jobs[start_index].entry,
-               jobs[start_index].desc.tag
-               ));
-        end
+        if (start_index < 0) fail($sformatf("start of entry %0d with no queued job", start_job));
       end
 
-      // Events of the next rising edge
+      // Events of the next rising edge, all decided from the state held in this cycle
       ring_written = 1'b0;
+      host_abort   = 1'b0;
       if (!rst_n) begin
         model_reset();
-        records_due = 1'b0;
-        records_popped = 1'b0;
       end else begin
-        aborting_before = model_aborting;
+        record_now = record_due();
+        both_idle = fetch_idle && pack_idle;
         offset = reg_offset_t'(drive_addr) & ~reg_offset_t'(3);
         case (phase)
           PHASE_ACCESS: begin
@@ -744,7 +730,6 @@ module tb_gve_regs #(
               if (offset == REG_CPL_OFFSET && cpl.size() != 0) begin
                 void'(cpl.pop_front());
                 records_checked++;
-                records_popped = 1'b1;
               end
             end
           end
@@ -770,21 +755,56 @@ module tb_gve_regs #(
           end
           default: ;
         endcase
+
+        // Errors and the abort request
+        error_abort = model_errors(err_read_valid, err_write_valid, err_stream_valid);
+        abort_start = !aborting() && (host_abort || error_abort);
+
+        // A start, then a completion report unless the abort starts at this edge
         if (start_now && start_index >= 0) begin
           jobs[start_index].started = 1'b1;
           if (trace) $display("trace cycle %0d: start of entry %0d", cycle, start_job);
           starts++;
         end
-
-        // A record freed by a pop at the previous edge is written at this one
-        if (records_due) begin
-          records_due = 1'b0;
-          model_write_records();
+        if (done_valid) begin
+          done_index = job_of_entry(int'(done_job));
+          if (done_index < 0 || !jobs[done_index].started || jobs[done_index].reported) begin
+            fail($sformatf("testbench reported entry %0d, which is not a running job", done_job));
+          end else if (aborting() || abort_start) begin
+            reports_dropped++;
+          end else begin
+            jobs[done_index].reported = 1'b1;
+            jobs[done_index].status   = done_status;
+            jobs[done_index].length   = done_length;
+            jobs[done_index].offset   = done_offset;
+            reports_taken++;
+          end
         end
-        model_errors(err_read_valid, err_write_valid, err_stream_valid, aborting_before);
-        records_due = records_popped;
-        records_popped = 1'b0;
+
+        // The record decided above, then the abort sequence
+        last_record = 1'b0;
+        if (record_now) begin
+          write_record();
+          last_record = jobs.size() == 0;
+        end
+        case (model_abort)
+          MODEL_IDLE: begin
+            if (abort_start) begin
+              model_abort = MODEL_DRAIN;
+              if (!error_abort) model_error_serial = -1;
+              aborts++;
+            end
+          end
+          MODEL_DRAIN: if (both_idle) model_abort = MODEL_FLUSH;
+          MODEL_FLUSH: model_abort = (jobs.size() == 0) ? MODEL_IDLE : MODEL_WRITE;
+          default: if (last_record) model_abort = MODEL_IDLE;
+        endcase
+        if (!aborting()) begin
+          model_error_serial = -1;
+          stop_seen = 1'b0;
+        end
       end
+      model_ring_restart = ring_written;
 
       // Phase of the next cycle
       case (phase)
@@ -796,6 +816,67 @@ module tb_gve_regs #(
       ->cycle_done;
     end
   end
+
+  // Every output that the register and job unit drives to the other units and to the host
+  function automatic void check_outputs();
+    int queued;
+    if (irq_done !== (model_int_status[INT_DONE_BIT] && model_int_enable[INT_DONE_BIT])) begin
+      fail($sformatf(
+           "o_irq_done %0d, INT_STATUS %b, INT_ENABLE %b",
+           irq_done,
+           model_int_status,
+           model_int_enable
+           ));
+    end
+    if (irq_error !== (model_int_status[INT_ERROR_BIT] && model_int_enable[INT_ERROR_BIT])) begin
+      fail($sformatf(
+           "o_irq_error %0d, INT_STATUS %b, INT_ENABLE %b",
+           irq_error,
+           model_int_status,
+           model_int_enable
+           ));
+    end
+    if (ring_base !== model_ring_base || ring_size !== model_ring_size
+        || ring_rdptr !== model_ring_rptr || ring_restart !== model_ring_restart) begin
+      fail($sformatf(
+           "ring outputs %h %h %h restart %0d, expected %h %h %h restart %0d",
+           ring_base,
+           ring_size,
+           ring_rdptr,
+           ring_restart,
+           model_ring_base,
+           model_ring_size,
+           model_ring_rptr,
+           model_ring_restart
+           ));
+    end
+    check_entries();
+    if (stop !== aborting())
+      fail($sformatf("o_stop %0d in abort state %s", stop, model_abort.name()));
+    if (flush !== (model_abort == MODEL_FLUSH)) begin
+      fail($sformatf("o_flush %0d in abort state %s", flush, model_abort.name()));
+    end
+    if (start_valid !== expected_start_valid()) begin
+      fail($sformatf(
+           "o_start_valid %0d, expected %0d (ENABLE %0d, %s, %0d queued)",
+           start_valid,
+           expected_start_valid(),
+           model_enable,
+           model_abort.name(),
+           jobs.size() - in_flight()
+           ));
+    end
+    queued = oldest_queued();
+    if (start_valid && queued >= 0 && jobs[queued].entry >= 0 && int'(start_job) != jobs[queued].entry)
+    begin
+      fail($sformatf(
+           "o_start_job %0d, expected entry %0d (oldest queued job, tag %0d)",
+           start_job,
+           jobs[queued].entry,
+           jobs[queued].desc.tag
+           ));
+    end
+  endfunction
 
   // Let one cycle pass
   task automatic tick();
@@ -896,44 +977,30 @@ module tb_gve_regs #(
     if (!stop_seen) fail($sformatf("o_stop not seen within %0d cycles of the abort", limit));
   endtask
 
-  // Let the units go idle, see the flush and let the records settle
+  // Let the units go idle and the abort write its records, or stop when the records wait for
+  // room in a full completion FIFO
   task automatic finish_abort(input int limit);
     int count;
     count = 0;
-    while (!flush_seen && count < limit) begin
+    while (aborting() && !(model_abort == MODEL_WRITE && cpl.size() == CPL_DEPTH) && count < limit)
+    begin
       tick();
       count++;
     end
-    if (!flush_seen) fail($sformatf("o_flush not seen within %0d cycles", limit));
-    checks_on = 1'b0;
-    idle(jobs.size() + SETTLE);
-    model_abort_records();
-    checks_on = 1'b1;
-    count = 0;
-    while (stop && count < 100) begin
-      tick();
-      count++;
-    end
-    if (stop && !model_aborting) fail("o_stop still high after the abort ended");
-    if (!model_aborting) begin
-      stop_seen  = 1'b0;
-      flush_seen = 1'b0;
-      idle_seen  = 1'b0;
+    if (aborting() && model_abort != MODEL_WRITE) begin
+      fail($sformatf("abort still in %s after %0d cycles", model_abort.name(), limit));
     end
   endtask
 
-  // After the last record of a held abort has entered the FIFO
+  // After the records of a held abort have been popped
   task automatic abort_cleanup();
     int count;
     count = 0;
-    while (stop && count < 100) begin
+    while (aborting() && count < 100) begin
       tick();
       count++;
     end
-    if (stop) fail("o_stop still high after the abort ended");
-    stop_seen  = 1'b0;
-    flush_seen = 1'b0;
-    idle_seen  = 1'b0;
+    if (aborting()) fail("abort still running after its records were popped");
   endtask
 
   // Stage a job that passes every push check
@@ -989,24 +1056,28 @@ module tb_gve_regs #(
     push_job();
   endtask
 
-  // Report the oldest unfinished job as done, if it has started
-  task automatic complete_oldest();
-    int index;
-    index = -1;
-    foreach (jobs[i]) if (!jobs[i].done && index < 0) index = i;
-    if (index < 0 || !jobs[index].started || jobs[index].entry < 0) return;
-    next_done_valid = 1'b1;
-    next_done_entry = jobs[index].entry;
+  // Oldest job without a completion report, or -1
+  function automatic int oldest_unreported();
+    foreach (jobs[i]) if (!jobs[i].reported) return i;
+    return -1;
+  endfunction
+
+  // Drive a completion report for the next cycle, mostly with status OK
+  function automatic void set_report(input int index);
+    next_done_valid  = 1'b1;
+    next_done_entry  = jobs[index].entry;
+    next_done_status = ($urandom_range(0, 3) == 0) ? job_status_e'($urandom_range(1, 5)) : JOB_OK;
     next_done_length = $urandom;
     next_done_offset = $urandom;
-    jobs[index].length = next_done_length;
-    jobs[index].offset = next_done_offset;
+  endfunction
+
+  // Report the oldest unreported job in the next cycle, if it has started
+  task automatic complete_oldest();
+    int index;
+    index = oldest_unreported();
+    if (index < 0 || !jobs[index].started || jobs[index].entry < 0) return;
+    set_report(index);
     tick();
-    checks_on = 1'b0;
-    idle(SETTLE);
-    jobs[index].done = 1'b1;
-    model_write_records();
-    checks_on = 1'b1;
   endtask
 
   task automatic pop_record();
@@ -1133,13 +1204,28 @@ module tb_gve_regs #(
     read_reg(REG_STATUS);
   endtask
 
+  typedef enum int {
+    REPORT_NONE,
+    REPORT_BEFORE,
+    REPORT_AT_ABORT,
+    REPORT_IN_DRAIN
+  } report_e;
+
   task automatic abort_by_host(input logic enable);
     write_reg(REG_CTRL, {30'd0, 1'b1, enable});
   endtask
 
   // Abort with some jobs started and some queued, then check the records
-  task automatic abort_round(input string name, input int started, input int queued,
-                             input int kind);
+  // Entry of a started job without a completion report, which an error may name; the oldest
+  // job is left out when it is reported around the abort edge
+  function automatic int error_target(input report_e report);
+    int first;
+    first = (report == REPORT_NONE || report == REPORT_IN_DRAIN) ? 0 : 1;
+    return entry_of($urandom_range(first, in_flight() - 1));
+  endfunction
+
+  task automatic abort_round(input string name, input int started, input int queued, input int kind,
+                             input report_e report = REPORT_NONE);
     start_ready_percent = 100;
     write_reg(REG_CTRL, 32'h1);
     repeat (started) push_valid($urandom_range(0, 1));
@@ -1149,33 +1235,47 @@ module tb_gve_regs #(
     // Hold the units busy for longer than the accesses made during the drain
     fetch_idle_delay = $urandom_range(150, 200);
     pack_idle_delay  = $urandom_range(150, 200);
+
+    // Report the oldest job so that its record is due at the abort edge, or report it at that
+    // edge, where the report is dropped
+    if (report == REPORT_BEFORE) complete_oldest();
+    if (report == REPORT_AT_ABORT) begin
+      set_report(oldest_unreported());
+      done_at_access = (kind == 0);
+    end
     case (kind)
       0: abort_by_host(1'b1);
       1: begin
-        error_inputs(1'b1, 1'b0, 1'b0, entry_of($urandom_range(0, started - 1)), 0, 0);
+        error_inputs(1'b1, 1'b0, 1'b0, error_target(report), 0, 0);
         tick();
       end
       2: begin
-        error_inputs(1'b0, 1'b1, 1'b0, 0, entry_of($urandom_range(0, started - 1)), 0);
+        error_inputs(1'b0, 1'b1, 1'b0, 0, error_target(report), 0);
         tick();
       end
       3: begin
-        error_inputs(1'b0, 1'b0, 1'b1, 0, 0, entry_of($urandom_range(0, started - 1)));
+        error_inputs(1'b0, 1'b0, 1'b1, 0, 0, error_target(report));
         tick();
       end
       4: begin
         // A read error and a malformed packet in one cycle; the read error is chosen
-        error_inputs(1'b1, 1'b0, 1'b1, entry_of(0), 0, entry_of(started - 1));
+        error_inputs(1'b1, 1'b0, 1'b1, error_target(report), 0, error_target(report));
         tick();
       end
       default: begin
-        // Three errors in one cycle, on different jobs; the write error is chosen
-        error_inputs(1'b1, 1'b1, 1'b1, entry_of(0), entry_of(started - 1), entry_of(
-                     started > 2 ? 1 : 0));
+        // Three errors in one cycle, maybe on different jobs; the write error is chosen
+        error_inputs(1'b1, 1'b1, 1'b1, error_target(report), error_target(report), error_target(
+                     report));
         tick();
       end
     endcase
     wait_stop(20);
+
+    // A report while the units drain is dropped as well
+    if (report == REPORT_IN_DRAIN) begin
+      set_report(oldest_unreported());
+      tick();
+    end
     read_reg(REG_STATUS);
     read_reg(REG_ERR_JOB);
     read_reg(REG_ERR_ADDR);
@@ -1284,7 +1384,6 @@ module tb_gve_regs #(
     idle(5);
     next_rst_n = 1'b1;
     tick();
-    checks_on = 1'b1;
     read_reg(REG_STATUS);
     read_all();
     foreach (UNMAPPED_OFFSETS[i]) begin
@@ -1411,6 +1510,12 @@ module tb_gve_regs #(
     abort_round("read error and malformed packet at once", 2, 1, 4);
     abort_round("three errors at once", 3, 0, 5);
     abort_round("host abort with a full queue", 4, 4, 0);
+    abort_round("report before a host abort", 2, 2, 0, REPORT_BEFORE);
+    abort_round("report at the edge of a host abort", 3, 1, 0, REPORT_AT_ABORT);
+    abort_round("report before a write error", 3, 1, 2, REPORT_BEFORE);
+    abort_round("report at the edge of a read error", 2, 2, 1, REPORT_AT_ABORT);
+    abort_round("report while a malformed packet drains", 2, 1, 3, REPORT_IN_DRAIN);
+    abort_round("report at the edge of three errors", 3, 2, 5, REPORT_AT_ABORT);
 
     // Abort with no job allocated
     fetch_idle_delay = $urandom_range(0, 24);
@@ -1429,11 +1534,15 @@ module tb_gve_regs #(
     repeat (3) push_valid();
     wait_started(3, 200);
     start_ready_percent = 0;
+    complete_oldest();
     push_valid();
-    fetch_idle_delay = $urandom_range(0, 24);
-    pack_idle_delay  = $urandom_range(0, 24);
+    fetch_idle_delay = $urandom_range(40, 60);
+    pack_idle_delay  = $urandom_range(40, 60);
     abort_by_host(1'b1);
     wait_stop(20);
+
+    // A pop during the drain makes room that no record may take before the flush
+    pop_record();
     finish_abort(200);
     read_reg(REG_STATUS);
     for (int i = 0; i < 4; i++) begin
@@ -1494,11 +1603,12 @@ module tb_gve_regs #(
     stage_valid_job(unused_tag());
     stage_broken_job(CHECK_QP_BIT);
     push_job();
+
+    // A completion report and every error in the first reset cycle change nothing
     next_rst_n = 1'b0;
+    if (jobs.size() != 0 && jobs[0].started && !jobs[0].reported) set_report(0);
+    error_inputs(1'b1, 1'b1, 1'b1, entry_of(0), entry_of(0), entry_of(0));
     idle(3);
-    stop_seen  = 1'b0;
-    flush_seen = 1'b0;
-    idle_seen  = 1'b0;
     next_rst_n = 1'b1;
     tick();
     read_reg(REG_STATUS);
@@ -1534,9 +1644,6 @@ module tb_gve_regs #(
       end
       next_rst_n = 1'b0;
       idle(2);
-      stop_seen = 1'b0;
-      flush_seen = 1'b0;
-      idle_seen = 1'b0;
       fetch_idle_delay = 0;
       pack_idle_delay = 0;
       next_rst_n = 1'b1;
@@ -1565,6 +1672,9 @@ module tb_gve_regs #(
              accesses, error_responses, pushes_accepted, pushes_refused);
     $display("tb_gve_regs: %0d starts, %0d records checked, %0d aborts", starts, records_checked,
              aborts);
+    $display("tb_gve_regs: %0d completion reports taken, %0d dropped, %0d records not OK",
+             reports_taken, reports_dropped, records_not_ok);
+    if (reports_dropped == 0) fail("no completion report was dropped");
     for (int i = 0; i < PUSH_CHECK_WIDTH; i++) begin
       $display("tb_gve_regs: push check bit %0d failed %0d times", i, push_check_hits[i]);
       if (push_check_hits[i] == 0) fail($sformatf("push check bit %0d never failed", i));
