@@ -149,7 +149,7 @@ test-unit_pack: unit-pack
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
 MUTANT_DRAW_COUNT ?= 30
-MUTANT_UNITS_CI := cabac xfm inv common nbr intra regs rate pack fetch
+MUTANT_UNITS_CI := cabac xfm inv common nbr intra regs rate pack fetch dec
 MUTANT_UNITS_TOP := dec regs bin pack
 MUTANT_ID ?= M16
 

@@ -849,7 +849,8 @@ whether a test has landed.
 Later CI targets
 ----------------
 
-These targets join CI once every unit runs at the top level. None of them has been run yet.
+These targets join CI once every unit runs at the top level. Coverage and formal have not been run yet,
+and the mutants run in ``make test``.
 
 Coverage
 ~~~~~~~~
@@ -901,26 +902,29 @@ an unlisted survivor fails the run.
 Rows by where they run
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``make test`` runs the rows of ``gve_cabac``, ``gve_xfm``, ``gve_inv``, the common library, ``gve_nbr``,
-``gve_intra`` with its pre-selection core, ``gve_regs``, ``gve_rate`` and ``gve_pack`` (``make
-test-mutants_units``), except the listed survivors. These units have testbenches of their own that pass, and
-each of their rows except M16 and M25 is killed by one of them.
+``make test`` runs all 30 rows (``make test-mutants_units``). The rows of ``gve_cabac``, ``gve_xfm``,
+``gve_inv``, the common library, ``gve_nbr``, ``gve_intra`` with its pre-selection core, ``gve_regs``,
+``gve_rate``, ``gve_pack`` and ``gve_fetch`` run against the testbenches of their units that compile the
+mutated file. ``gve_dec`` has no testbench of its own, so each of its rows gets its own build of the
+top-level testbench and runs ``top_partial_ctu``, the shortest top-level test that kills M07 (see Results).
+These rows start first, because they take longest. A listed survivor is still applied to a copy, so that
+its row is reported as gone if its line has gone, and it is otherwise skipped instead of run again.
 
-The rows of ``gve_dec`` and ``gve_bin`` run outside CI, with ``make mutants-top``, which also runs the rows
-of ``gve_regs`` and ``gve_pack``. ``gve_dec`` has no testbench of its own, so each of its rows needs its own
-build of the whole top-level testbench for ``top_partial_ctu``, and ``gve_bin`` has no row left. Such builds
-would take CI well past its half hour, so these rows stay out of it until ``gve_dec`` has a testbench that
-reaches them. ``unit_fetch`` compiles the candidate path and the source path of ``gve_fetch``, so the rows
-of ``gve_fetch`` run in CI against it.
+``make mutants-top`` runs the rows of ``gve_dec``, ``gve_regs``, ``gve_bin`` and ``gve_pack`` against
+``top_partial_ctu`` after their own testbenches, outside CI. ``gve_bin`` has no row left.
+``MUTANT_IDS`` restricts a run to the listed rows, for example ``MUTANT_IDS="M07 M17"
+dv/mutants/run_mutants.sh``.
 
 ``make mutants`` runs every row, listed survivors included, and ``make mutant-eqy MUTANT_ID=<id>`` runs the
 equivalence check of one row with eqy (``dv/mutants/mutant.eqy``). The check fails unless every partition
 is proved. eqy pairs the registers of both sides by name, so it cannot prove a row that changes a reset
 value. For such a row, ``make mutant-seq MUTANT_ID=<id>`` builds a miter of the module and its mutant in
 Yosys, with memories mapped to flip-flops and every register of both sides starting from zero, and proves
-with ABC (``scorr``, then ``pdr``) that the outputs stay equal under every input sequence, resets included.
-Both sides start from the same power-up state, so the proof does not cover a fault that shows only from
-differing power-up contents.
+with ABC that the outputs stay equal under every input sequence, resets included. ``scorr`` first merges
+the register pairs that it proves equal by induction. If registers are left, ``pdr`` proves the outputs
+equal, and if none are left, ``iprove`` does, because ``pdr`` reports a miter without registers as
+undecided. Both sides start from the same power-up state, so the proof does not cover a fault that shows
+only from differing power-up contents.
 
 Results
 ^^^^^^^
@@ -975,13 +979,34 @@ joined CI. M22 (the rate update of ``gve_rate_lane`` never valid) was killed by 
 ``gve_fetch_axi`` with ``||``) was killed in 77 s by the assertion on read beats with a foreign ID. M25
 survived ``unit_pack`` and ``top_partial_ctu`` (890 s). It resets ``pending_job_last_r`` of
 ``gve_pack_recon`` to one, but that register is loaded from the beat before any burst reads it, and
-``make mutant-seq MUTANT_ID=M25`` proves the mutant equivalent in 328 s. Like M16 it is listed but not
-waived. The same check finds a difference for M21 in frame 9.
+``make mutant-seq MUTANT_ID=M25`` proves the mutant equivalent in 328 s (1,126 s in a later run on the
+loaded machine, with ``pdr`` after ``scorr``). Like M16 it is listed but not waived. The same check finds
+a difference for M21 in frame 9.
 
-M17 survives and is the one waiver. Its extra loop pass writes bit 4 of the
-four-bit ``coded16_r`` of ``gve_dec_tree``, past the vector, so it is expected to be equivalent like M16.
-Its eqy check proved 281 of 282 partitions and did not finish the last one, the multiplier product
-register of the cost engine under ``u_choice``, within its limit, so it is not proved.
+M17 survives ``top_partial_ctu`` and is proved equivalent, so no row is waived. Its extra loop pass writes
+bit 4 of the four-bit ``coded16_r`` of ``gve_dec_tree``, past the vector, and Yosys drops that write on
+the mutant's side, so ``scorr`` merges every register pair of the miter and ``iprove`` proves the outputs
+equal (``make mutant-seq MUTANT_ID=M17``, 334 s). Its eqy check had proved 281 of 282 partitions and had
+not finished the last one, the multiplier product register of the cost engine under ``u_choice``, within
+3,600 s.
+
+To find the top-level test for the rows of ``gve_dec``, M07 was built once at ``-O0`` (3 min 57 s with
+``BUILD_JOBS=2`` on the shared machine) and run against the short top-level tests. ``top_partial_ctu``
+killed it in 134 s (cycle watchdog at cycle 69,612), ``top_full_decision`` in 160 s (cycle 54,870),
+``top_inter_basic`` in 161 s (cycle 54,473) and ``top_intra_dc8`` in 191 s (cycle 82,885), while
+``top_reset_first_cycle`` passed with the mutant in 59 s. Every kill is the watchdog firing 54,000 cycles
+after the last progress, so most of each run is the watchdog's wait. Without the mutant, at ``-O2`` and two
+at a time, the same tests took 434 s (``top_partial_ctu``), 517 s (``top_full_decision``), 13 s
+(``top_inter_basic``) and 1,025 s (``top_intra_dc8``), so a test's own run time does not rank it by the time
+it takes to kill.
+
+A run of ``make test-mutants_units BUILD_JOBS=2`` on the shared machine, two rows at a time, started with
+the rows of ``gve_dec``. It found the line of M17 and skipped it as a listed survivor, killed M07 with
+``top_partial_ctu`` in 447 s (build included), and then killed M03 (76 s), M08 (202 s), M04 (236 s), M06
+(315 s), M05 (560 s) and M01 (661 s) with their units' testbenches. It was stopped after 24 minutes, with
+22 rows left, so the whole step has not been timed with the rows of ``gve_dec`` in it. A run of the runner
+on M29, M21, M16 and M25 alone (``MUTANT_IDS``, CI settings) killed M29 with ``unit_regs`` in 114 s and M21
+with ``unit_pack`` in 27 s, and found the lines of the two listed survivors, in 116 s.
 
 .. list-table::
    :header-rows: 1
@@ -1013,7 +1038,7 @@ register of the cost engine under ``u_choice``, within its limit, so it is not p
        ``make mutants-top``
    * - M07
      - killed
-     - ``top_partial_ctu`` (its cycle watchdog), ``make mutants-top``
+     - ``top_partial_ctu`` (its cycle watchdog), ``make test-mutants_units`` in 447 s
    * - M08, M13, M18
      - killed
      - ``unit_nbr``, earlier run of the same rows
@@ -1021,9 +1046,9 @@ register of the cost engine under ``u_choice``, within its limit, so it is not p
      - killed
      - ``unit_fetch``, run outside CI and then in ``make test-mutants_units``
    * - M17
-     - survived, waived
-     - ``top_partial_ctu``, ``make mutants-top``; expected equivalent, ``make mutant-eqy MUTANT_ID=M17``
-       did not finish
+     - survived, proved equivalent
+     - ``top_partial_ctu``, ``make mutants-top``; ``make mutant-seq MUTANT_ID=M17`` proves it equivalent in
+       334 s
    * - M21
      - killed
      - ``unit_pack``, ``make test-mutants_units``, and ``top_partial_ctu``, ``make mutants-top``
@@ -1033,7 +1058,7 @@ register of the cost engine under ``u_choice``, within its limit, so it is not p
        proves it equivalent in 328 s
    * - M29
      - killed
-     - ``unit_regs``, ``make test-mutants_units``
+     - ``unit_regs``, ``make test-mutants_units``, and a run of the row alone in 114 s
    * - M32
      - killed
      - ``unit_presel`` in 134 s, in a run of the row alone before it joined CI

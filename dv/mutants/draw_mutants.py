@@ -40,8 +40,8 @@ CONTROL_WORDS = re.compile(
     r"hold|first|last|start|flush|push|pop|enable|_st\b|\bST_"
 )
 
-NOTE = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a copy of the"
-        " sources; no row is ever applied to the product.")
+NOTE = ("# These rows are deliberate test bugs. Each is a one-line fault that the mutant scripts apply to a"
+        " copy of the sources, never to the product.")
 
 UNITS = ["regs", "fetch", "nbr", "intra", "xfm", "inv", "rate", "dec", "bin", "cabac", "pack", "common"]
 

@@ -8,6 +8,7 @@ work=${MUTANT_WORK:-build/mutants}
 top_test=${MUTANT_TOP_TEST:-top_partial_ctu}
 jobs=${MUTANT_JOBS:-2}
 units=${MUTANT_UNITS:-all}
+ids=${MUTANT_IDS:-all}
 time_limit=${MUTANT_TIME_LIMIT:-5400}
 optimize=${MUTANT_OPTIMIZE:--O0}
 
@@ -75,12 +76,6 @@ run_one() {
   local start=$SECONDS
   local applied outcome test tests=""
 
-  # A listed survivor is not run again when only unlisted survivors matter
-  if [[ ${MUTANT_SKIP_LISTED:-0} == 1 ]] && grep -q "^$id " "$survivors" 2>/dev/null; then
-    echo "$id $unit SURVIVED listed in $survivors, not run again"
-    return
-  fi
-
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -rp rtl dv sw Makefile "$copy"/
@@ -94,6 +89,13 @@ run_one() {
     return
   fi
   [[ $applied != "line $line" ]] && applied="$applied (moved from $line)"
+
+  # A listed survivor whose line is still there is not run again when only unlisted survivors matter
+  if [[ ${MUTANT_SKIP_LISTED:-0} == 1 ]] && grep -q "^$id " "$survivors" 2>/dev/null; then
+    echo "$id $unit SURVIVED listed in $survivors, not run again ($file $applied)"
+    rm -rf "$copy"
+    return
+  fi
 
   # Own tests that compile the mutated file, then the short top-level test
   for test in $(unit_tests "$unit"); do
@@ -144,14 +146,21 @@ make --no-print-directory "$model_lib" BUILD="$(dirname "$work")" > "$work/model
   || { tail -20 "$work/model.log"; echo "FAIL mutants: the model library could not be built"; exit 1; }
 shared="TB_MODEL_LIB=$model_lib INTRA_MODEL_LIB=$model_lib RATE_MODEL_LIB=$model_lib"
 
-# Select the rows of the chosen units
-rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units=" $units " \
-  'units == " all " || index(units, " " $2 " ") { print }')
+# Select the rows of the chosen units and ids
+rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units=" $units " -v ids=" $ids " \
+  '(units == " all " || index(units, " " $2 " ")) && (ids == " all " || index(ids, " " $1 " ")) { print }')
 count=$(printf '%s\n' "$rows" | grep -c . || true)
 if [[ $count -eq 0 ]]; then
-  echo "FAIL mutants: no rows for units: $units"
+  echo "FAIL mutants: no rows for units: $units, ids: $ids"
   exit 1
 fi
+
+# Start the rows of units without a testbench of their own first, because each needs a build of the
+# top-level testbench and is the longest
+rows=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit rest; do
+  [[ -z $(unit_tests "$unit") ]] && printf '0\t%s\t%s\t%s\n' "$id" "$unit" "$rest" \
+    || printf '1\t%s\t%s\t%s\n' "$id" "$unit" "$rest"
+done | sort -s -t$'\t' -k1,1 | cut -f2-)
 
 # List the RTL of each unit test, to run only the tests that compile a row's file
 : > "$work/sources.txt"
@@ -166,7 +175,7 @@ for unit in $(printf '%s\n' "$rows" | cut -f2 | sort -u); do
   done
 done
 
-echo "mutants: running $count rows of $table ($jobs at a time, C++ $optimize), units: $units"
+echo "mutants: running $count rows of $table ($jobs at a time, C++ $optimize), units: $units, ids: $ids"
 start=$SECONDS
 results=$work/results.txt
 printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line class operator old new _; do
@@ -185,6 +194,9 @@ while read -r id _; do
     unlisted=$((unlisted + 1))
   fi
 done < <(grep ' SURVIVED ' "$results")
+while read -r id unit _ where _; do
+  echo "mutants: the line of $id (${where%,}) is gone, so the row must leave the table; it is not a kill"
+done < <(grep ' LINE_GONE ' "$results")
 echo "mutants: $killed killed, $survived survived, $gone lost their line, $broken did not build or run" \
   "($((SECONDS - start)) s)"
 

@@ -59,13 +59,31 @@ if ! yosys -q -l "$work/yosys.log" -s "$work/miter.ys" > /dev/null 2>&1; then
   exit 1
 fi
 
-# Merge the register pairs that stay equal, then prove the outputs equal with PDR
-timeout "${SEQ_TIME_LIMIT:-1800}" yosys-abc -c "read_aiger $work/miter.aig; print_stats; strash; scorr; print_stats; pdr; print_status" \
+# Merge the register pairs that stay equal, which scorr proves by induction from the initial state
+limit=${SEQ_TIME_LIMIT:-1800}
+timeout "$limit" yosys-abc -c "read_aiger $work/miter.aig; print_stats; strash; scorr; print_stats; write_aiger $work/reduced.aig" \
   > "$work/abc.log" 2>&1
 status=$?
-grep -E "lat =|Property|Output|status" "$work/abc.log" | sed 's/\x1b\[[0-9;]*m//g'
-if [[ $status -eq 0 ]] && grep -q "Property proved" "$work/abc.log"; then
-  echo "PASS seq $id: proved equivalent from equal initial states ($((SECONDS - start)) s, log $work/abc.log)"
+sed 's/\x1b\[[0-9;]*m//g' "$work/abc.log" | grep -E "lat ="
+latches=$(sed 's/\x1b\[[0-9;]*m//g' "$work/abc.log" | grep -oE "lat = +[0-9]+" | tail -n 1 | grep -oE "[0-9]+")
+if [[ $status -ne 0 || -z $latches || ! -f $work/reduced.aig ]]; then
+  echo "FAIL seq $id: the register merge did not finish (exit $status, $((SECONDS - start)) s, log $work/abc.log)"
+  exit 1
+fi
+
+# Prove the outputs of what is left equal: PDR while registers remain, a SAT check of the outputs
+# when scorr has merged every register pair, because PDR leaves a miter without registers undecided
+if [[ $latches -eq 0 ]]; then
+  engine=iprove
+else
+  engine=pdr
+fi
+timeout "$limit" yosys-abc -c "read_aiger $work/reduced.aig; $engine; print_status" >> "$work/abc.log" 2>&1
+status=$?
+sed 's/\x1b\[[0-9;]*m//g' "$work/abc.log" | grep -E "Property|UNSAT|SAT|Status"
+if [[ $status -eq 0 ]] && sed 's/\x1b\[[0-9;]*m//g' "$work/abc.log" | grep -q "^Status = 1 "; then
+  echo "PASS seq $id: proved equivalent from equal initial states with scorr and $engine" \
+    "($((SECONDS - start)) s, log $work/abc.log)"
   exit 0
 fi
 echo "FAIL seq $id: not proved (exit $status, $((SECONDS - start)) s, log $work/abc.log)"
