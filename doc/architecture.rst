@@ -143,11 +143,14 @@ A CU's luma jobs are issued in rank order (intra modes in rank order, then inter
 order), and each result is compared with the best one so far as it comes back. The lower cost wins, and on
 equal cost the earlier candidate.
 
-There are four or more level slots and as many recon slots. ``gve_dec`` does not issue a store job until one
-slot of each kind is free. A candidate returns its slots as soon as a later one of its CU has been costed
-and one of the two has lost, and a winner returns them after the commit. With four slots and the previous
-winner holding one until its record is written, an 8x8 CU with two inter candidates has five store jobs
-for three slots, so its last jobs wait for slots that the previous CU and the CU itself free.
+There are four level slots and as many recon slots, and each slot has a luma half and a chroma half. A luma
+store job takes the luma half of a free slot, and the chroma job of an 8x8 winner takes the chroma half of
+the slot that holds the winner's luma. ``gve_dec`` does not issue a luma store job until a luma half is free,
+nor a chroma job until its chroma half is free. A candidate returns its slot as soon as a later one of its
+CU has been costed and one of the two has lost. A winner returns its luma half once its luma commit has
+been accepted and the luma part of its record is written, and its chroma half once the same holds for the
+chroma commit and the chroma part. An 8x8 CU with two inter candidates has five luma store jobs for the
+four luma halves, so its last job waits until a loser of the CU has returned its slot.
 
 Split-path schedule
 -------------------
@@ -185,9 +188,9 @@ waits. If you change the scheduler, keep all three.
   CTU n has its 32x32 decision and regeneration. Only cost-only 16x16 and 32x32 jobs of the current quadrant
   and CTU can be issued while such a boundary is pending.
 * No luma job of an 8x8 CU goes into the pipe ahead of the chroma job of the CU before it. ``gve_rate``
-  holds the luma job until that CU's luma replay is done, the replay needs the CU's record, and the record
-  is written only once the chroma cost is back. Inter candidates of the next CU are therefore never issued
-  before the decision of the CU in front of them.
+  holds the luma job until that CU's luma replay is done. The luma part of the record is written at the
+  decision, but the chroma part must follow it before the next CU's luma part, which the next CU's chroma
+  job ensures only if it is issued after the chroma job of the CU before it.
 
 Candidate data that a job reads may still be on the stream, and the stream may be waiting for room that
 the frees of earlier CUs make. ``gve_fetch`` applies a free only after the jobs pushed before it, so
@@ -364,9 +367,30 @@ increment. ``gve_dec`` thus sets the split alternative (the four CU costs plus l
 the candidate's cost and its chroma cost without reading a bank itself.
 
 The luma and the chroma syntax of a CU use disjoint halves of the context set (format specification, section
-Contexts), so each bank is split into a luma half and a chroma half. Writing a CU record to the syntax FIFO
-starts two replays: the luma lane applies the record's luma syntax to the luma half of the working bank, and
-the chroma lane applies its chroma syntax to the chroma half. A lane walks only the context-coded bins of a
+Contexts), so each bank is split into a luma half and a chroma half. The luma lane applies a record's luma
+syntax to the luma half of the working bank, and the chroma lane applies its chroma syntax to the chroma
+half. ``gve_dec`` writes the record of an 8x8 CU in two parts, and the replay port names the part of each
+beat (``i_replay_part``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Part
+     - Written
+     - Replayed
+   * - Luma
+     - at the 8x8 decision: header, then the luma level groups
+     - by the luma lane only
+   * - Chroma
+     - once the chroma cost is back: the header again, with the chroma coded-block flags, then the Cb and Cr
+       level groups
+     - by the chroma lane only
+   * - Whole
+     - a regenerated 16x16 or 32x32 CU
+     - header by both lanes, each level group by the lane of its component
+
+A lane counts the records it has replayed, so each 8x8 CU counts once in each half. A lane walks only the context-coded bins of a
 record, one per cycle. Header flags that are not coded and every bypass bin (last position suffixes, signs
 and remainders) take no cycle, and the next level group is taken in the cycle that ends the current one. A
 luma candidate is held only until the previous CU in coding order has finished its luma replay, and a chroma
@@ -387,8 +411,9 @@ The banks follow these rules:
   quadrant into that half is done. The CTU bank is refreshed in the same way, half by half, when a CTU
   starts.
 * A job that costs against a snapshot is held until the half it reads has been copied.
-* A job that costs against the working bank finds exactly the records before its CU replayed into it,
-  because ``gve_dec`` writes a CU's record only after the CU's chroma cost has come back.
+* A job that costs against the working bank finds exactly the records before its CU replayed into its
+  half. The luma part of a CU is written at the decision and its chroma part before the luma part of the
+  next CU, because the CU's chroma job is issued before the next CU's intra candidates.
 * When a slice starts, a half of the banks returns to the initial contexts only after the previous slice's
   last replay into that half has finished or has been cancelled. Jobs of the new slice that read that half
   are held until it has been reset.
@@ -402,7 +427,9 @@ group. While a CTU is in decision its records are tentative. ``gve_dec`` marks t
 start of the CTU and of each quadrant, and a regeneration rewinds the write side to the mark of its node. A
 final 32x32 decision commits the CTU, and only committed records are visible to ``gve_bin``. A quadrant is
 marked only after the last record of the quadrant before it has been written, so a rewind never reaches into
-it. The record of a regenerated winner is written header first, with the coded block flags of its cost-only
+it. The luma part of an 8x8 record is written at the decision with both chroma coded-block flags clear. Its
+chroma part rewrites the header in place with the chroma flags, without moving the write pointer, and then
+appends the chroma level groups, so the binarizer reads the usual record. The record of a regenerated winner is written header first, with the coded block flags of its cost-only
 run, and its level groups then pass from the level broadcast straight into the FIFO. The FIFO is
 large enough for the largest possible CTU, so decision can complete a CTU even when the coder has stopped.
 

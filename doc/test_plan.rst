@@ -731,7 +731,7 @@ whether a test has landed.
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - landed, fails on noise only: the worst figure is 7,080 (noise, QP 22)
+     - landed, fails on noise only
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
@@ -816,7 +816,9 @@ whether a test has landed.
      - The ``gve_rate`` testbench, which plays the part of ``gve_dec``. It issues the candidates of random
        CTUs as decision does: 8x8, 16x16 and 32x32 luma jobs, intra and inter, with their chroma jobs, the
        gates, snapshots, restores and slice resets of the bank channel, 16x16 and 32x32 regenerations, and
-       each CU's record to the replay once its chroma cost is back. Most inter jobs of odd 8x8 CUs are
+       each 8x8 CU's record to the replay in two parts, the luma part at the CU's decision and the chroma
+       part once its chroma cost is back. The model applies each part to its own half of the working bank.
+       Regenerated records are replayed whole. Most inter jobs of odd 8x8 CUs are
        issued with ``mvp_late`` and a wrong ``mvd``, some ahead of the previous CU's record, and their
        hand-over comes either at the previous CU's decision or up to 200 cycles after that record. The
        level, replay and result ports stall at random. Every result is compared with the rate that the
@@ -825,11 +827,11 @@ whether a test has landed.
        passes 256 records so the record count wraps.
      - landed, passes
    * - ``unit_rate_inter_ahead``
-     - As ``unit_rate``, but the inter candidates of the next 8x8 CU are issued before the current CU's
-       decision, which the scheduler's priority list allows. The next CU's job waits at the head of the
-       in-order rate queue for the current CU's luma replay, and the current CU's chroma job, without
-       whose cost the record is never written, is behind it.
-     - landed, fails: the run stops on the watchdog with the late job of CU 1 waiting for record 0
+     - As ``unit_rate``, with every slice a P slice, but the inter candidates of the next 8x8 CU are issued
+       before the current CU's decision, as the scheduler's priority list allows. The next CU's jobs wait at
+       the head of the in-order rate queue for the current CU's luma part and hand-over, both of which the
+       stimulus sends at the decision, while the current CU's chroma job waits behind them.
+     - landed, passes
    * - ``unit_pack``
      - The ``gve_pack`` testbench against the slices, ring positions and recon bytes that it draws, with
        a ring stall, an abort and a reset described above.

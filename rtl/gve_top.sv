@@ -212,6 +212,7 @@ module gve_top
   logic                                          info_ready;
   logic                                          replay_valid;
   syntax_beat_t                                  replay;
+  gve_rate_pkg::record_part_e                    replay_part;
   logic                                          replay_ready;
   logic                                          bank_valid;
   bank_op_t                                      bank_op;
@@ -533,6 +534,7 @@ module gve_top
       .o_rate        (rate),
       .i_replay_valid(replay_valid),
       .i_replay      (replay),
+      .i_replay_part (replay_part),
       .o_replay_ready(replay_ready),
       .i_bank_valid  (bank_valid),
       .i_bank_op     (bank_op),
@@ -584,6 +586,7 @@ module gve_top
       .o_replay_valid     (replay_valid),
       .i_replay_ready     (replay_ready),
       .o_replay           (replay),
+      .o_replay_part      (replay_part),
       .o_bank_valid       (bank_valid),
       .i_bank_ready       (bank_ready),
       .o_bank_op          (bank_op),

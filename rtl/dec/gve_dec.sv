@@ -4,6 +4,7 @@ module gve_dec
   import gve_pkg::*;
   import gve_job_pkg::job_desc_t;
   import gve_rate_pkg::bank_op_t;
+  import gve_rate_pkg::record_part_e;
   import gve_dec_pkg::*;
 (
     input  logic               i_clk,
@@ -53,6 +54,7 @@ module gve_dec
     output logic               o_replay_valid,
     input  logic               i_replay_ready,
     output syntax_beat_t       o_replay,
+    output record_part_e       o_replay_part,
     output logic               o_bank_valid,
     input  logic               i_bank_ready,
     output bank_op_t           o_bank_op,
@@ -94,71 +96,75 @@ module gve_dec
   job_info_t info;
   tag_t info_tag;
   logic clear_valid;
+  logic clear_chroma;
   logic [SLOT_W-1:0] clear_slot;
   logic record_valid;
   logic record_ready;
   record_cmd_t record;
   logic record_done;
+  logic record_done_chroma;
   logic [SLOT_W-1:0] record_done_slot;
   logic record_idle;
   logic region_valid;
   region_op_e region_op;
 
   gve_dec_tree u_tree (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_flush            (i_flush),
-      .i_job_table        (i_job_table),
-      .i_ctu_valid        (i_ctu_valid),
-      .o_ctu_ready        (o_ctu_ready),
-      .i_ctu              (i_ctu),
-      .o_src_release      (o_src_release),
-      .i_presel_valid     (i_presel_valid),
-      .o_presel_ready     (o_presel_ready),
-      .i_presel           (i_presel),
-      .o_job_push         (o_job_push),
-      .o_job              (o_job),
-      .i_job_ready        (job_ready),
-      .o_bank_valid       (o_bank_valid),
-      .o_bank_op          (o_bank_op),
-      .i_bank_ready       (i_bank_ready),
-      .o_info_valid       (info_valid),
-      .i_info_ready       (info_ready),
-      .o_info             (info),
-      .o_info_tag         (info_tag),
-      .o_clear_valid      (clear_valid),
-      .o_clear_slot       (clear_slot),
-      .i_dist_valid       (i_dist_valid),
-      .o_dist_ready       (o_dist_ready),
-      .i_dist             (i_dist),
-      .i_rate_valid       (i_rate_valid),
-      .o_rate_ready       (o_rate_ready),
-      .i_rate             (i_rate),
-      .o_query_valid      (o_query_valid),
-      .i_query_ready      (i_query_ready),
-      .o_query            (o_query),
-      .i_info_nbr_valid   (i_info_valid),
-      .o_info_nbr_ready   (o_info_ready),
-      .i_info_nbr         (i_info),
-      .o_commit_valid     (o_commit_valid),
-      .i_commit_ready     (i_commit_ready),
-      .o_commit           (o_commit),
-      .o_record_valid     (record_valid),
-      .i_record_ready     (record_ready),
-      .o_record           (record),
-      .i_record_done      (record_done),
-      .i_record_done_slot (record_done_slot),
-      .i_record_idle      (record_idle),
-      .o_region_valid     (region_valid),
-      .o_region_op        (region_op),
-      .i_cu_cand_valid    (i_cu_cand_valid),
-      .o_cu_cand_ready    (o_cu_cand_ready),
-      .i_cu_cand          (i_cu_cand),
-      .o_cand_free_valid  (o_cand_free_valid),
-      .o_cand_free        (o_cand_free),
-      .i_cand_free_ready  (i_cand_free_ready),
-      .o_cand_winner_valid(o_cand_winner_valid),
-      .o_cand_winner      (o_cand_winner)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_flush             (i_flush),
+      .i_job_table         (i_job_table),
+      .i_ctu_valid         (i_ctu_valid),
+      .o_ctu_ready         (o_ctu_ready),
+      .i_ctu               (i_ctu),
+      .o_src_release       (o_src_release),
+      .i_presel_valid      (i_presel_valid),
+      .o_presel_ready      (o_presel_ready),
+      .i_presel            (i_presel),
+      .o_job_push          (o_job_push),
+      .o_job               (o_job),
+      .i_job_ready         (job_ready),
+      .o_bank_valid        (o_bank_valid),
+      .o_bank_op           (o_bank_op),
+      .i_bank_ready        (i_bank_ready),
+      .o_info_valid        (info_valid),
+      .i_info_ready        (info_ready),
+      .o_info              (info),
+      .o_info_tag          (info_tag),
+      .o_clear_valid       (clear_valid),
+      .o_clear_chroma      (clear_chroma),
+      .o_clear_slot        (clear_slot),
+      .i_dist_valid        (i_dist_valid),
+      .o_dist_ready        (o_dist_ready),
+      .i_dist              (i_dist),
+      .i_rate_valid        (i_rate_valid),
+      .o_rate_ready        (o_rate_ready),
+      .i_rate              (i_rate),
+      .o_query_valid       (o_query_valid),
+      .i_query_ready       (i_query_ready),
+      .o_query             (o_query),
+      .i_info_nbr_valid    (i_info_valid),
+      .o_info_nbr_ready    (o_info_ready),
+      .i_info_nbr          (i_info),
+      .o_commit_valid      (o_commit_valid),
+      .i_commit_ready      (i_commit_ready),
+      .o_commit            (o_commit),
+      .o_record_valid      (record_valid),
+      .i_record_ready      (record_ready),
+      .o_record            (record),
+      .i_record_done       (record_done),
+      .i_record_done_chroma(record_done_chroma),
+      .i_record_done_slot  (record_done_slot),
+      .i_record_idle       (record_idle),
+      .o_region_valid      (region_valid),
+      .o_region_op         (region_op),
+      .i_cu_cand_valid     (i_cu_cand_valid),
+      .o_cu_cand_ready     (o_cu_cand_ready),
+      .i_cu_cand           (i_cu_cand),
+      .o_cand_free_valid   (o_cand_free_valid),
+      .o_cand_free         (o_cand_free),
+      .i_cand_free_ready   (i_cand_free_ready),
+      .o_cand_winner_valid (o_cand_winner_valid),
+      .o_cand_winner       (o_cand_winner)
   );
 
   // Level slots
@@ -173,33 +179,35 @@ module gve_dec
   level_group_t regen_group;
 
   gve_dec_slots u_slots (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_level_push (i_level_push),
-      .i_level      (i_level),
-      .o_level_ready(o_level_ready),
-      .i_info_valid (info_valid),
-      .o_info_ready (info_ready),
-      .i_info       (info),
-      .i_info_tag   (info_tag),
-      .i_clear_valid(clear_valid),
-      .i_clear_slot (clear_slot),
-      .o_luma_done  (luma_done),
-      .o_chroma_done(chroma_done),
-      .o_luma_top   (luma_top),
-      .i_read_slot  (read_slot),
-      .i_read_entry (read_entry),
-      .o_read_group (read_group),
-      .o_regen_valid(regen_valid),
-      .i_regen_ready(regen_ready),
-      .o_regen_group(regen_group)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_level_push  (i_level_push),
+      .i_level       (i_level),
+      .o_level_ready (o_level_ready),
+      .i_info_valid  (info_valid),
+      .o_info_ready  (info_ready),
+      .i_info        (info),
+      .i_info_tag    (info_tag),
+      .i_clear_valid (clear_valid),
+      .i_clear_chroma(clear_chroma),
+      .i_clear_slot  (clear_slot),
+      .o_luma_done   (luma_done),
+      .o_chroma_done (chroma_done),
+      .o_luma_top    (luma_top),
+      .i_read_slot   (read_slot),
+      .i_read_entry  (read_entry),
+      .o_read_group  (read_group),
+      .o_regen_valid (regen_valid),
+      .i_regen_ready (regen_ready),
+      .o_regen_group (regen_group)
   );
 
   // Record writer
   logic write_valid;
   logic write_ready;
   syntax_beat_t write_beat;
+  record_part_e write_part;
 
   gve_dec_record u_record (
       .i_clk        (i_clk),
@@ -220,7 +228,9 @@ module gve_dec
       .o_write_valid(write_valid),
       .i_write_ready(write_ready),
       .o_write      (write_beat),
+      .o_write_part (write_part),
       .o_done_valid (record_done),
+      .o_done_chroma(record_done_chroma),
       .o_done_slot  (record_done_slot),
       .o_idle       (record_idle)
   );
@@ -235,6 +245,7 @@ module gve_dec
       .i_write_valid (write_valid),
       .o_write_ready (write_ready),
       .i_write       (write_beat),
+      .i_write_part  (write_part),
       .i_region_valid(region_valid),
       .i_region_op   (region_op),
       .o_uncommitted (uncommitted),
@@ -243,7 +254,8 @@ module gve_dec
       .o_syntax      (o_syntax),
       .o_replay_valid(o_replay_valid),
       .i_replay_ready(i_replay_ready),
-      .o_replay      (o_replay)
+      .o_replay      (o_replay),
+      .o_replay_part (o_replay_part)
   );
 
   // Assertions

@@ -19,8 +19,9 @@ module gve_dec_choice
     input  logic                                  i_result_valid,
     input  result_tag_t                           i_result,
     output logic                                  o_result_pop,
-    // A chroma result of an 8x8 CU or of a regeneration waits for these
-    input  logic                                  i_chroma8_room,
+    // An 8x8 decision, which writes the CU's luma part, and a chroma result of
+    // an 8x8 CU or of a regeneration wait for these
+    input  logic                                  i_record_room,
     input  logic                                  i_regen_room,
     // The last luma result of a CU waits for room to free its losers
     input  logic                                  i_free_room,
@@ -171,7 +172,8 @@ module gve_dec_choice
   logic take_chroma32;
 
   assign cost_take = cost_valid && i_result_valid &&
-      (i_result.kind != RESULT_CHROMA_8 || i_chroma8_room) &&
+      (i_result.kind != RESULT_CHROMA_8 || i_record_room) &&
+      (i_result.kind != RESULT_LUMA_8 || !i_result.last || i_record_room) &&
       (i_result.kind != RESULT_REGEN || i_regen_room) &&
       (!i_result.last || i_free_room);
   assign take_luma8 = cost_take && i_result.kind == RESULT_LUMA_8;

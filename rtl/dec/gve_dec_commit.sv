@@ -2,6 +2,7 @@
 
 module gve_dec_commit
   import gve_pkg::*;
+  import gve_rate_pkg::*;
   import gve_dec_pkg::*;
 (
     input  logic                                 i_clk,
@@ -53,15 +54,45 @@ module gve_dec_commit
     output logic                                 o_record_valid,
     output record_cmd_t                          o_record,
     input  logic                                 i_record_done,
+    input  logic                                 i_record_done_chroma,
     input  logic        [SLOT_W-1:0]             i_record_done_slot,
     // Neighbour store
     output logic                                 o_commit_valid,
     input  logic                                 i_commit_ready,
     output commit_t                              o_commit,
     output logic                                 o_commit_due,
-    // Winner slots that are committed and written
-    output logic        [ SLOTS-1:0]             o_slot_release
+    // Winner slot halves that are committed and written
+    output logic        [ SLOTS-1:0]             o_slot_release,
+    output logic        [ SLOTS-1:0]             o_chroma_release
 );
+
+  // Luma part of the decided 8x8 CU
+  record_cmd_t luma_cmd;
+
+  always_comb begin
+    luma_cmd = '0;
+    luma_cmd.part = PART_LUMA;
+    luma_cmd.slot = i_winner_slot;
+    luma_cmd.header.ctu = i_ctu;
+    luma_cmd.header.size = CU_8;
+    luma_cmd.header.zidx = i_zidx;
+    luma_cmd.header.split0_coded = (i_zidx == '0) && i_coded32;
+    luma_cmd.header.split0 = 1'b1;
+    luma_cmd.header.split0_inc = i_ctu_split_inc;
+    luma_cmd.header.split1_coded = (i_zidx[1:0] == 2'd0) && i_quad_coded;
+    luma_cmd.header.split1 = 1'b1;
+    luma_cmd.header.split1_inc = i_quad_split_inc;
+    luma_cmd.header.inter_slice = i_inter_slice;
+    luma_cmd.header.intra = !i_winner_inter;
+    if (!i_winner_inter) begin
+      {luma_cmd.header.mpm_flag, luma_cmd.header.mpm_idx, luma_cmd.header.rem_mode} =
+          mpm_code(i_cu_mpm, i_mode8);
+    end else begin
+      luma_cmd.header.mvd = i_winner_mvd;
+    end
+    luma_cmd.header.cbf_luma = i_winner_cbf;
+    luma_cmd.header.ctu_end  = (i_zidx == i_last_zidx);
+  end
 
   // Decided 8x8 CU until its chroma is costed
   record_cmd_t pend_record_r;
@@ -71,26 +102,7 @@ module gve_dec_commit
 
   always_ff @(posedge i_clk) begin
     if (i_decide8) begin
-      pend_record_r <= '0;
-      pend_record_r.slot <= i_winner_slot;
-      pend_record_r.header.ctu <= i_ctu;
-      pend_record_r.header.size <= CU_8;
-      pend_record_r.header.zidx <= i_zidx;
-      pend_record_r.header.split0_coded <= (i_zidx == '0) && i_coded32;
-      pend_record_r.header.split0 <= 1'b1;
-      pend_record_r.header.split0_inc <= i_ctu_split_inc;
-      pend_record_r.header.split1_coded <= (i_zidx[1:0] == 2'd0) && i_quad_coded;
-      pend_record_r.header.split1 <= 1'b1;
-      pend_record_r.header.split1_inc <= i_quad_split_inc;
-      pend_record_r.header.inter_slice <= i_inter_slice;
-      pend_record_r.header.intra <= !i_winner_inter;
-      if (!i_winner_inter) begin
-        {pend_record_r.header.mpm_flag, pend_record_r.header.mpm_idx,
-         pend_record_r.header.rem_mode} <= mpm_code(i_cu_mpm, i_mode8);
-      end
-      if (i_winner_inter) pend_record_r.header.mvd <= i_winner_mvd;
-      pend_record_r.header.cbf_luma <= i_winner_cbf;
-      pend_record_r.header.ctu_end <= (i_zidx == i_last_zidx);
+      pend_record_r <= luma_cmd;
       pend_mode_r <= i_winner_inter ? MODE_W'(MODE_DC) : i_mode8;
       pend_mv_r <= i_winner_inter ? i_winner_mv : '0;
     end
@@ -105,7 +117,7 @@ module gve_dec_commit
 
   always_comb begin
     regen_cmd = '0;
-    regen_cmd.regen = 1'b1;
+    regen_cmd.part = PART_WHOLE;
     regen_cmd.header.ctu = i_ctu;
     regen_cmd.header.inter_slice = i_inter_slice;
     regen_cmd.header.intra = !i_regen_inter;
@@ -149,13 +161,17 @@ module gve_dec_commit
     if (i_regen_chroma_issue) regen_tag_r <= i_issue_tag;
   end
 
-  // Records: 8x8 CUs once their chroma is costed, regenerated CUs at once
-  assign o_record_valid = i_chroma8 || i_regen_start;
+  // Records: the luma part of an 8x8 CU at its decision and the chroma part
+  // once its chroma is costed, a regenerated CU at once
+  assign o_record_valid = i_decide8 || i_chroma8 || i_regen_start;
 
   always_comb begin
     o_record = regen_cmd;
-    if (!i_regen_start) begin
+    if (i_decide8) begin
+      o_record = luma_cmd;
+    end else if (i_chroma8) begin
       o_record = pend_record_r;
+      o_record.part = PART_CHROMA;
       o_record.header.cbf_cb = i_cbf;
       o_record.header.cbf_cr = i_cbf_cr;
     end
@@ -271,31 +287,41 @@ module gve_dec_commit
   assign o_commit = commit_r;
   assign o_commit_due = commit_due_r;
 
-  // Winner slots: committed and written
-  logic [SLOTS-1:0] committed_r;
-  logic [SLOTS-1:0] written_r;
+  // Winner slot halves: committed and written, the luma half at the luma
+  // commit and luma part, the chroma half at the chroma commit and part
+  logic [1:0][SLOTS-1:0] committed_r;
+  logic [1:0][SLOTS-1:0] written_r;
+  logic [1:0][SLOTS-1:0] release_half;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       committed_r <= '0;
       written_r   <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (o_slot_release[s]) begin
-          committed_r[s] <= 1'b0;
-          written_r[s]   <= 1'b0;
-        end else begin
-          if (commit_take && commit_r.kind == COMMIT_CU && commit_r.from_slot &&
-              commit_r.part != COMMIT_PART_LUMA && commit_r.slot == SLOT_W'(s)) begin
-            committed_r[s] <= 1'b1;
+      for (int h = 0; h < 2; h++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (release_half[h][s]) begin
+            committed_r[h][s] <= 1'b0;
+            written_r[h][s]   <= 1'b0;
+          end else begin
+            if (commit_take && commit_r.kind == COMMIT_CU && commit_r.from_slot &&
+                (commit_r.part == COMMIT_PART_CHROMA) == (h == 1) && commit_r.slot == SLOT_W'(s))
+            begin
+              committed_r[h][s] <= 1'b1;
+            end
+            if (i_record_done && i_record_done_chroma == (h == 1) &&
+                i_record_done_slot == SLOT_W'(s)) begin
+              written_r[h][s] <= 1'b1;
+            end
           end
-          if (i_record_done && i_record_done_slot == SLOT_W'(s)) written_r[s] <= 1'b1;
         end
       end
     end
   end
 
-  assign o_slot_release = committed_r & written_r;
+  assign release_half = committed_r & written_r;
+  assign o_slot_release = release_half[0];
+  assign o_chroma_release = release_half[1];
 
   // Only the size and position of a regenerated record are read back
   logic unused_regen;
@@ -321,7 +347,9 @@ module gve_dec_commit
   else $error("8x8 decision with the previous CU's commit still waiting");
 
   a_record_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(i_chroma8 && i_regen_start))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(
+      {i_decide8, i_chroma8, i_regen_start}
+  ))
   else $error("two records in one cycle");
 `endif
 

@@ -20,12 +20,14 @@ module gve_dec_issue
     output logic                        o_op_take,
     // Job requests, the lowest index first
     input  logic         [REQUESTS-1:0] i_req_valid,
-    input  job_request_t                i_req         [REQUESTS],
+    input  job_request_t                i_req           [REQUESTS],
     output logic         [REQUESTS-1:0] o_req_take,
     output tag_t                        o_take_tag,
     output logic         [  SLOT_W-1:0] o_take_slot,
-    // Slots
+    // Slots: the luma half goes to a luma candidate, the chroma half to the
+    // chroma job of the CU that won with the slot's luma
     input  logic         [   SLOTS-1:0] i_slot_release,
+    input  logic         [   SLOTS-1:0] i_chroma_release,
     output logic         [   SLOTS-1:0] o_slot_busy,
     // RDO job broadcast with its gate
     output logic                        o_job_push,
@@ -40,6 +42,7 @@ module gve_dec_issue
     output job_info_t                   o_info,
     output tag_t                        o_info_tag,
     output logic                        o_clear_valid,
+    output logic                        o_clear_chroma,
     output logic         [  SLOT_W-1:0] o_clear_slot,
     // Result kinds in issue order
     output logic                        o_result_valid,
@@ -49,6 +52,7 @@ module gve_dec_issue
 
   // Slot allocation, round robin so that a slot just released is reused last
   logic [SLOTS-1:0] busy_r;
+  logic [SLOTS-1:0] chroma_busy_r;
   logic [SLOT_W-1:0] alloc_ptr_r;
   logic [SLOT_W-1:0] free_slot;
   logic slot_free;
@@ -88,11 +92,13 @@ module gve_dec_issue
   logic [$clog2(REQUESTS)-1:0] pick;
   job_request_t request;
   logic needs_slot;
+  logic chroma_store;
 
   always_comb begin
     for (int r = 0; r < REQUESTS; r++) begin
       eligible[r] = i_req_valid[r] &&
-          (slot_free || !(i_req[r].run == RUN_STORE && !i_req[r].chroma));
+          (slot_free || !(i_req[r].run == RUN_STORE && !i_req[r].chroma)) &&
+          !(i_req[r].run == RUN_STORE && i_req[r].chroma && chroma_busy_r[i_req[r].slot]);
     end
     pick = '0;
     for (int r = REQUESTS - 1; r >= 0; r--) begin
@@ -101,6 +107,7 @@ module gve_dec_issue
     take = job_room && !i_op_valid && (eligible != '0);
     request = i_req[pick];
     needs_slot = (request.run == RUN_STORE) && !request.chroma;
+    chroma_store = (request.run == RUN_STORE) && request.chroma;
     o_req_take = '0;
     if (take) o_req_take[pick] = 1'b1;
   end
@@ -142,6 +149,7 @@ module gve_dec_issue
       info_push_r <= 1'b0;
       tag_r <= '0;
       busy_r <= '0;
+      chroma_busy_r <= '0;
       alloc_ptr_r <= '0;
     end else begin
       job_push_r  <= take;
@@ -166,6 +174,8 @@ module gve_dec_issue
         busy_r[free_slot] <= 1'b1;
         alloc_ptr_r <= free_slot + 1'b1;
       end
+      chroma_busy_r <= chroma_busy_r & ~i_chroma_release;
+      if (take && chroma_store) chroma_busy_r[request.slot] <= 1'b1;
     end
   end
 
@@ -176,9 +186,10 @@ module gve_dec_issue
   assign o_info_valid = info_push_r;
   assign o_info = '{run: job_r.run, slot: job_r.slot, chroma: job_r.chroma};
   assign o_info_tag = job_r.tag;
-  assign o_clear_valid = take && needs_slot;
-  assign o_clear_slot = free_slot;
-  assign o_slot_busy = busy_r;
+  assign o_clear_valid = take && (needs_slot || chroma_store);
+  assign o_clear_chroma = chroma_store;
+  assign o_clear_slot = o_take_slot;
+  assign o_slot_busy = busy_r | chroma_busy_r;
 
   // Result kinds
   result_tag_t result_in;
@@ -227,10 +238,15 @@ module gve_dec_issue
       (i_slot_release & ~busy_r) == '0)
   else $error("slot released while free");
 
-  a_chroma_slot_held :
+  a_chroma_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      take && request.run == RUN_STORE && request.chroma |-> busy_r[request.slot])
-  else $error("chroma job issued into a slot its CU does not hold");
+      take && chroma_store |-> !chroma_busy_r[request.slot])
+  else $error("chroma job issued into a busy chroma half");
+
+  a_chroma_release_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (i_chroma_release & ~chroma_busy_r) == '0)
+  else $error("chroma half released while free");
 `endif
 
 endmodule

@@ -42,12 +42,13 @@ package gve_dec_pkg;
     REGION_COMMIT        = 3'd5
   } region_op_e;
 
-  // Record handed to the record writer; a regenerated CU takes its levels from
-  // the level stream instead of a slot
+  // Record part handed to the record writer. An 8x8 CU is written as a luma
+  // part and then a chroma part from its slot, and a regenerated CU whole from
+  // the level stream.
   typedef struct packed {
-    cu_record_t        header;
-    logic [SLOT_W-1:0] slot;
-    logic              regen;
+    cu_record_t                 header;
+    logic [SLOT_W-1:0]          slot;
+    gve_rate_pkg::record_part_e part;
   } record_cmd_t;
 
   // Per-job bookkeeping, indexed by tag

@@ -2,6 +2,7 @@
 
 module gve_dec_record
   import gve_pkg::*;
+  import gve_rate_pkg::*;
   import gve_dec_pkg::*;
 (
     input  logic                                       i_clk,
@@ -26,8 +27,10 @@ module gve_dec_record
     output logic                                       o_write_valid,
     input  logic                                       i_write_ready,
     output syntax_beat_t                               o_write,
-    // Slot released after its record is written
+    output record_part_e                               o_write_part,
+    // Slot half released after its part is written
     output logic                                       o_done_valid,
+    output logic                                       o_done_chroma,
     output logic         [SLOT_W-1:0]                  o_done_slot,
     output logic                                       o_idle
 );
@@ -70,12 +73,20 @@ module gve_dec_record
       .o_count     (cmd_count)
   );
 
-  // Wait for both blocks of the slot
+  // Wait for the blocks of the part
+  logic regen;
   logic levels_ready;
   logic write_fire;
 
-  assign levels_ready = cmd.regen || (i_luma_done[cmd.slot] && i_chroma_done[cmd.slot]);
-  assign write_fire   = o_write_valid && i_write_ready;
+  assign regen = (cmd.part == PART_WHOLE);
+  always_comb begin
+    case (cmd.part)
+      PART_LUMA: levels_ready = i_luma_done[cmd.slot];
+      PART_CHROMA: levels_ready = i_chroma_done[cmd.slot];
+      default: levels_ready = 1'b1;
+    endcase
+  end
+  assign write_fire = o_write_valid && i_write_ready;
 
   // A regenerated CU sends its luma, Cb and Cr blocks in turn, and only the
   // groups of coded blocks are written
@@ -99,8 +110,8 @@ module gve_dec_record
         if (write_fire) begin
           entry_nxt  = i_luma_top[cmd.slot][1:0];
           blocks_nxt = 2'd0;
-          if (cmd.regen) state_nxt = ST_STREAM;
-          else if (cmd.header.cbf_luma) state_nxt = ST_LUMA;
+          if (regen) state_nxt = ST_STREAM;
+          else if (cmd.part == PART_LUMA) state_nxt = cmd.header.cbf_luma ? ST_LUMA : ST_DONE;
           else if (cmd.header.cbf_cb) state_nxt = ST_CB;
           else if (cmd.header.cbf_cr) state_nxt = ST_CR;
           else state_nxt = ST_DONE;
@@ -109,8 +120,6 @@ module gve_dec_record
       ST_LUMA: begin
         if (write_fire) begin
           if (entry_r != 2'd0) entry_nxt = entry_r - 2'd1;
-          else if (cmd.header.cbf_cb) state_nxt = ST_CB;
-          else if (cmd.header.cbf_cr) state_nxt = ST_CR;
           else state_nxt = ST_DONE;
         end
       end
@@ -160,8 +169,10 @@ module gve_dec_record
   assign o_write_valid = (state_r == ST_HEADER) || (state_r == ST_LUMA) ||
       (state_r == ST_CB) || (state_r == ST_CR) ||
       ((state_r == ST_STREAM) && i_regen_valid && !i_regen_group.empty);
+  assign o_write_part = cmd.part;
   assign cmd_pop = (state_r == ST_DONE);
-  assign o_done_valid = (state_r == ST_DONE) && !cmd.regen;
+  assign o_done_valid = (state_r == ST_DONE) && !regen;
+  assign o_done_chroma = (cmd.part == PART_CHROMA);
   assign o_done_slot = cmd.slot;
   assign o_idle = (state_r == ST_IDLE) && (cmd_count == '0);
 
@@ -173,6 +184,12 @@ module gve_dec_record
       o_write
   ))
   else $error("record beat changed while stalled");
+
+  a_part_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      write_fire && state_r != ST_HEADER && !regen |->
+      (state_r == ST_LUMA) == (cmd.part == PART_LUMA))
+  else $error("level group written in the other part of its record");
 
   a_luma_block_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

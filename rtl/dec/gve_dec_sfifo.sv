@@ -2,6 +2,9 @@
 
 module gve_dec_sfifo
   import gve_pkg::*;
+  import gve_rate_pkg::record_part_e;
+  import gve_rate_pkg::PART_LUMA;
+  import gve_rate_pkg::PART_CHROMA;
   import gve_dec_pkg::*;
 (
     input  logic         i_clk,
@@ -11,6 +14,7 @@ module gve_dec_sfifo
     input  logic         i_write_valid,
     output logic         o_write_ready,
     input  syntax_beat_t i_write,
+    input  record_part_e i_write_part,
     // Marks, rollback and commit
     input  logic         i_region_valid,
     input  region_op_e   i_region_op,
@@ -22,7 +26,8 @@ module gve_dec_sfifo
     // Copy of every write for the replay lanes
     output logic         o_replay_valid,
     input  logic         i_replay_ready,
-    output syntax_beat_t o_replay
+    output syntax_beat_t o_replay,
+    output record_part_e o_replay_part
 );
 
   localparam int unsigned OUT_DEPTH = 2;
@@ -41,9 +46,22 @@ module gve_dec_sfifo
   logic read_pending_r;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
+  // Header of a chroma part
+  // The chroma part of an 8x8 CU rewrites the header of its luma part with the
+  // chroma coded-block flags, so the binarizer reads one record in coding
+  // order. The header word does not move the write pointer.
+  sfifo_ptr_t header_ptr_r;
+  logic luma_open_r;
+  logic patch;
+  logic [SFIFO_PTR_W-1:0] write_addr;
+
+  assign patch = !i_write.is_group && (i_write_part == PART_CHROMA);
+  assign write_addr = patch ? header_ptr_r[SFIFO_PTR_W-1:0] : write_ptr_r[SFIFO_PTR_W-1:0];
+
   // Space check
   assign used = write_ptr_r - read_ptr_r;
-  assign o_write_ready = (used < sfifo_ptr_t'(SFIFO_DEPTH)) && replay_ready && !i_region_valid;
+  assign o_write_ready = (patch || used < sfifo_ptr_t'(SFIFO_DEPTH)) && replay_ready &&
+      !i_region_valid;
   assign write_fire = i_write_valid && o_write_ready;
   assign o_uncommitted = (write_ptr_r != commit_ptr_r);
 
@@ -84,7 +102,7 @@ module gve_dec_sfifo
       .i_rd_addr(read_ptr_r[SFIFO_PTR_W-1:0]),
       .o_rd_data(read_data),
       .i_wr_en  (write_fire),
-      .i_wr_addr(write_ptr_r[SFIFO_PTR_W-1:0]),
+      .i_wr_addr(write_addr),
       .i_wr_data(write_data)
   );
 
@@ -97,7 +115,7 @@ module gve_dec_sfifo
       .i_rd_addr(read_ptr_r[SFIFO_PTR_W-1:0]),
       .o_rd_data(read_side_bits),
       .i_wr_en  (write_fire),
-      .i_wr_addr(write_ptr_r[SFIFO_PTR_W-1:0]),
+      .i_wr_addr(write_addr),
       .i_wr_data(write_side)
   );
 
@@ -115,11 +133,17 @@ module gve_dec_sfifo
       read_ptr_r <= '0;
       mark_ctu_r <= '0;
       mark_quad_r <= '0;
+      header_ptr_r <= '0;
+      luma_open_r <= 1'b0;
       read_pending_r <= 1'b0;
     end else begin
       read_pending_r <= read_fire;
       if (read_fire) read_ptr_r <= read_ptr_r + 1'b1;
-      if (write_fire) write_ptr_r <= write_ptr_r + 1'b1;
+      if (write_fire && !patch) write_ptr_r <= write_ptr_r + 1'b1;
+      if (write_fire && !i_write.is_group) begin
+        luma_open_r <= (i_write_part == PART_LUMA);
+        if (i_write_part == PART_LUMA) header_ptr_r <= write_ptr_r;
+      end
       if (i_region_valid) begin
         case (i_region_op)
           REGION_MARK_CTU: begin
@@ -176,7 +200,7 @@ module gve_dec_sfifo
   logic [1:0] replay_count;
 
   gve_fifo #(
-      .WIDTH($bits(syntax_beat_t)),
+      .WIDTH($bits(syntax_beat_t) + $bits(record_part_e)),
       .DEPTH(2)
   ) u_replay_fifo (
       .i_clk       (i_clk),
@@ -184,10 +208,10 @@ module gve_dec_sfifo
       .i_flush     (i_flush),
       .i_push_valid(write_fire),
       .o_push_ready(replay_ready),
-      .i_push_data (i_write),
+      .i_push_data ({i_write_part, i_write}),
       .o_pop_valid (o_replay_valid),
       .i_pop_ready (i_replay_ready),
-      .o_pop_data  (o_replay),
+      .o_pop_data  ({o_replay_part, o_replay}),
       .o_count     (replay_count)
   );
 
@@ -216,6 +240,17 @@ module gve_dec_sfifo
       i_region_valid && i_region_op == REGION_ROLLBACK_CTU |->
       (mark_ctu_r - commit_ptr_r) <= (write_ptr_r - commit_ptr_r))
   else $error("rollback behind the committed region");
+
+  a_patch_after_luma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      write_fire && patch |-> luma_open_r && header_ptr_r != write_ptr_r &&
+      (header_ptr_r - commit_ptr_r) < (write_ptr_r - commit_ptr_r))
+  else $error("chroma part without the uncommitted luma part of its CU");
+
+  a_region_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_region_valid |-> !luma_open_r)
+  else $error("mark, rollback or commit between the two parts of a record");
 
   a_syntax_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -16,8 +16,9 @@ module gve_dec_slots
     output logic                                       o_info_ready,
     input  job_info_t                                  i_info,
     input  tag_t                                       i_info_tag,
-    // Slot allocation clears the slot status
+    // Allocation of a slot's luma or chroma half clears its status
     input  logic                                       i_clear_valid,
+    input  logic                                       i_clear_chroma,
     input  logic         [SLOT_W-1:0]                  i_clear_slot,
     // Slot status
     output logic         [ SLOTS-1:0]                  o_luma_done,
@@ -191,10 +192,8 @@ module gve_dec_slots
       chroma_done_r <= '0;
       luma_top_r <= '0;
     end else begin
-      if (i_clear_valid) begin
-        luma_done_r[i_clear_slot]   <= 1'b0;
-        chroma_done_r[i_clear_slot] <= 1'b0;
-      end
+      if (i_clear_valid && !i_clear_chroma) luma_done_r[i_clear_slot] <= 1'b0;
+      if (i_clear_valid && i_clear_chroma) chroma_done_r[i_clear_slot] <= 1'b0;
       if (store && group.comp == COMP_Y && group.first) begin
         luma_top_r[pending.info.slot] <= group.group;
       end
@@ -248,7 +247,8 @@ module gve_dec_slots
 
   a_clear_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_clear_valid && store |-> pending.info.slot != i_clear_slot)
+      i_clear_valid && store |-> pending.info.slot != i_clear_slot ||
+      pending.info.chroma != i_clear_chroma)
   else $error("slot cleared while its levels arrive");
 `endif
 

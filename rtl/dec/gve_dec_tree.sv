@@ -10,7 +10,7 @@ module gve_dec_tree
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_flush,
-    input  job_desc_t                 i_job_table        [8],
+    input  job_desc_t                 i_job_table         [8],
     // CTUs with their source in a slot, and their pre-selected modes
     input  logic                      i_ctu_valid,
     output logic                      o_ctu_ready,
@@ -32,6 +32,7 @@ module gve_dec_tree
     output job_info_t                 o_info,
     output tag_t                      o_info_tag,
     output logic                      o_clear_valid,
+    output logic                      o_clear_chroma,
     output logic         [SLOT_W-1:0] o_clear_slot,
     // Results in issue order
     input  logic                      i_dist_valid,
@@ -55,6 +56,7 @@ module gve_dec_tree
     input  logic                      i_record_ready,
     output record_cmd_t               o_record,
     input  logic                      i_record_done,
+    input  logic                      i_record_done_chroma,
     input  logic         [SLOT_W-1:0] i_record_done_slot,
     input  logic                      i_record_idle,
     output logic                      o_region_valid,
@@ -391,6 +393,7 @@ module gve_dec_tree
   tag_t take_tag;
   logic [SLOT_W-1:0] take_slot;
   logic [SLOTS-1:0] slot_release;
+  logic [SLOTS-1:0] chroma_release;
   logic [SLOTS-1:0] slot_busy;
   logic [2:0] total16;
   logic [2:0] total32;
@@ -531,37 +534,39 @@ module gve_dec_tree
   gve_dec_issue #(
       .REQUESTS(REQUESTS)
   ) u_issue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_ctu         (ctu_r),
-      .i_qp          (job.qp),
-      .i_inter_slice (job.frame_type == FRAME_P),
-      .i_op_valid    (op_valid),
-      .i_op          (op),
-      .o_op_take     (op_take),
-      .i_req_valid   (req_valid),
-      .i_req         (req),
-      .o_req_take    (req_take),
-      .o_take_tag    (take_tag),
-      .o_take_slot   (take_slot),
-      .i_slot_release(slot_release),
-      .o_slot_busy   (slot_busy),
-      .o_job_push    (o_job_push),
-      .o_job         (o_job),
-      .i_job_ready   (i_job_ready),
-      .o_bank_valid  (o_bank_valid),
-      .o_bank_op     (o_bank_op),
-      .i_bank_ready  (i_bank_ready),
-      .o_info_valid  (o_info_valid),
-      .i_info_ready  (i_info_ready),
-      .o_info        (o_info),
-      .o_info_tag    (o_info_tag),
-      .o_clear_valid (o_clear_valid),
-      .o_clear_slot  (o_clear_slot),
-      .o_result_valid(result_valid),
-      .i_result_pop  (result_pop),
-      .o_result      (result)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_ctu           (ctu_r),
+      .i_qp            (job.qp),
+      .i_inter_slice   (job.frame_type == FRAME_P),
+      .i_op_valid      (op_valid),
+      .i_op            (op),
+      .o_op_take       (op_take),
+      .i_req_valid     (req_valid),
+      .i_req           (req),
+      .o_req_take      (req_take),
+      .o_take_tag      (take_tag),
+      .o_take_slot     (take_slot),
+      .i_slot_release  (slot_release),
+      .i_chroma_release(chroma_release),
+      .o_slot_busy     (slot_busy),
+      .o_job_push      (o_job_push),
+      .o_job           (o_job),
+      .i_job_ready     (i_job_ready),
+      .o_bank_valid    (o_bank_valid),
+      .o_bank_op       (o_bank_op),
+      .i_bank_ready    (i_bank_ready),
+      .o_info_valid    (o_info_valid),
+      .i_info_ready    (i_info_ready),
+      .o_info          (o_info),
+      .o_info_tag      (o_info_tag),
+      .o_clear_valid   (o_clear_valid),
+      .o_clear_chroma  (o_clear_chroma),
+      .o_clear_slot    (o_clear_slot),
+      .o_result_valid  (result_valid),
+      .i_result_pop    (result_pop),
+      .o_result        (result)
   );
 
   // Winners and totals
@@ -581,7 +586,7 @@ module gve_dec_tree
       .i_result_valid(result_valid),
       .i_result      (result),
       .o_result_pop  (result_pop),
-      .i_chroma8_room(i_record_ready && !regen_record),
+      .i_record_room (i_record_ready && !regen_record),
       .i_regen_room  (!commit_valid),
       .i_free_room   (lose_room),
       .i_quad_start  (state_r == ST_MARK_QUAD && i_record_idle),
@@ -770,12 +775,14 @@ module gve_dec_tree
       .o_record_valid      (o_record_valid),
       .o_record            (o_record),
       .i_record_done       (i_record_done),
+      .i_record_done_chroma(i_record_done_chroma),
       .i_record_done_slot  (i_record_done_slot),
       .o_commit_valid      (commit_valid),
       .i_commit_ready      (i_commit_ready),
       .o_commit            (o_commit),
       .o_commit_due        (commit_due),
-      .o_slot_release      (winner_release)
+      .o_slot_release      (winner_release),
+      .o_chroma_release    (chroma_release)
   );
 
   // Neighbour state of decided CUs

@@ -24,6 +24,7 @@ module gve_rate
     // Records written to the syntax FIFO
     input  logic         i_replay_valid,
     input  syntax_beat_t i_replay,
+    input  record_part_e i_replay_part,
     output logic         o_replay_ready,
     // Gates and bank operations
     input  logic         i_bank_valid,
@@ -173,7 +174,8 @@ module gve_rate
       .o_count     (chroma_op_count)
   );
 
-  // Replay: headers to both lanes, groups to the lane of their component
+  // Replay: headers to the lanes of their part, groups to the lane of their
+  // component
   logic luma_beat_ready;
   logic chroma_beat_ready;
   logic luma_beat_push;
@@ -181,9 +183,9 @@ module gve_rate
 
   assign o_replay_ready = luma_beat_ready && chroma_beat_ready;
   assign luma_beat_push = i_replay_valid && o_replay_ready &&
-      (!i_replay.is_group || i_replay.group.comp == COMP_Y);
+      (i_replay.is_group ? i_replay.group.comp == COMP_Y : i_replay_part != PART_CHROMA);
   assign chroma_beat_push = i_replay_valid && o_replay_ready &&
-      (!i_replay.is_group || i_replay.group.comp != COMP_Y);
+      (i_replay.is_group ? i_replay.group.comp != COMP_Y : i_replay_part != PART_LUMA);
 
   logic luma_beat_valid;
   logic luma_beat_pop;
@@ -405,6 +407,12 @@ module gve_rate
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       freeze && mvp_late |-> !i_mvp_valid ##1 !i_mvp_valid)
   else $error("predictor hand-over while a late job is being costed");
+
+  a_replay_part :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_replay_valid && i_replay.is_group |-> i_replay_part == PART_WHOLE ||
+      (i_replay_part == PART_LUMA) == (i_replay.group.comp == COMP_Y))
+  else $error("replay group outside the part of its record");
 
   a_result_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -36,6 +36,15 @@ package gve_rate_pkg;
     logic [1:0] split_inc;
   } bank_op_t;
 
+  // Part of a CU record on the replay port. An 8x8 CU's luma part reaches only
+  // the luma lane and its chroma part only the chroma lane, while a
+  // regenerated CU is replayed whole.
+  typedef enum logic [1:0] {
+    PART_WHOLE  = 2'd0,
+    PART_LUMA   = 2'd1,
+    PART_CHROMA = 2'd2
+  } record_part_e;
+
   // One context bin applied by a replay lane
   typedef struct packed {
     ctx_idx_t ctx;

@@ -76,6 +76,7 @@ module tb_gve_rate #(
   localparam int E_MVP_X = 44;
   localparam int E_MVP_Y = 45;
   localparam int E_RESET = 46;
+  localparam int E_PART = 47;
 
   localparam int G_TAG = 0;
   localparam int G_COMP = 1;
@@ -102,6 +103,11 @@ module tb_gve_rate #(
     mvp_hand_t       hand;
   } scheduled_mvp_t;
 
+  typedef struct {
+    syntax_beat_t beat;
+    record_part_e part;
+  } replay_entry_t;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -122,6 +128,7 @@ module tb_gve_rate #(
   rate_result_t rate;
   logic replay_valid;
   syntax_beat_t replay;
+  record_part_e replay_part;
   logic replay_ready;
   logic bank_valid;
   bank_op_t bank_op;
@@ -145,6 +152,7 @@ module tb_gve_rate #(
       .o_rate        (rate),
       .i_replay_valid(replay_valid),
       .i_replay      (replay),
+      .i_replay_part (replay_part),
       .o_replay_ready(replay_ready),
       .i_bank_valid  (bank_valid),
       .i_bank_op     (bank_op),
@@ -156,7 +164,7 @@ module tb_gve_rate #(
   // Testbench state
   expected_t expect_queue[$];
   level_group_t level_queue[$];
-  syntax_beat_t replay_queue[$];
+  replay_entry_t replay_queue[$];
   scheduled_mvp_t mvp_queue[$];
   int errors = 0;
   int results = 0;
@@ -227,8 +235,10 @@ module tb_gve_rate #(
 
   // Replay source, with a beat held until it is taken
   initial begin : replay_source
+    replay_entry_t entry;
     replay_valid = 1'b0;
     replay = '0;
+    replay_part = PART_WHOLE;
     forever begin
       @(negedge clk);
       if (flush || !rst_n || quiet) begin
@@ -238,9 +248,11 @@ module tb_gve_rate #(
       end else begin
         replay_valid = 1'b0;
         if (replay_queue.size() > 0 && $urandom_range(0, 99) >= replay_stall) begin
+          entry = replay_queue.pop_front();
           replay_valid = 1'b1;
-          replay = replay_queue.pop_front();
-          records_sent += int'(!replay.is_group);
+          replay = entry.beat;
+          replay_part = entry.part;
+          records_sent += int'(!replay.is_group && replay_part != PART_CHROMA);
         end
       end
       #1;
@@ -483,9 +495,12 @@ module tb_gve_rate #(
     bank_valid = 1'b0;
   endtask
 
-  // Queue the header and level groups of one CU record for the replay
+  // Queue the header and level groups of one CU record, or of its luma or
+  // chroma part, for the replay
   task automatic queue_record(input int field[64]);
     syntax_beat_t beat;
+    record_part_e part;
+    part = record_part_e'(field[E_PART]);
     beat = noise_beat();
     beat.is_group = 1'b0;
     beat.header.ctu = make_ctu(field);
@@ -508,12 +523,12 @@ module tb_gve_rate #(
     beat.header.cbf_cb = field[E_CBF_CB][0];
     beat.header.cbf_cr = field[E_CBF_CR2][0];
     beat.header.ctu_end = 1'($urandom);
-    replay_queue.push_back(beat);
+    replay_queue.push_back('{beat: beat, part: part});
     for (int g = 0; g < field[E_GROUP_COUNT]; g++) begin
       beat = noise_beat();
       beat.is_group = 1'b1;
       beat.group = make_group(field[E_GROUP_FIRST] + g);
-      replay_queue.push_back(beat);
+      replay_queue.push_back('{beat: beat, part: part});
     end
   endtask
 

@@ -62,6 +62,7 @@ enum {
   E_MVP_X,
   E_MVP_Y,
   E_RESET,
+  E_PART,
   E_FIELDS
 };
 
@@ -75,6 +76,7 @@ enum { G_TAG = 0, G_COMP, G_CODED_SIZE, G_EMPTY, G_FIRST, G_LAST, G_GROUP, G_LAS
 enum { OP_GATE = 0, OP_SNAP_QUAD = 1, OP_SNAP_CTU = 2, OP_RESTORE_QUAD = 3, OP_RESTORE_CTU = 4, OP_RESET = 5 };
 enum { BANK_WORK = 0, BANK_QUAD = 1, BANK_CTU = 2 };
 enum { RUN_STORE = 0, RUN_COST = 1, RUN_REGEN = 2 };
+enum { PART_WHOLE = 0, PART_LUMA = 1, PART_CHROMA = 2 };
 
 /* Run modes of the generator */
 enum { MODE_NORMAL = 0, MODE_INTER_AHEAD = 1 };
@@ -93,6 +95,7 @@ enum {
   COV_INTER,
   COV_LATE,
   COV_LATE_AHEAD,
+  COV_CHROMA_PART,
   COV_HAND_EARLY,
   COV_HAND_DELAYED,
   COV_REGEN16,
@@ -114,6 +117,7 @@ static const char *const cov_names[COV_COUNT] = {"8x8 luma job",
                                                  "inter luma job",
                                                  "late predictor job",
                                                  "late predictor job ahead of the record",
+                                                 "chroma part after the luma part",
                                                  "hand-over before its job",
                                                  "hand-over delayed past its job",
                                                  "16x16 regeneration",
@@ -181,8 +185,12 @@ static gve_context bank_ctu[GVE_NUM_CTX];
 static gve_pic_state pic;
 static int pic_ready;
 
-/* Segment state */
+/* Chroma half of the working bank after the CU whose chroma part is still to come */
+static gve_context chroma_after[GVE_NUM_CTX];
+
+/* Segment state: records replayed into the luma and the chroma half */
 static int records;
+static int chroma_records;
 static int jobs;
 static int tag;
 static int inter_slice;
@@ -492,8 +500,8 @@ static int emit_job(const tb_cand *cand, int chroma, int zidx, int bank, int seq
   if (!chroma && !cand->intra) coverage[COV_INTER]++;
   if (!chroma && !cand->intra && late) coverage[COV_LATE]++;
 
-  if (bank == BANK_WORK && seq != records) {
-    if (pending_count == 8 || seq != records + 1) {
+  if (bank == BANK_WORK && seq != (chroma ? chroma_records : records)) {
+    if (pending_count == 8 || seq != (chroma ? chroma_records : records) + 1) {
       fprintf(stderr, "tb_gve_rate: job gated past the next record\n");
       abort();
     }
@@ -512,6 +520,10 @@ static int emit_job(const tb_cand *cand, int chroma, int zidx, int bank, int seq
 }
 
 static void check_no_pending(void) {
+  if (chroma_records != records) {
+    fprintf(stderr, "tb_gve_rate: bank operation between the two parts of a record\n");
+    abort();
+  }
   for (int i = 0; i < pending_count; i++) {
     if (pending[i].seq == records) {
       fprintf(stderr, "tb_gve_rate: bank operation between a job and its gate\n");
@@ -557,8 +569,9 @@ static void emit_mvp(int zidx, const int *mvp, int wait, int delay) {
   event->f[E_MVP_Y] = mvp[1];
 }
 
-/* Write the record of a decided CU to the replay and apply it to the model's working bank */
-static void emit_record(const tb_cand *cand, int zidx, const int *split, int wait) {
+/* Write a decided CU's record, or its luma or chroma part, to the replay. The model's working
+   bank takes the whole CU with the record or its luma part, since the two halves are disjoint. */
+static void emit_record(const tb_cand *cand, int zidx, const int *split, int wait, int part) {
   tb_event *event = new_event(EV_RECORD, wait);
   gve_sink sink;
   gve_cu cu;
@@ -577,26 +590,41 @@ static void emit_record(const tb_cand *cand, int zidx, const int *split, int wai
   set_ctu(event);
   for (int i = 0; i < 6; i++) event->f[E_SPLIT0_CODED + i] = split[i];
   event->f[E_CBF_LUMA] = cand->cbf[0];
-  event->f[E_CBF_CB] = cand->cbf[1];
-  event->f[E_CBF_CR2] = cand->cbf[2];
+  event->f[E_CBF_CB] = part == PART_LUMA ? 0 : cand->cbf[1];
+  event->f[E_CBF_CR2] = part == PART_LUMA ? 0 : cand->cbf[2];
+  event->f[E_PART] = part;
   event->f[E_GROUP_FIRST] = group_count;
-  if (cand->cbf[0]) add_block(tag, 0, gve_coded_log2(log2size), cand->level[0], 0);
-  if (cand->cbf[1]) add_block(tag, 1, log2size - 1, cand->level[1], 0);
-  if (cand->cbf[2]) add_block(tag, 2, log2size - 1, cand->level[2], 0);
+  if (cand->cbf[0] && part != PART_CHROMA) add_block(tag, 0, gve_coded_log2(log2size), cand->level[0], 0);
+  if (cand->cbf[1] && part != PART_LUMA) add_block(tag, 1, log2size - 1, cand->level[1], 0);
+  if (cand->cbf[2] && part != PART_LUMA) add_block(tag, 2, log2size - 1, cand->level[2], 0);
   event->f[E_GROUP_COUNT] = group_count - event->f[E_GROUP_FIRST];
 
-  /* Replay in the model */
-  model_cu(cand, inter_slice, &cu);
-  gve_sink_update(&sink, bank_work);
-  if (split[0]) gve_put_bin(&sink, GVE_CTX_SPLIT + split[2], split[1]);
-  if (split[3]) gve_put_bin(&sink, GVE_CTX_SPLIT + split[5], split[4]);
-  gve_write_cu(&sink, &pic, &cu);
-  records++;
-  if ((records & 255) == 0) coverage[COV_SEQ_WRAP]++;
+  /* Replay in the model; a luma part keeps the chroma half for its chroma part */
+  if (part == PART_CHROMA) {
+    memcpy(&bank_work[GVE_CTX_CBF_CHROMA], &chroma_after[GVE_CTX_CBF_CHROMA],
+           sizeof(gve_context) * (GVE_NUM_CTX - GVE_CTX_CBF_CHROMA));
+    coverage[COV_CHROMA_PART]++;
+  } else {
+    gve_context chroma_before[GVE_NUM_CTX];
+    memcpy(chroma_before, bank_work, sizeof(bank_work));
+    model_cu(cand, inter_slice, &cu);
+    gve_sink_update(&sink, bank_work);
+    if (split[0]) gve_put_bin(&sink, GVE_CTX_SPLIT + split[2], split[1]);
+    if (split[3]) gve_put_bin(&sink, GVE_CTX_SPLIT + split[5], split[4]);
+    gve_write_cu(&sink, &pic, &cu);
+    if (part == PART_LUMA) {
+      memcpy(chroma_after, bank_work, sizeof(bank_work));
+      memcpy(&bank_work[GVE_CTX_CBF_CHROMA], &chroma_before[GVE_CTX_CBF_CHROMA],
+             sizeof(gve_context) * (GVE_NUM_CTX - GVE_CTX_CBF_CHROMA));
+    }
+    records++;
+    if ((records & 255) == 0) coverage[COV_SEQ_WRAP]++;
+  }
+  if (part != PART_LUMA) chroma_records++;
 
   /* Cost the jobs that waited for this record */
   for (int i = 0; i < pending_count;) {
-    if (pending[i].seq == records) {
+    if (pending[i].seq == (pending[i].chroma ? chroma_records : records)) {
       expect_job(&events[pending[i].event], &pending[i].cand, pending[i].chroma, pending[i].inter_slice);
       pending[i] = pending[--pending_count];
     } else {
@@ -703,7 +731,19 @@ static void gen_ctu(void) {
       emit_inter(&plan[z + 1], z + 1, cu_seq + 1, wait);
     }
 
-    /* Decision: hand the next CU its predictor, then cost the winner's chroma */
+    /* Split flags of the CU's record */
+    if (z == 0) {
+      split[0] = 1;
+      split[1] = 1;
+      split[2] = draw(3);
+    }
+    if ((z & 3) == 0) {
+      split[3] = 1;
+      split[4] = 1;
+      split[5] = draw(3);
+    }
+
+    /* Decision: hand the next CU its predictor, write the luma part, then cost the winner's chroma */
     if (z < 15) {
       tb_cu_plan *next = &plan[z + 1];
       int mvp[2];
@@ -719,23 +759,14 @@ static void gen_ctu(void) {
         if (next->late) coverage[COV_HAND_EARLY]++;
       }
     }
+    emit_record(&cu->cand[cu->winner], z, split, decision, PART_LUMA);
     emit_job(&cu->cand[cu->winner], 1, z, BANK_WORK, cu_seq, RUN_STORE, percent(10), decision);
     chroma_done = jobs;
     if (z < 15 && plan[z + 1].ahead && !plan[z + 1].issued_inter)
       emit_inter(&plan[z + 1], z + 1, cu_seq + 1, decision);
 
-    /* Record once the chroma cost is back */
-    if (z == 0) {
-      split[0] = 1;
-      split[1] = 1;
-      split[2] = draw(3);
-    }
-    if ((z & 3) == 0) {
-      split[3] = 1;
-      split[4] = 1;
-      split[5] = draw(3);
-    }
-    emit_record(&cu->cand[cu->winner], z, split, chroma_done);
+    /* Chroma part once the chroma cost is back */
+    emit_record(&cu->cand[cu->winner], z, split, chroma_done, PART_CHROMA);
     wait = chroma_done;
 
     /* Quadrant end: the rest of its 16x16 jobs, a chroma job, and maybe a regeneration */
@@ -749,7 +780,7 @@ static void gen_ctu(void) {
         emit_op(OP_RESTORE_QUAD, jobs);
         emit_job(&cand16[q][winner16], 0, q << 2, BANK_QUAD, quad_seq, RUN_REGEN, 0, jobs);
         emit_job(&cand16[q][winner16], 1, q << 2, BANK_QUAD, quad_seq, RUN_REGEN, 0, jobs);
-        emit_record(&cand16[q][winner16], q << 2, regen_split, jobs);
+        emit_record(&cand16[q][winner16], q << 2, regen_split, jobs, PART_WHOLE);
         coverage[COV_REGEN16]++;
       }
       wait = jobs;
@@ -766,7 +797,7 @@ static void gen_ctu(void) {
       emit_op(OP_RESTORE_CTU, jobs);
       emit_job(&cand32[winner32], 0, 0, BANK_CTU, ctu_seq, RUN_REGEN, 0, jobs);
       emit_job(&cand32[winner32], 1, 0, BANK_CTU, ctu_seq, RUN_REGEN, 0, jobs);
-      emit_record(&cand32[winner32], 0, regen_split, jobs);
+      emit_record(&cand32[winner32], 0, regen_split, jobs, PART_WHOLE);
       coverage[COV_REGEN32]++;
     }
   }
@@ -786,6 +817,7 @@ static void gen_segment(int reset, int ctus, int cut) {
   start->f[E_RESET] = reset;
   coverage[reset ? COV_SEGMENT_RESET : COV_SEGMENT_FLUSH]++;
   records = 0;
+  chroma_records = 0;
   jobs = 0;
   pending_count = 0;
   gve_ctx_init(bank_work);
