@@ -139,9 +139,10 @@ What a job keeps depends on its mode.
        for luma and chroma. This time the levels are written to the syntax FIFO and the samples to the recon
        plane.
 
-A CU's luma jobs are issued in rank order (intra modes in rank order, then inter candidates in stream
+A CU's luma results are ranked by candidate (intra modes in rank order, then inter candidates in stream
 order), and each result is compared with the best one so far as it comes back. The lower cost wins, and on
-equal cost the earlier candidate.
+equal cost the lower rank. Inter candidates issued ahead of the CU's decision (section Split-path schedule)
+come back before its intra modes, so the first result of a CU is marked when it is issued.
 
 There are four level slots and as many recon slots, and each slot has a luma half and a chroma half. A luma
 store job takes the luma half of a free slot, and the chroma job of an 8x8 winner takes the chroma half of
@@ -150,7 +151,8 @@ nor a chroma job until its chroma half is free. A candidate returns its slot as 
 CU has been costed and one of the two has lost. A winner returns its luma half once its luma commit has
 been accepted and the luma part of its record is written, and its chroma half once the same holds for the
 chroma commit and the chroma part. An 8x8 CU with two inter candidates has five luma store jobs for the
-four luma halves, so its last job waits until a loser of the CU has returned its slot.
+four luma halves. When its inter candidates are issued ahead, its third intra mode waits until one of
+them has lost, which happens once the replay of the CU before it lets them be costed.
 
 Split-path schedule
 -------------------
@@ -168,10 +170,17 @@ Whenever several jobs have their inputs ready, the scheduler takes the first one
 #. chroma of a CU already decided
 #. regeneration
 #. a candidate of the 8x8 CU now in decision, intra modes before inter candidates
+#. an inter candidate of the next 8x8 CU of the quadrant, once every luma job of the CU now in decision has
+   been issued
 #. a 16x16 candidate of the quadrant now in decision
 #. a 32x32 candidate
 
-Inter candidates come last in a CU because they pass through the pipe fastest (no reference fetch and no
+An inter candidate of the next CU issued ahead of the decision is marked ``mvp_late``. It carries its motion
+vector in place of a difference, because its predictor depends on the decision before it, and it waits in
+``gve_rate`` for that decision's luma replay and predictor hand-over. No cost-only 16x16 or 32x32 job is
+issued while such a candidate has not returned its cost, since the chroma job of the CU in decision would
+queue behind both and wait for the replay too. Inter candidates that were not issued ahead follow the CU's
+intra modes. Inter candidates come last in a CU because they pass through the pipe fastest (no reference fetch and no
 prediction core), so the job that waits for a slot delays the decision least. The last intra candidate of
 an 8x8 CU waits for the CU's candidate entry, which tells whether it is the CU's last luma job, and so does
 the second intra candidate of a 16x16 or 32x32 CU. In an I slice every CU counts as having an entry with no
@@ -187,10 +196,10 @@ waits. If you change the scheduler, keep all three.
   until quadrant q has its decision and any regeneration jobs have been issued, and CTU n+1 gets none until
   CTU n has its 32x32 decision and regeneration. Only cost-only 16x16 and 32x32 jobs of the current quadrant
   and CTU can be issued while such a boundary is pending.
-* No luma job of an 8x8 CU goes into the pipe ahead of the chroma job of the CU before it. ``gve_rate``
-  holds the luma job until that CU's luma replay is done. The luma part of the record is written at the
-  decision, but the chroma part must follow it before the next CU's luma part, which the next CU's chroma
-  job ensures only if it is issued after the chroma job of the CU before it.
+* No intra candidate of an 8x8 CU goes into the pipe ahead of the chroma job of the CU before it, so that
+  the CU's chroma cost, and with it the chroma part of its record, comes back before the next decision.
+  Inter candidates of the next CU may go ahead of that chroma job. They wait in ``gve_rate`` only for the
+  luma replay and the hand-over, both of which follow from the decision alone, so no wait closes a cycle.
 
 Candidate data that a job reads may still be on the stream, and the stream may be waiting for room that
 the frees of earlier CUs make. ``gve_fetch`` applies a free only after the jobs pushed before it, so
@@ -212,11 +221,13 @@ flag context increments come from the decided CUs of the CTU, which ``gve_dec`` 
 one neighbor query for each 8x8 block along the CTU's top row and left column, made when the CTU starts.
 
 The motion vector predictor of a CU comes from the same per-block state and neighbor queries, with the
-motion vector of each inter winner added to it. Because of the third rule above, every inter candidate is
-issued after the decision of the CU before it, so ``gve_dec`` always knows the predictor and puts
-``mvd = mv - mvp`` into the job. It never sets ``mvp_late`` and keeps the predictor hand-over to
-``gve_rate`` (``o_mvp_valid``) low. An inter candidate thus gets the same cost whether the stream delivers
-it early or late.
+motion vector of each inter winner added to it. An inter candidate issued after the decision of the CU
+before it carries ``mvd = mv - mvp``. In the cycle after each 8x8 decision that has a next CU in its
+quadrant, ``gve_dec`` sends that CU's predictor to ``gve_rate`` (``o_mvp_valid`` and ``o_mvp``), and the
+candidates it issued ahead are costed with it. At each CTU start ``gve_dec`` also sends a hand-over for
+``zidx`` 0 with a zero predictor, which no late job uses, so that the hand-over of a CU position in an
+earlier CTU can never match. An inter candidate thus gets the same cost whether the stream delivers it
+early or late.
 
 Early stop
 ~~~~~~~~~~
@@ -867,5 +878,12 @@ cycles until the next CU's first candidate arrives at ``gve_rate``. A quadrant t
 if 16x16 wins, a regeneration followed by its luma replay. At the end of the CTU, the 32x32 decision and a
 possible regeneration come on top. An 8x8 CU with inter candidates adds them to its chain, and cost-only
 16x16 and 32x32 jobs fill the gaps. With the dense residuals of low QP the chain is longer than the period, so the target is stated for
-QP 22 to 37 only. Should measurement show the chain too long, the remedies to try first are a
-two-bin-per-cycle luma replay lane and early stop.
+QP 22 to 37 only.
+
+The luma part of a record is written and replayed at the luma decision, not after the chroma cost, and in a
+P slice the next CU's inter candidates are costed as soon as that replay is done, so neither the chroma job
+nor the inter candidates of the next CU add to the chain. What remains on it is the luma replay itself, one
+context bin per cycle, which dominates on noise at QP 22, and in P slices the wait of the next CU's intra
+candidates for a free luma half and for room in the pipe behind the candidates issued ahead. The
+verification plan, section Cycle profile, gives the measured split. The remedies left are a
+two-bin-per-cycle luma replay lane, a fifth level and recon slot, and early stop.

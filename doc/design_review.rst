@@ -201,3 +201,42 @@ fixes.
      - A cancel releases the held jobs, whose results ``gve_dec`` drops by tag, and ``gve_fetch`` frees the
        skipped CUs' blocks and drops their later records. The first release leaves early stop off.
      - not built yet: ``top_early_stop_cancel``
+
+Look-ahead of the split path
+----------------------------
+
+The change that writes the luma part of an 8x8 record at the luma decision and issues the next CU's inter
+candidates ahead was reviewed in the same way by a reviewer who had no part in it. The microarchitecture
+document contains both fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 8 26 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Slots held by look-ahead
+     - With four slot pairs, the current CU's winner, its chroma job and two look-ahead inter candidates of
+       the next CU hold every pair, so the next CU's intra candidates wait about 50 cycles per CU for slots
+       and the saving of the early replay is lost.
+     - medium
+     - The luma part of the record is written at the luma decision, and a slot has separate luma and chroma
+       halves, so the winner's luma half is free once its luma commit is accepted and its luma part written.
+       Slots are added only if the chain still waits on them.
+     - ``top_cycles_inter`` with ``+cycle_profile``, which counts the slot waits of the CU's candidates, of
+       the candidates issued ahead and of chroma jobs per CTU
+   * - Cost-only job behind a look-ahead candidate
+     - Look-ahead inter candidates wait in the rate estimator for the current CU's luma replay, and a
+       cost-only 16x16 job issued behind them holds the current CU's chroma job back by the length of the
+       replay.
+     - medium
+     - No cost-only job is issued while a look-ahead candidate has not returned its cost, the chroma job is
+       issued as soon as the CU is decided, and the predictor hand-over is sent at the luma decision, so the
+       waiting jobs depend on nothing behind them.
+     - ``top_inter_regen_quadrant``, under the cycle watchdog with a fast and a throttled stream. It counts
+       the candidates costed ahead while the current CU's chroma cost is outstanding, in a quadrant after a
+       16x16 regeneration, and fails if there are none. An assertion in ``gve_dec_tree`` fails on a cost-only
+       job issued behind a look-ahead candidate

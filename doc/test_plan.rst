@@ -697,7 +697,13 @@ whether a test has landed.
      - landed, passes (the throttled run waited 65,413 cycles on the stream, seed 1)
    * - ``top_inter_regen_quadrant``
      - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
-       quadrants 0 to 2. The test fails if the model shows no such node.
+       quadrants 0 to 2. The test fails if the model shows no such node. A monitor counts the inter
+       candidates that the rate estimator costs ahead of their CU, those costed while the chroma cost of
+       the CU in decision is outstanding, those of them in the quadrant right after a 16x16 regeneration,
+       and those costed while that regeneration's chroma is still costed or replayed. The test fails if
+       the third count is zero. The fourth count is reported only, because the quadrant mark waits for the
+       regenerated record, so the regeneration's chroma is always done before the next quadrant's first
+       decision.
      - landed, passes
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
@@ -734,8 +740,11 @@ whether a test has landed.
      - landed, fails on noise only
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
-       22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
-       counter and the stall counters of the buffer ports are not built.
+       22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
+       ``+cycle_profile`` it prints the profile of each slice, which adds the cycles per CTU in which a luma
+       candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
+       its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
+       pre-selection counter and the stall counters of the buffer ports are not built.
      - landed, fails: P slices match the model, but the worst figure is 5,953 (scroll, QP 32)
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04

@@ -87,6 +87,11 @@ int unsigned issue_block_pipe;
 int unsigned issue_block_cost_only;
 int unsigned level_stall_rate;
 int unsigned level_stall_dec;
+int unsigned slot_wait_current;
+int unsigned slot_wait_ahead;
+int unsigned slot_wait_chroma;
+int unsigned ahead_issued;
+int unsigned ahead_gate_wait;
 int unsigned cost_only_in_pipe;
 int unsigned profile_ctus;
 int unsigned profile_start;
@@ -124,6 +129,11 @@ function automatic void profile_reset();
   issue_block_cost_only = 0;
   level_stall_rate = 0;
   level_stall_dec = 0;
+  slot_wait_current = 0;
+  slot_wait_ahead = 0;
+  slot_wait_chroma = 0;
+  ahead_issued = 0;
+  ahead_gate_wait = 0;
   cost_only_in_pipe = 0;
   profile_ctus = 0;
   profile_active = 0;
@@ -252,6 +262,27 @@ function automatic void profile_sample();
       issue_block_cost_only++;
   end
 
+  // Slot waits: a luma candidate of the CU in decision or of the next CU with
+  // no free luma half, and a chroma job whose chroma half is still held
+  if (!g_instance[0].u_top.u_dec.u_tree.u_issue.slot_free) begin
+    if (g_instance[0].u_top.u_dec.u_tree.req_valid[2] ||
+        (g_instance[0].u_top.u_dec.u_tree.req_valid[3] && state == 9))
+      slot_wait_current++;
+    if (g_instance[0].u_top.u_dec.u_tree.req_valid[3] && state == 10) slot_wait_ahead++;
+  end
+  if (g_instance[0].u_top.u_dec.u_tree.req_valid[0] &&
+      g_instance[0].u_top.u_dec.u_tree.chroma_head.run == gve_pkg::RUN_STORE &&
+      g_instance[0].u_top.u_dec.u_tree.u_issue.chroma_busy_r[
+      g_instance[0].u_top.u_dec.u_tree.chroma_head.slot])
+    slot_wait_chroma++;
+
+  // Inter candidates of the next CU issued ahead, and their wait for the
+  // hand-over and the luma replay
+  if (g_instance[0].u_top.u_dec.u_tree.req_take[3] && state == 10) ahead_issued++;
+  if (g_instance[0].u_top.u_rate.job_valid && g_instance[0].u_top.u_rate.mvp_late &&
+      (g_instance[0].u_top.u_rate.mvp_wait || !g_instance[0].u_top.u_rate.u_cost.gate_open))
+    ahead_gate_wait++;
+
   // Level broadcast stalls by consumer
   if (g_instance[0].u_top.u_xfm.level_valid) begin
     if (!g_instance[0].u_top.level_ready_rate) level_stall_rate++;
@@ -329,6 +360,17 @@ function automatic void profile_report(string label);
         "\n  per CTU: level stalls by rate %0d, decision %0d",
         level_stall_rate / profile_ctus,
         level_stall_dec / profile_ctus
+    )
+  };
+  text = {
+    text,
+    $sformatf(
+        "\n  per CTU: slot waits of the CU's candidates %0d, of candidates ahead %0d, of chroma jobs %0d; %0.1f inter candidates issued ahead, %0d cycles of theirs waiting at the rate gate",
+        slot_wait_current / profile_ctus,
+        slot_wait_ahead / profile_ctus,
+        slot_wait_chroma / profile_ctus,
+        real'(ahead_issued) / profile_ctus,
+        ahead_gate_wait / profile_ctus
     )
   };
   text = {text, "\n  sequencer states (cycles per CTU):"};

@@ -175,6 +175,57 @@ task automatic test_inter_latency_sweep();
     gve_tb_log::error("16x16 never beat its split in the model, so the case was not reached");
 endtask
 
+// Inter candidates of the next 8x8 CU that instance 0 costs ahead of the CU
+// before them. Each one is counted when the rate estimator freezes its bank:
+// with the current CU's chroma cost outstanding, in the quadrant after a
+// 16x16 regeneration, and while that regeneration's chroma is still costed or
+// replayed.
+int unsigned ahead_costed;
+int unsigned ahead_chroma_open;
+int unsigned ahead_after_regen;
+int unsigned ahead_regen_open;
+bit regen16_seen;
+logic [1:0] regen16_quad;
+gve_rate_pkg::seq_t regen16_seq;
+
+always @(posedge clk) begin
+  if (g_instance[0].u_top.i_rst_n !== 1'b1) begin
+    regen16_seen <= 1'b0;
+  end else begin
+    if (g_instance[0].u_top.u_dec.u_tree.regen_start &&
+        g_instance[0].u_top.u_dec.u_tree.state_r == 13) begin
+      regen16_seen <= 1'b1;
+      regen16_quad <= g_instance[0].u_top.u_dec.u_tree.quad_r;
+      regen16_seq  <= g_instance[0].u_top.u_dec.u_tree.quad_seq_r;
+    end
+    if (g_instance[0].u_top.u_dec.u_tree.state_r == 1) regen16_seen <= 1'b0;
+    if (g_instance[0].u_top.u_rate.u_cost.o_freeze && g_instance[0].u_top.u_rate.mvp_late) begin
+      ahead_costed++;
+      if (g_instance[0].u_top.u_dec.u_tree.pend_valid) begin
+        ahead_chroma_open++;
+        if (regen16_seen &&
+            g_instance[0].u_top.u_dec.u_tree.quad_r == regen16_quad + 2'd1) begin
+          ahead_after_regen++;
+          if (g_instance[0].u_top.u_dec.u_tree.regen_out_r ||
+              !gve_rate_pkg::seq_reached(g_instance[0].u_top.u_rate.chroma_count,
+                                         regen16_seq + 1'b1))
+            ahead_regen_open++;
+        end
+      end
+    end
+  end
+end
+
+function automatic string ahead_stats();
+  return $sformatf(
+      "%0d inter candidates costed ahead, %0d with the current CU's chroma cost outstanding, %0d of these in the quadrant after a 16x16 regeneration, %0d while its chroma was still costed or replayed",
+      ahead_costed,
+      ahead_chroma_open,
+      ahead_after_regen,
+      ahead_regen_open
+  );
+endfunction
+
 // Run one P job of the clip under a stream timing and memory profile
 task automatic inter_timing_round(gve_tb_env env, gve_tb_picture picture, int qp, string timing,
                                   string memory, output gve_tb_job job);
@@ -218,9 +269,13 @@ task automatic inter_fast_and_slow(string clip, int width, int height, int qp,
     gve_tb_log::error($sformatf("the model coded the same job differently, %0d bytes", differences
                       ));
   gve_tb_log::info($sformatf("%s: %s", test_name, inter_stats(env)));
+  gve_tb_log::info($sformatf("%s: %s", test_name, ahead_stats()));
   if (need_early_regen && env.model_stats[STAT_WHOLE16_EARLY] == 0)
     gve_tb_log::error(
         "no 16x16 beat its split in quadrants 0 to 2 in the model, so the case was not reached");
+  if (need_early_regen && ahead_after_regen == 0)
+    gve_tb_log::error(
+        "no inter candidate was costed ahead in a quadrant after a 16x16 regeneration while the current CU's chroma was outstanding");
 endtask
 
 task automatic test_inter_stream_timing();
@@ -258,6 +313,7 @@ task automatic test_cycles_inter();
         continue;
       end
       decision_cycles = (spans[job.tag].end_cycle - spans[job.tag].start_cycle) / job.ctu_count;
+      profile_report($sformatf("%s P QP %0d", inter_clips[c], qps[q]));
       if (decision_cycles > worst) worst = decision_cycles;
       summary = {
         summary,

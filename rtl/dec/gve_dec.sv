@@ -76,11 +76,6 @@ module gve_dec
     output cand_winner_t       o_cand_winner
 );
 
-  // Inter candidates of a CU are issued only after the CU before it has
-  // pushed its chroma job, when its predictor is known, so no job is late
-  assign o_mvp_valid = 1'b0;
-  assign o_mvp = '0;
-
   // Every consumer of the job broadcast must have room
   logic job_ready;
 
@@ -164,7 +159,9 @@ module gve_dec
       .o_cand_free         (o_cand_free),
       .i_cand_free_ready   (i_cand_free_ready),
       .o_cand_winner_valid (o_cand_winner_valid),
-      .o_cand_winner       (o_cand_winner)
+      .o_cand_winner       (o_cand_winner),
+      .o_mvp_valid         (o_mvp_valid),
+      .o_mvp               (o_mvp)
   );
 
   // Level slots

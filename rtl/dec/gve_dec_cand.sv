@@ -17,8 +17,10 @@ module gve_dec_cand
     input  cu_cand_t                  i_cu_cand,
     // Entries of the 8x8 CU, the quadrant's 16x16 CU and the 32x32 CU
     input  logic         [ZIDX_W-1:0] i_cu_zidx,
+    input  logic         [ZIDX_W-1:0] i_next_zidx,
     input  logic         [       1:0] i_quad,
     output cand_set_t                 o_cu,
+    output cand_set_t                 o_next,
     output cand_set_t                 o_quad,
     output cand_set_t                 o_ctu,
     // Frees: losers at a decision, a winner after its last chroma job, a
@@ -92,6 +94,7 @@ module gve_dec_cand
   endfunction
 
   assign o_cu   = set_of(ENTRY_W'(i_cu_zidx));
+  assign o_next = set_of(ENTRY_W'(i_next_zidx));
   assign o_quad = set_of(ENTRY_W'(ENTRY_16) + ENTRY_W'(i_quad));
   assign o_ctu  = set_of(ENTRY_W'(ENTRY_32));
 

@@ -127,8 +127,8 @@ module gve_dec_choice
   logic quad_add_r;
   logic [COST_W-1:0] quad_total_r;
 
-  // Winner of the result at the head, the earlier on equal cost. Results of a
-  // CU come back in rank order, intra modes before inter candidates.
+  // Winner of the result at the head, the lower rank on equal cost. Inter
+  // candidates issued ahead return before the intra modes of their CU.
   logic better;
   logic first;
   logic [2:0] rank;
@@ -137,7 +137,7 @@ module gve_dec_choice
   logic winner_cbf;
 
   assign rank  = {i_result.inter, i_result.index};
-  assign first = !i_result.inter && (i_result.index == 2'd0);
+  assign first = i_result.first;
 
   always_comb begin
     winner_cost  = best8_cost_r;
@@ -156,7 +156,7 @@ module gve_dec_choice
       end
       default: ;
     endcase
-    better = first || (cost < winner_cost);
+    better = first || (cost < winner_cost) || (cost == winner_cost && rank < winner_index);
     if (better) begin
       winner_cost  = cost;
       winner_index = rank;
@@ -332,7 +332,7 @@ module gve_dec_choice
   end
 
   logic unused_tag;
-  assign unused_tag = ^{cost_tag, chroma_ready};
+  assign unused_tag = ^{cost_tag, chroma_ready, i_result.ahead};
 
   // Assertions
 `ifndef SYNTHESIS

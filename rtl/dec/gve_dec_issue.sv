@@ -130,6 +130,7 @@ module gve_dec_issue
     job_nxt.cand = request.cand;
     job_nxt.mv = request.mv;
     job_nxt.mvd = request.mvd;
+    job_nxt.mvp_late = request.mvp_late;
     job_nxt.mpm_flag = request.mpm.flag;
     job_nxt.mpm_idx = request.mpm.index;
     job_nxt.rem_mode = request.mpm.remainder;
@@ -199,7 +200,9 @@ module gve_dec_issue
           kind: request.kind,
           inter: request.inter,
           index: request.index,
-          last: request.last
+          first: request.first,
+          last: request.last,
+          ahead: request.ahead
       };
 
   gve_fifo #(

@@ -122,12 +122,16 @@ package gve_dec_pkg;
   } result_kind_e;
 
   // A luma result is ranked by {inter, index}: intra modes in rank order, then
-  // inter candidates in stream order. The last luma job of a CU closes it.
+  // inter candidates in stream order. The first luma job of a CU opens it and
+  // the last one closes it. Inter candidates issued ahead of the CU before
+  // them return first.
   typedef struct packed {
     result_kind_e kind;
     logic         inter;
     logic [1:0]   index;
+    logic         first;
     logic         last;
+    logic         ahead;
   } result_tag_t;
 
   // Job request from the decision sequencer; the issue stage adds the tag,
@@ -144,7 +148,10 @@ package gve_dec_pkg;
     logic               cand;
     mv_t                mv;
     mvd_t               mvd;
+    logic               mvp_late;
+    logic               first;
     logic               last;
+    logic               ahead;
     run_mode_e          run;
     logic [SLOT_W-1:0]  slot;
     bank_e              bank;

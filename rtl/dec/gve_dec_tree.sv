@@ -69,7 +69,10 @@ module gve_dec_tree
     output cand_free_t                o_cand_free,
     input  logic                      i_cand_free_ready,
     output logic                      o_cand_winner_valid,
-    output cand_winner_t              o_cand_winner
+    output cand_winner_t              o_cand_winner,
+    // Predictor of the next 8x8 CU for its inter candidates issued ahead
+    output logic                      o_mvp_valid,
+    output mvp_hand_t                 o_mvp
 );
 
   typedef enum logic [4:0] {
@@ -103,6 +106,8 @@ module gve_dec_tree
   localparam int unsigned REQ_CHROMA = 0;
   localparam int unsigned REQ_REGEN = 1;
   localparam int unsigned REQ_CAND_8 = 2;
+  // Inter candidates of the current CU after its intra modes, or of the next
+  // CU while the current one waits for its decision
   localparam int unsigned REQ_INTER_8 = 3;
   localparam int unsigned REQ_CAND_16 = 4;
   localparam int unsigned REQ_CAND_32 = 5;
@@ -139,6 +144,11 @@ module gve_dec_tree
   logic [ZIDX_W-1:0] zidx_r;
   logic [1:0] cand_r;
   logic [1:0] inter8_r;
+  logic [1:0] ahead_r;
+  logic [1:0] ahead_out_r;
+  logic parity_r;
+  logic mvp_valid_r;
+  logic mvp_start_r;
   logic [ZIDX_W-1:0] next_zidx;
   logic more_in_quad;
   logic [2:0] quad_cus;
@@ -236,8 +246,8 @@ module gve_dec_tree
   result_tag_t result;
   logic [2:0][SLOT_W-1:0] cand_slot_r;
   tag_t [2:0] cand_tag_r;
-  logic [1:0][SLOT_W-1:0] inter_slot_r;
-  tag_t [1:0] inter_tag_r;
+  logic [1:0][1:0][SLOT_W-1:0] inter_slot_r;
+  tag_t [1:0][1:0] inter_tag_r;
   logic loser8_valid;
   logic [2:0] loser8_index;
   logic [2:0] issued16_r;
@@ -262,6 +272,7 @@ module gve_dec_tree
 
   // Inter candidates of the CTU; an I slice has none
   cand_set_t cu_cands;
+  cand_set_t next_cands;
   cand_set_t quad_cands;
   cand_set_t ctu_cands;
   logic cu_known;
@@ -298,8 +309,10 @@ module gve_dec_tree
       .o_cu_cand_ready    (o_cu_cand_ready),
       .i_cu_cand          (i_cu_cand),
       .i_cu_zidx          (zidx_r),
+      .i_next_zidx        (next_zidx),
       .i_quad             (quad_r),
       .o_cu               (cu_cands),
+      .o_next             (next_cands),
       .o_quad             (quad_cands),
       .o_ctu              (ctu_cands),
       .i_lose_valid       (lose_valid),
@@ -347,9 +360,10 @@ module gve_dec_tree
   assign winner8_inter = winner_index[2];
   assign winner8_mv = cu_cands.mv[winner_index[0]];
   assign winner8_mvd = mvd_of(winner8_mv, cu_mvp);
-  assign winner8_slot = winner8_inter ? inter_slot_r[winner_index[0]] :
+  assign winner8_slot = winner8_inter ? inter_slot_r[parity_r][winner_index[0]] :
       cand_slot_r[winner_index[1:0]];
-  assign winner8_tag = winner8_inter ? inter_tag_r[winner_index[0]] : cand_tag_r[winner_index[1:0]];
+  assign winner8_tag = winner8_inter ? inter_tag_r[parity_r][winner_index[0]] :
+      cand_tag_r[winner_index[1:0]];
 
   // Winners of the quadrant and the CTU at their regeneration
   logic regen_inter;
@@ -398,12 +412,21 @@ module gve_dec_tree
   logic [2:0] total16;
   logic [2:0] total32;
   mv_t inter8_mv;
+  mv_t ahead8_mv;
+  logic ahead8_valid;
   mv_t inter16_mv;
   mv_t inter32_mv;
 
   assign total16 = 3'd2 + 3'(quad_count);
   assign total32 = 3'd2 + 3'(ctu_count);
   assign inter8_mv = cu_cands.mv[inter8_r[0]];
+  assign ahead8_mv = next_cands.mv[ahead_r[0]];
+
+  // The next CU's inter candidates may go ahead once every luma job of this
+  // CU is issued, never past the quadrant. They wait in the rate estimator
+  // for this CU's luma replay and the predictor hand-over at its decision.
+  assign ahead8_valid = (state_r == ST_CU_WAIT) && inter_slice && more_in_quad &&
+      next_cands.known && (ahead_r < next_cands.count);
   assign inter16_mv = quad_cands.mv[issued16_r[0]];
   assign inter32_mv = ctu_cands.mv[issued32_r[0]];
 
@@ -464,6 +487,7 @@ module gve_dec_tree
     req[REQ_CAND_8].zidx = zidx_r;
     req[REQ_CAND_8].mode = i_presel.modes_8[zidx_r][cand_r];
     req[REQ_CAND_8].mpm = mpm_code(cu_mpm, i_presel.modes_8[zidx_r][cand_r]);
+    req[REQ_CAND_8].first = (cand_r == 2'd0) && (inter8_r == 2'd0);
     req[REQ_CAND_8].last = (cand_r == 2'd2) && (inter8_r == cu_count);
     req[REQ_CAND_8].run = RUN_STORE;
     req[REQ_CAND_8].bank = BANK_WORK;
@@ -472,8 +496,8 @@ module gve_dec_tree
     // Inter candidates follow the intra modes. They pass through the pipe
     // fastest, so the one that waits for a slot freed by its own CU delays the
     // decision least.
-    req_valid[REQ_INTER_8] = (state_r == ST_CU_ISSUE) && (cand_r == 2'd3) && cu_known &&
-        (inter8_r < cu_count);
+    req_valid[REQ_INTER_8] = ((state_r == ST_CU_ISSUE) && (cand_r == 2'd3) && cu_known &&
+        (inter8_r < cu_count)) || ahead8_valid;
     req[REQ_INTER_8].kind = RESULT_LUMA_8;
     req[REQ_INTER_8].index = {1'b0, inter8_r[0]};
     req[REQ_INTER_8].size = CU_8;
@@ -486,9 +510,24 @@ module gve_dec_tree
     req[REQ_INTER_8].run = RUN_STORE;
     req[REQ_INTER_8].bank = BANK_WORK;
     req[REQ_INTER_8].seq = cu_seq_r;
+    if (state_r == ST_CU_WAIT) begin
+      req[REQ_INTER_8].index = {1'b0, ahead_r[0]};
+      req[REQ_INTER_8].zidx = next_zidx;
+      req[REQ_INTER_8].cand = ahead_r[0];
+      req[REQ_INTER_8].mv = ahead8_mv;
+      req[REQ_INTER_8].mvd = '0;
+      req[REQ_INTER_8].mvp_late = 1'b1;
+      req[REQ_INTER_8].first = (ahead_r == 2'd0);
+      req[REQ_INTER_8].last = 1'b0;
+      req[REQ_INTER_8].ahead = 1'b1;
+      req[REQ_INTER_8].seq = cu_seq_r + 1'b1;
+    end
 
-    req_valid[REQ_CAND_16] = active16_r && mpm_ready &&
+    // Cost-only jobs stay behind no inter candidate issued ahead, so that the
+    // chroma job of the CU in decision does not wait for its luma replay
+    req_valid[REQ_CAND_16] = active16_r && mpm_ready && (ahead_out_r == 2'd0) &&
         (issued16_r == 3'd0 || (quad_known && issued16_r < total16));
+    req[REQ_CAND_16].first = (issued16_r == 3'd0);
     req[REQ_CAND_16].kind = RESULT_LUMA_16;
     req[REQ_CAND_16].index = {1'b0, issued16_r[0]};
     req[REQ_CAND_16].inter = issued16_r[1];
@@ -509,9 +548,10 @@ module gve_dec_tree
     // In a P slice the last 32x32 luma job waits until every quadrant is
     // decided, so that the frees of the quadrants go out before the 32x32
     // luma winner and its chroma job
-    req_valid[REQ_CAND_32] = active32_r && mpm_ready &&
+    req_valid[REQ_CAND_32] = active32_r && mpm_ready && (ahead_out_r == 2'd0) &&
         (issued32_r == 3'd0 || (ctu_known && issued32_r < total32)) &&
         (!inter_slice || state_r == ST_CTU_WAIT || issued32_r + 3'd1 != total32);
+    req[REQ_CAND_32].first = (issued32_r == 3'd0);
     req[REQ_CAND_32].kind = RESULT_LUMA_32;
     req[REQ_CAND_32].index = {1'b0, issued32_r[0]};
     req[REQ_CAND_32].inter = issued32_r[1];
@@ -616,7 +656,7 @@ module gve_dec_tree
       .i_modes16     (i_presel.modes_16[quad_r]),
       .i_modes32     (i_presel.modes_32),
       .i_cand_slot   (cand_slot_r),
-      .i_inter_slot  (inter_slot_r),
+      .i_inter_slot  (inter_slot_r[parity_r]),
       .i_cu_seq      (cu_seq_r),
       .i_quad_seq    (quad_seq_r),
       .i_ctu_seq     (ctu_seq_r),
@@ -808,7 +848,7 @@ module gve_dec_tree
   logic [ SLOTS-1:0] losers;
   logic [SLOT_W-1:0] loser_slot;
 
-  assign loser_slot = loser8_index[2] ? inter_slot_r[loser8_index[0]] :
+  assign loser_slot = loser8_index[2] ? inter_slot_r[parity_r][loser8_index[0]] :
       cand_slot_r[loser8_index[1:0]];
 
   always_comb begin
@@ -830,6 +870,11 @@ module gve_dec_tree
       zidx_r <= '0;
       cand_r <= '0;
       inter8_r <= '0;
+      ahead_r <= '0;
+      ahead_out_r <= '0;
+      parity_r <= 1'b0;
+      mvp_valid_r <= 1'b0;
+      mvp_start_r <= 1'b0;
       alloc_seq_r <= '0;
       ctu_seq_r <= '0;
       quad_seq_r <= '0;
@@ -871,11 +916,25 @@ module gve_dec_tree
       if (state_r == ST_CU_START && state_nxt == ST_CU_ISSUE) begin
         cu_seq_r <= alloc_seq_r;
         cand_r   <= '0;
-        inter8_r <= '0;
+        inter8_r <= ahead_r;
+        ahead_r  <= '0;
       end
       if (req_take[REQ_CAND_8]) cand_r <= cand_r + 2'd1;
-      if (req_take[REQ_INTER_8]) inter8_r <= inter8_r + 2'd1;
+      if (req_take[REQ_INTER_8] && state_r == ST_CU_ISSUE) inter8_r <= inter8_r + 2'd1;
+      if (req_take[REQ_INTER_8] && state_r == ST_CU_WAIT) ahead_r <= ahead_r + 2'd1;
       if (state_r == ST_CU_WAIT && decide8 && more_in_quad) zidx_r <= next_zidx;
+      if (decide8) parity_r <= !parity_r;
+
+      // Inter candidates issued ahead and not yet costed
+      ahead_out_r <= ahead_out_r + 2'(req_take[REQ_INTER_8] && state_r == ST_CU_WAIT) -
+          2'(result_pop && result.ahead);
+
+      // Hand the rate estimator the predictor of the next CU in the cycle after
+      // the decision, when the neighbour state holds the decided CU. A hand-over
+      // of the CU at each CTU start retires the last one of the CTU before, so a
+      // later job of the same CU position never matches a stale predictor.
+      mvp_valid_r <= (state_r == ST_START) || (decide8 && more_in_quad);
+      mvp_start_r <= (state_r == ST_START);
       if (state_r == ST_QUAD_NEXT) begin
         active16_r <= 1'b0;
         quad_r <= quad_r + 2'd1;
@@ -906,9 +965,13 @@ module gve_dec_tree
       cand_slot_r[cand_r] <= take_slot;
       cand_tag_r[cand_r]  <= take_tag;
     end
-    if (req_take[REQ_INTER_8]) begin
-      inter_slot_r[inter8_r[0]] <= take_slot;
-      inter_tag_r[inter8_r[0]]  <= take_tag;
+    if (req_take[REQ_INTER_8] && state_r == ST_CU_ISSUE) begin
+      inter_slot_r[parity_r][inter8_r[0]] <= take_slot;
+      inter_tag_r[parity_r][inter8_r[0]]  <= take_tag;
+    end
+    if (req_take[REQ_INTER_8] && state_r == ST_CU_WAIT) begin
+      inter_slot_r[!parity_r][ahead_r[0]] <= take_slot;
+      inter_tag_r[!parity_r][ahead_r[0]]  <= take_tag;
     end
     // Regeneration descriptor
     if (regen_start) begin
@@ -948,6 +1011,12 @@ module gve_dec_tree
   assign o_commit_valid = commit_valid;
   assign o_presel_ready = o_src_release;
 
+  // Predictor hand-over
+  assign o_mvp_valid = mvp_valid_r;
+  assign o_mvp = mvp_start_r ?
+      '{ctu: ctu_r, zidx: '0, mvp: '0} :
+      '{ctu: ctu_r, zidx: zidx_r, mvp: cu_mvp};
+
   logic unused_state;
   assign unused_state = ^{job, i_presel.ctu};
 
@@ -975,8 +1044,25 @@ module gve_dec_tree
 
   a_entry_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (req_take[REQ_CAND_8] && cand_r == 2'd2) || req_take[REQ_INTER_8] |-> cu_known)
+      (req_take[REQ_CAND_8] && cand_r == 2'd2) || (req_take[REQ_INTER_8] && state_r == ST_CU_ISSUE)
+      |-> cu_known)
   else $error("8x8 CU closed before its candidate entry arrived");
+
+  a_ahead_in_quad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      req_take[REQ_INTER_8] && state_r == ST_CU_WAIT |-> more_in_quad &&
+      next_zidx[ZIDX_W-1:2] == quad_r && next_cands.known && inter_slice)
+  else $error("inter candidate issued ahead past the quadrant or before its entry");
+
+  a_cost_only_not_behind_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      req_take[REQ_CAND_16] || req_take[REQ_CAND_32] |-> ahead_out_r == 2'd0)
+  else $error("cost-only job issued behind an inter candidate issued ahead");
+
+  a_ahead_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ahead_out_r <= 2'd2 && (state_r != ST_MARK_QUAD || ahead_r == 2'd0))
+  else $error("inter candidates issued ahead miscounted");
 
   a_winner_named :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) decide32 |-> ctu_known)
