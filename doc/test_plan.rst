@@ -737,7 +737,8 @@ whether a test has landed.
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - landed, fails on noise only
+     - landed, fails on noise at QP 22 to 32: 5,566, 5,556, 5,361 and 5,065 at QP 22, 27, 32 and 37 on
+       commit 3691d37, against 6,698 to 5,793 on commit 3882cc3
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
@@ -745,7 +746,8 @@ whether a test has landed.
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - landed, fails: P slices match the model, but the worst figure is 5,953 (scroll, QP 32)
+     - landed, fails: P slices match the model, but on commit 3691d37 they take 5,447 to 5,712 cycles per
+       CTU (worst scroll at QP 32), against 5,681 to 5,953 on commit 3882cc3
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.
@@ -851,6 +853,134 @@ whether a test has landed.
    * - ``synth_sram_total``
      - ``make synth`` reports the macro bits per instance. The limit is the specification's 160 Kbit.
      - planned
+
+Cycle profile
+-------------
+
+The table gives the ``+cycle_profile`` output of ``make test-top_cycles_qp_sweep`` at QP 22 for each clip,
+run with ``+sweep_qp=22`` on the testbench of commit 3882cc3 (before) and on commit 3691d37 (after), and
+the P slices of ``make test-top_cycles_inter`` at QP 22 on commit 3691d37. The profile of P slices was not
+printed before commit 3691d37. Intra slices give the same figures on commit 29f29dd, which writes the
+luma part of a record at the decision, because only P slices issue candidates ahead. Every figure is in
+cycles per CTU except the 8x8 CU chain, which is the mean per CU from its first candidate's issue to its
+decision and from its decision to the next CU's first issue in the quadrant. The last three columns are
+the cycles that the decision sequencer spends waiting for the record writer before it marks a quadrant,
+issuing the candidates of an 8x8 CU, and waiting for an 8x8 decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Cycles per CTU
+     - 8x8 CU: issue to decision / decision to next issue
+     - 8x8 luma gate wait
+     - Luma lane busy
+     - Chroma lane busy
+     - Quadrant mark wait
+     - 8x8 issue state
+     - 8x8 wait state
+   * - testsrc2, before
+     - 4,272
+     - 227 / 7
+     - 584
+     - 415
+     - 419
+     - 260
+     - 860
+     - 2,433
+   * - testsrc2, after
+     - 4,077
+     - 213 / 7
+     - 43
+     - 422
+     - 414
+     - 259
+     - 866
+     - 2,234
+   * - gradient, before
+     - 4,728
+     - 218 / 7
+     - 368
+     - 510
+     - 455
+     - 410
+     - 876
+     - 2,290
+   * - gradient, after
+     - 4,714
+     - 217 / 7
+     - 0
+     - 520
+     - 454
+     - 410
+     - 881
+     - 2,274
+   * - noise, before
+     - 6,698
+     - 309 / 8
+     - 1,679
+     - 3,247
+     - 3,186
+     - 1,228
+     - 892
+     - 3,590
+   * - noise, after
+     - 5,566
+     - 231 / 8
+     - 393
+     - 3,578
+     - 3,145
+     - 1,227
+     - 878
+     - 2,487
+   * - scroll, before
+     - 4,136
+     - 224 / 7
+     - 578
+     - 370
+     - 173
+     - 222
+     - 856
+     - 2,401
+   * - scroll, after
+     - 3,940
+     - 211 / 7
+     - 37
+     - 372
+     - 168
+     - 220
+     - 866
+     - 2,198
+   * - scroll P, after
+     - 5,538
+     - 234 / 60
+     - 159
+     - 310
+     - 210
+     - 231
+     - 1,921
+     - 1,939
+   * - testsrc2 P, after
+     - 5,570
+     - 236 / 62
+     - 183
+     - 300
+     - 312
+     - 218
+     - 1,960
+     - 1,943
+
+On noise, writing the luma part at the decision takes the chroma job's latency off each CU's chain (309 to
+231 cycles) and the gate wait of the 8x8 luma candidates from 1,679 to 393 cycles per CTU. The luma lane
+is then busy for 3,578 cycles per CTU at one context bin per cycle, and the quadrant start waits 1,227
+cycles per CTU for the last records to enter the replay, so the chain still exceeds 5,200. In the P
+slices, 21.6 inter candidates per CTU are issued ahead and wait 341 (scroll) and 365 (testsrc2) cycles per
+CTU at the rate gate. The candidates of the CU in decision wait 466 and 463 cycles per CTU for a free luma
+half, the candidates issued ahead 475 and 467, and chroma jobs never wait for their chroma half. The next
+CU's first candidate is issued 60 cycles after a decision, against 7 in intra slices, and in the issue
+state some unit of the pipe has no room for 1,762 (scroll) and 1,804 (testsrc2) cycles per CTU, against
+about 800 in intra slices. Which unit's descriptor or level queue fills behind the candidates issued
+ahead is not counted.
 
 Later CI targets
 ----------------
