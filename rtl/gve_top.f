@@ -61,6 +61,7 @@ rtl/dec/gve_dec_cand.sv
 rtl/dec/gve_dec_issue.sv
 rtl/dec/gve_dec_choice.sv
 rtl/dec/gve_dec_commit.sv
+rtl/dec/gve_dec_request.sv
 rtl/dec/gve_dec_tree.sv
 rtl/dec/gve_dec.sv
 rtl/regs/gve_regs_pkg.sv

@@ -409,26 +409,13 @@ module gve_dec_tree
   logic [SLOTS-1:0] slot_release;
   logic [SLOTS-1:0] chroma_release;
   logic [SLOTS-1:0] slot_busy;
-  logic [2:0] total16;
-  logic [2:0] total32;
-  mv_t inter8_mv;
-  mv_t ahead8_mv;
   logic ahead8_valid;
-  mv_t inter16_mv;
-  mv_t inter32_mv;
-
-  assign total16 = 3'd2 + 3'(quad_count);
-  assign total32 = 3'd2 + 3'(ctu_count);
-  assign inter8_mv = cu_cands.mv[inter8_r[0]];
-  assign ahead8_mv = next_cands.mv[ahead_r[0]];
 
   // The next CU's inter candidates may go ahead once every luma job of this
   // CU is issued, never past the quadrant. They wait in the rate estimator
   // for this CU's luma replay and the predictor hand-over at its decision.
   assign ahead8_valid = (state_r == ST_CU_WAIT) && inter_slice && more_in_quad &&
       next_cands.known && (ahead_r < next_cands.count);
-  assign inter16_mv = quad_cands.mv[issued16_r[0]];
-  assign inter32_mv = ctu_cands.mv[issued32_r[0]];
 
   always_comb begin
     op_valid = 1'b0;
@@ -465,109 +452,62 @@ module gve_dec_tree
     endcase
   end
 
-  always_comb begin
-    for (int r = 0; r < REQUESTS; r++) req[r] = '0;
-
-    // The chroma of an inter winner may still be on the stream, and it reaches
-    // the buffer only through frees that fetch applies before this job, so
-    // the job waits until every free has left
-    req_valid[REQ_CHROMA] = chroma_valid && (free_idle || !chroma_head.inter);
-    req[REQ_CHROMA] = chroma_head;
-
-    req_valid[REQ_REGEN] = regen_valid_r && (win_room || !(regen_r.inter && regen_r.chroma));
-    req[REQ_REGEN] = regen_r;
-
-    // The last intra mode waits for the CU's entry, which tells whether it
-    // closes the CU
-    req_valid[REQ_CAND_8] = (state_r == ST_CU_ISSUE) && (cand_r != 2'd3) &&
-        (cand_r != 2'd2 || cu_known);
-    req[REQ_CAND_8].kind = RESULT_LUMA_8;
-    req[REQ_CAND_8].index = cand_r;
-    req[REQ_CAND_8].size = CU_8;
-    req[REQ_CAND_8].zidx = zidx_r;
-    req[REQ_CAND_8].mode = i_presel.modes_8[zidx_r][cand_r];
-    req[REQ_CAND_8].mpm = mpm_code(cu_mpm, i_presel.modes_8[zidx_r][cand_r]);
-    req[REQ_CAND_8].first = (cand_r == 2'd0) && (inter8_r == 2'd0);
-    req[REQ_CAND_8].last = (cand_r == 2'd2) && (inter8_r == cu_count);
-    req[REQ_CAND_8].run = RUN_STORE;
-    req[REQ_CAND_8].bank = BANK_WORK;
-    req[REQ_CAND_8].seq = cu_seq_r;
-
-    // Inter candidates follow the intra modes. They pass through the pipe
-    // fastest, so the one that waits for a slot freed by its own CU delays the
-    // decision least.
-    req_valid[REQ_INTER_8] = ((state_r == ST_CU_ISSUE) && (cand_r == 2'd3) && cu_known &&
-        (inter8_r < cu_count)) || ahead8_valid;
-    req[REQ_INTER_8].kind = RESULT_LUMA_8;
-    req[REQ_INTER_8].index = {1'b0, inter8_r[0]};
-    req[REQ_INTER_8].size = CU_8;
-    req[REQ_INTER_8].zidx = zidx_r;
-    req[REQ_INTER_8].inter = 1'b1;
-    req[REQ_INTER_8].cand = inter8_r[0];
-    req[REQ_INTER_8].mv = inter8_mv;
-    req[REQ_INTER_8].mvd = mvd_of(inter8_mv, cu_mvp);
-    req[REQ_INTER_8].last = (inter8_r + 2'd1 == cu_count);
-    req[REQ_INTER_8].run = RUN_STORE;
-    req[REQ_INTER_8].bank = BANK_WORK;
-    req[REQ_INTER_8].seq = cu_seq_r;
-    if (state_r == ST_CU_WAIT) begin
-      req[REQ_INTER_8].index = {1'b0, ahead_r[0]};
-      req[REQ_INTER_8].zidx = next_zidx;
-      req[REQ_INTER_8].cand = ahead_r[0];
-      req[REQ_INTER_8].mv = ahead8_mv;
-      req[REQ_INTER_8].mvd = '0;
-      req[REQ_INTER_8].mvp_late = 1'b1;
-      req[REQ_INTER_8].first = (ahead_r == 2'd0);
-      req[REQ_INTER_8].last = 1'b0;
-      req[REQ_INTER_8].ahead = 1'b1;
-      req[REQ_INTER_8].seq = cu_seq_r + 1'b1;
-    end
-
-    // Cost-only jobs stay behind no inter candidate issued ahead, so that the
-    // chroma job of the CU in decision does not wait for its luma replay
-    req_valid[REQ_CAND_16] = active16_r && mpm_ready && (ahead_out_r == 2'd0) &&
-        (issued16_r == 3'd0 || (quad_known && issued16_r < total16));
-    req[REQ_CAND_16].first = (issued16_r == 3'd0);
-    req[REQ_CAND_16].kind = RESULT_LUMA_16;
-    req[REQ_CAND_16].index = {1'b0, issued16_r[0]};
-    req[REQ_CAND_16].inter = issued16_r[1];
-    req[REQ_CAND_16].cand = issued16_r[0];
-    req[REQ_CAND_16].mv = inter16_mv;
-    req[REQ_CAND_16].mvd = mvd_of(inter16_mv, quad_mvp);
-    req[REQ_CAND_16].last = quad_known && (issued16_r + 3'd1 == total16);
-    req[REQ_CAND_16].size = CU_16;
-    req[REQ_CAND_16].zidx = {quad_r, 2'b00};
-    req[REQ_CAND_16].mode = i_presel.modes_16[quad_r][issued16_r[0]];
-    req[REQ_CAND_16].mpm = mpm_code(quad_mpm, i_presel.modes_16[quad_r][issued16_r[0]]);
-    req[REQ_CAND_16].run = RUN_COST;
-    req[REQ_CAND_16].bank = BANK_QUAD;
-    req[REQ_CAND_16].seq = quad_seq_r;
-    req[REQ_CAND_16].split_coded = 1'b1;
-    req[REQ_CAND_16].split_inc = quad_split_inc;
-
-    // In a P slice the last 32x32 luma job waits until every quadrant is
-    // decided, so that the frees of the quadrants go out before the 32x32
-    // luma winner and its chroma job
-    req_valid[REQ_CAND_32] = active32_r && mpm_ready && (ahead_out_r == 2'd0) &&
-        (issued32_r == 3'd0 || (ctu_known && issued32_r < total32)) &&
-        (!inter_slice || state_r == ST_CTU_WAIT || issued32_r + 3'd1 != total32);
-    req[REQ_CAND_32].first = (issued32_r == 3'd0);
-    req[REQ_CAND_32].kind = RESULT_LUMA_32;
-    req[REQ_CAND_32].index = {1'b0, issued32_r[0]};
-    req[REQ_CAND_32].inter = issued32_r[1];
-    req[REQ_CAND_32].cand = issued32_r[0];
-    req[REQ_CAND_32].mv = inter32_mv;
-    req[REQ_CAND_32].mvd = mvd_of(inter32_mv, ctu_mvp);
-    req[REQ_CAND_32].last = ctu_known && (issued32_r + 3'd1 == total32);
-    req[REQ_CAND_32].size = CU_32;
-    req[REQ_CAND_32].mode = i_presel.modes_32[issued32_r[0]];
-    req[REQ_CAND_32].mpm = mpm_code(ctu_mpm, i_presel.modes_32[issued32_r[0]]);
-    req[REQ_CAND_32].run = RUN_COST;
-    req[REQ_CAND_32].bank = BANK_CTU;
-    req[REQ_CAND_32].seq = ctu_seq_r;
-    req[REQ_CAND_32].split_coded = 1'b1;
-    req[REQ_CAND_32].split_inc = ctu_split_inc;
-  end
+  gve_dec_request #(
+      .REQUESTS(REQUESTS)
+  ) u_request (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_cu_issue      (state_r == ST_CU_ISSUE),
+      .i_cu_wait       (state_r == ST_CU_WAIT),
+      .i_ctu_wait      (state_r == ST_CTU_WAIT),
+      .i_inter_slice   (inter_slice),
+      .i_mpm_ready     (mpm_ready),
+      .i_chroma_valid  (chroma_valid),
+      .i_chroma        (chroma_head),
+      .i_free_idle     (free_idle),
+      .i_regen_valid   (regen_valid_r),
+      .i_regen         (regen_r),
+      .i_win_room      (win_room),
+      .i_zidx          (zidx_r),
+      .i_next_zidx     (next_zidx),
+      .i_cand          (cand_r),
+      .i_inter8        (inter8_r),
+      .i_ahead         (ahead_r),
+      .i_ahead_valid   (ahead8_valid),
+      .i_ahead_out     (ahead_out_r),
+      .i_modes8        (i_presel.modes_8[zidx_r]),
+      .i_cu_mpm        (cu_mpm),
+      .i_cu_mvp        (cu_mvp),
+      .i_cu_cands      (cu_cands),
+      .i_next_cands    (next_cands),
+      .i_cu_known      (cu_known),
+      .i_cu_count      (cu_count),
+      .i_cu_seq        (cu_seq_r),
+      .i_quad          (quad_r),
+      .i_active16      (active16_r),
+      .i_issued16      (issued16_r),
+      .i_quad_known    (quad_known),
+      .i_quad_count    (quad_count),
+      .i_quad_cands    (quad_cands),
+      .i_modes16       (i_presel.modes_16[quad_r]),
+      .i_quad_mpm      (quad_mpm),
+      .i_quad_mvp      (quad_mvp),
+      .i_quad_seq      (quad_seq_r),
+      .i_quad_split_inc(quad_split_inc),
+      .i_active32      (active32_r),
+      .i_issued32      (issued32_r),
+      .i_ctu_known     (ctu_known),
+      .i_ctu_count     (ctu_count),
+      .i_ctu_cands     (ctu_cands),
+      .i_modes32       (i_presel.modes_32),
+      .i_ctu_mpm       (ctu_mpm),
+      .i_ctu_mvp       (ctu_mvp),
+      .i_ctu_seq       (ctu_seq_r),
+      .i_ctu_split_inc (ctu_split_inc),
+      .o_req_valid     (req_valid),
+      .o_req           (req)
+  );
 
   assign chroma_pop = req_take[REQ_CHROMA];
 
