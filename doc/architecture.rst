@@ -139,15 +139,20 @@ What a job keeps depends on its mode.
        for luma and chroma. This time the levels are written to the syntax FIFO and the samples to the recon
        plane.
 
-A CU's luma jobs are issued in rank order (intra modes in rank order, then inter candidates in stream
+A CU's luma results are ranked by candidate (intra modes in rank order, then inter candidates in stream
 order), and each result is compared with the best one so far as it comes back. The lower cost wins, and on
-equal cost the earlier candidate.
+equal cost the lower rank. Inter candidates issued ahead of the CU's decision (section Split-path schedule)
+come back before its intra modes, so the first result of a CU is marked when it is issued.
 
-There are four or more level slots and as many recon slots. ``gve_dec`` does not issue a store job until one
-slot of each kind is free. A candidate returns its slots as soon as a later one of its CU has been costed
-and one of the two has lost, and a winner returns them after the commit. With four slots and the previous
-winner holding one until its record is written, an 8x8 CU with two inter candidates has five store jobs
-for three slots, so its last jobs wait for slots that the previous CU and the CU itself free.
+There are four level slots and as many recon slots, and each slot has a luma half and a chroma half. A luma
+store job takes the luma half of a free slot, and the chroma job of an 8x8 winner takes the chroma half of
+the slot that holds the winner's luma. ``gve_dec`` does not issue a luma store job until a luma half is free,
+nor a chroma job until its chroma half is free. A candidate returns its slot as soon as a later one of its
+CU has been costed and one of the two has lost. A winner returns its luma half once its luma commit has
+been accepted and the luma part of its record is written, and its chroma half once the same holds for the
+chroma commit and the chroma part. An 8x8 CU with two inter candidates has five luma store jobs for the
+four luma halves. When its inter candidates are issued ahead, its third intra mode waits until one of
+them has lost, which happens once the replay of the CU before it lets them be costed.
 
 Split-path schedule
 -------------------
@@ -165,10 +170,17 @@ Whenever several jobs have their inputs ready, the scheduler takes the first one
 #. chroma of a CU already decided
 #. regeneration
 #. a candidate of the 8x8 CU now in decision, intra modes before inter candidates
+#. an inter candidate of the next 8x8 CU of the quadrant, once every luma job of the CU now in decision has
+   been issued
 #. a 16x16 candidate of the quadrant now in decision
 #. a 32x32 candidate
 
-Inter candidates come last in a CU because they pass through the pipe fastest (no reference fetch and no
+An inter candidate of the next CU issued ahead of the decision is marked ``mvp_late``. It carries its motion
+vector in place of a difference, because its predictor depends on the decision before it, and it waits in
+``gve_rate`` for that decision's luma replay and predictor hand-over. No cost-only 16x16 or 32x32 job is
+issued while such a candidate has not returned its cost, since the chroma job of the CU in decision would
+queue behind both and wait for the replay too. Inter candidates that were not issued ahead follow the CU's
+intra modes. Inter candidates come last in a CU because they pass through the pipe fastest (no reference fetch and no
 prediction core), so the job that waits for a slot delays the decision least. The last intra candidate of
 an 8x8 CU waits for the CU's candidate entry, which tells whether it is the CU's last luma job, and so does
 the second intra candidate of a 16x16 or 32x32 CU. In an I slice every CU counts as having an entry with no
@@ -184,10 +196,10 @@ waits. If you change the scheduler, keep all three.
   until quadrant q has its decision and any regeneration jobs have been issued, and CTU n+1 gets none until
   CTU n has its 32x32 decision and regeneration. Only cost-only 16x16 and 32x32 jobs of the current quadrant
   and CTU can be issued while such a boundary is pending.
-* No luma job of an 8x8 CU goes into the pipe ahead of the chroma job of the CU before it. ``gve_rate``
-  holds the luma job until that CU's luma replay is done, the replay needs the CU's record, and the record
-  is written only once the chroma cost is back. Inter candidates of the next CU are therefore never issued
-  before the decision of the CU in front of them.
+* No intra candidate of an 8x8 CU goes into the pipe ahead of the chroma job of the CU before it, so that
+  the CU's chroma cost, and with it the chroma part of its record, comes back before the next decision.
+  Inter candidates of the next CU may go ahead of that chroma job. They wait in ``gve_rate`` only for the
+  luma replay and the hand-over, both of which follow from the decision alone, so no wait closes a cycle.
 
 Candidate data that a job reads may still be on the stream, and the stream may be waiting for room that
 the frees of earlier CUs make. ``gve_fetch`` applies a free only after the jobs pushed before it, so
@@ -209,11 +221,13 @@ flag context increments come from the decided CUs of the CTU, which ``gve_dec`` 
 one neighbor query for each 8x8 block along the CTU's top row and left column, made when the CTU starts.
 
 The motion vector predictor of a CU comes from the same per-block state and neighbor queries, with the
-motion vector of each inter winner added to it. Because of the third rule above, every inter candidate is
-issued after the decision of the CU before it, so ``gve_dec`` always knows the predictor and puts
-``mvd = mv - mvp`` into the job. It never sets ``mvp_late`` and keeps the predictor hand-over to
-``gve_rate`` (``o_mvp_valid``) low. An inter candidate thus gets the same cost whether the stream delivers
-it early or late.
+motion vector of each inter winner added to it. An inter candidate issued after the decision of the CU
+before it carries ``mvd = mv - mvp``. In the cycle after each 8x8 decision that has a next CU in its
+quadrant, ``gve_dec`` sends that CU's predictor to ``gve_rate`` (``o_mvp_valid`` and ``o_mvp``), and the
+candidates it issued ahead are costed with it. At each CTU start ``gve_dec`` also sends a hand-over for
+``zidx`` 0 with a zero predictor, which no late job uses, so that the hand-over of a CU position in an
+earlier CTU can never match. An inter candidate thus gets the same cost whether the stream delivers it
+early or late.
 
 Early stop
 ~~~~~~~~~~
@@ -397,9 +411,30 @@ increment. ``gve_dec`` thus sets the split alternative (the four CU costs plus l
 the candidate's cost and its chroma cost without reading a bank itself.
 
 The luma and the chroma syntax of a CU use disjoint halves of the context set (format specification, section
-Contexts), so each bank is split into a luma half and a chroma half. Writing a CU record to the syntax FIFO
-starts two replays: the luma lane applies the record's luma syntax to the luma half of the working bank, and
-the chroma lane applies its chroma syntax to the chroma half. A lane walks only the context-coded bins of a
+Contexts), so each bank is split into a luma half and a chroma half. The luma lane applies a record's luma
+syntax to the luma half of the working bank, and the chroma lane applies its chroma syntax to the chroma
+half. ``gve_dec`` writes the record of an 8x8 CU in two parts, and the replay port names the part of each
+beat (``i_replay_part``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Part
+     - Written
+     - Replayed
+   * - Luma
+     - at the 8x8 decision: header, then the luma level groups
+     - by the luma lane only
+   * - Chroma
+     - once the chroma cost is back: the header again, with the chroma coded-block flags, then the Cb and Cr
+       level groups
+     - by the chroma lane only
+   * - Whole
+     - a regenerated 16x16 or 32x32 CU
+     - header by both lanes, each level group by the lane of its component
+
+A lane counts the records it has replayed, so each 8x8 CU counts once in each half. A lane walks only the context-coded bins of a
 record, one per cycle. Header flags that are not coded and every bypass bin (last position suffixes, signs
 and remainders) take no cycle, and the next level group is taken in the cycle that ends the current one. A
 luma candidate is held only until the previous CU in coding order has finished its luma replay, and a chroma
@@ -420,8 +455,9 @@ The banks follow these rules:
   quadrant into that half is done. The CTU bank is refreshed in the same way, half by half, when a CTU
   starts.
 * A job that costs against a snapshot is held until the half it reads has been copied.
-* A job that costs against the working bank finds exactly the records before its CU replayed into it,
-  because ``gve_dec`` writes a CU's record only after the CU's chroma cost has come back.
+* A job that costs against the working bank finds exactly the records before its CU replayed into its
+  half. The luma part of a CU is written at the decision and its chroma part before the luma part of the
+  next CU, because the CU's chroma job is issued before the next CU's intra candidates.
 * When a slice starts, a half of the banks returns to the initial contexts only after the previous slice's
   last replay into that half has finished or has been cancelled. Jobs of the new slice that read that half
   are held until it has been reset.
@@ -435,7 +471,9 @@ group. While a CTU is in decision its records are tentative. ``gve_dec`` marks t
 start of the CTU and of each quadrant, and a regeneration rewinds the write side to the mark of its node. A
 final 32x32 decision commits the CTU, and only committed records are visible to ``gve_bin``. A quadrant is
 marked only after the last record of the quadrant before it has been written, so a rewind never reaches into
-it. The record of a regenerated winner is written header first, with the coded block flags of its cost-only
+it. The luma part of an 8x8 record is written at the decision with both chroma coded-block flags clear. Its
+chroma part rewrites the header in place with the chroma flags, without moving the write pointer, and then
+appends the chroma level groups, so the binarizer reads the usual record. The record of a regenerated winner is written header first, with the coded block flags of its cost-only
 run, and its level groups then pass from the level broadcast straight into the FIFO. The FIFO is
 large enough for the largest possible CTU, so decision can complete a CTU even when the coder has stopped.
 
@@ -1020,5 +1058,12 @@ cycles until the next CU's first candidate arrives at ``gve_rate``. A quadrant t
 if 16x16 wins, a regeneration followed by its luma replay. At the end of the CTU, the 32x32 decision and a
 possible regeneration come on top. An 8x8 CU with inter candidates adds them to its chain, and cost-only
 16x16 and 32x32 jobs fill the gaps. With the dense residuals of low QP the chain is longer than the period, so the target is stated for
-QP 22 to 37 only. Should measurement show the chain too long, the remedies to try first are a
-two-bin-per-cycle luma replay lane and early stop.
+QP 22 to 37 only.
+
+The luma part of a record is written and replayed at the luma decision, not after the chroma cost, and in a
+P slice the next CU's inter candidates are costed as soon as that replay is done, so neither the chroma job
+nor the inter candidates of the next CU add to the chain. What remains on it is the luma replay itself, one
+context bin per cycle, which dominates on noise at QP 22, and in P slices the wait of the next CU's intra
+candidates for a free luma half and for room in the pipe behind the candidates issued ahead. The
+verification plan, section Cycle profile, gives the measured split. The remedies left are a
+two-bin-per-cycle luma replay lane, a fifth level and recon slot, and early stop.

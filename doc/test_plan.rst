@@ -1122,7 +1122,13 @@ whether a test has landed.
      - landed, passes (the throttled run waited 65,413 cycles on the stream, seed 1)
    * - ``top_inter_regen_quadrant``
      - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
-       quadrants 0 to 2. The test fails if the model shows no such node.
+       quadrants 0 to 2. The test fails if the model shows no such node. A monitor counts the inter
+       candidates that the rate estimator costs ahead of their CU, those costed while the chroma cost of
+       the CU in decision is outstanding, those of them in the quadrant right after a 16x16 regeneration,
+       and those costed while that regeneration's chroma is still costed or replayed. The test fails if
+       the third count is zero. The fourth count is reported only, because the quadrant mark waits for the
+       regenerated record, so the regeneration's chroma is always done before the next quadrant's first
+       decision.
      - landed, passes
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
@@ -1156,12 +1162,17 @@ whether a test has landed.
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - landed, fails on noise only: the worst figure is 7,080 (noise, QP 22)
+     - landed, fails on noise at QP 22 to 32: 5,566, 5,556, 5,361 and 5,065 at QP 22, 27, 32 and 37 on
+       commit 3691d37, against 6,698 to 5,793 on commit 3882cc3
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
-       22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
-       counter and the stall counters of the buffer ports are not built.
-     - landed, fails: P slices match the model, but the worst figure is 5,953 (scroll, QP 32)
+       22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
+       ``+cycle_profile`` it prints the profile of each slice, which adds the cycles per CTU in which a luma
+       candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
+       its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
+       pre-selection counter and the stall counters of the buffer ports are not built.
+     - landed, fails: P slices match the model, but on commit 3691d37 they take 5,447 to 5,712 cycles per
+       CTU (worst scroll at QP 32), against 5,681 to 5,953 on commit 3882cc3
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.
@@ -1241,7 +1252,9 @@ whether a test has landed.
      - The ``gve_rate`` testbench, which plays the part of ``gve_dec``. It issues the candidates of random
        CTUs as decision does: 8x8, 16x16 and 32x32 luma jobs, intra and inter, with their chroma jobs, the
        gates, snapshots, restores and slice resets of the bank channel, 16x16 and 32x32 regenerations, and
-       each CU's record to the replay once its chroma cost is back. Most inter jobs of odd 8x8 CUs are
+       each 8x8 CU's record to the replay in two parts, the luma part at the CU's decision and the chroma
+       part once its chroma cost is back. The model applies each part to its own half of the working bank.
+       Regenerated records are replayed whole. Most inter jobs of odd 8x8 CUs are
        issued with ``mvp_late`` and a wrong ``mvd``, some ahead of the previous CU's record, and their
        hand-over comes either at the previous CU's decision or up to 200 cycles after that record. The
        level, replay and result ports stall at random. Every result is compared with the rate that the
@@ -1250,11 +1263,11 @@ whether a test has landed.
        passes 256 records so the record count wraps.
      - landed, passes
    * - ``unit_rate_inter_ahead``
-     - As ``unit_rate``, but the inter candidates of the next 8x8 CU are issued before the current CU's
-       decision, which the scheduler's priority list allows. The next CU's job waits at the head of the
-       in-order rate queue for the current CU's luma replay, and the current CU's chroma job, without
-       whose cost the record is never written, is behind it.
-     - landed, fails: the run stops on the watchdog with the late job of CU 1 waiting for record 0
+     - As ``unit_rate``, with every slice a P slice, but the inter candidates of the next 8x8 CU are issued
+       before the current CU's decision, as the scheduler's priority list allows. The next CU's jobs wait at
+       the head of the in-order rate queue for the current CU's luma part and hand-over, both of which the
+       stimulus sends at the decision, while the current CU's chroma job waits behind them.
+     - landed, passes
    * - ``unit_pack``
      - The ``gve_pack`` testbench against the slices, ring positions and recon bytes that it draws, with
        a ring stall, an abort and a reset described above.
@@ -1503,6 +1516,134 @@ These parts are not proved:
   commits at the right records, which the top-level tests cover through the bitstream.
 * The ownership of the level and recon slots of ``gve_dec`` and the tag order through the decision pipe
   have no proof.
+
+Cycle profile
+-------------
+
+The table gives the ``+cycle_profile`` output of ``make test-top_cycles_qp_sweep`` at QP 22 for each clip,
+run with ``+sweep_qp=22`` on the testbench of commit 3882cc3 (before) and on commit 3691d37 (after), and
+the P slices of ``make test-top_cycles_inter`` at QP 22 on commit 3691d37. The profile of P slices was not
+printed before commit 3691d37. Intra slices give the same figures on commit 29f29dd, which writes the
+luma part of a record at the decision, because only P slices issue candidates ahead. Every figure is in
+cycles per CTU except the 8x8 CU chain, which is the mean per CU from its first candidate's issue to its
+decision and from its decision to the next CU's first issue in the quadrant. The last three columns are
+the cycles that the decision sequencer spends waiting for the record writer before it marks a quadrant,
+issuing the candidates of an 8x8 CU, and waiting for an 8x8 decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Cycles per CTU
+     - 8x8 CU: issue to decision / decision to next issue
+     - 8x8 luma gate wait
+     - Luma lane busy
+     - Chroma lane busy
+     - Quadrant mark wait
+     - 8x8 issue state
+     - 8x8 wait state
+   * - testsrc2, before
+     - 4,272
+     - 227 / 7
+     - 584
+     - 415
+     - 419
+     - 260
+     - 860
+     - 2,433
+   * - testsrc2, after
+     - 4,077
+     - 213 / 7
+     - 43
+     - 422
+     - 414
+     - 259
+     - 866
+     - 2,234
+   * - gradient, before
+     - 4,728
+     - 218 / 7
+     - 368
+     - 510
+     - 455
+     - 410
+     - 876
+     - 2,290
+   * - gradient, after
+     - 4,714
+     - 217 / 7
+     - 0
+     - 520
+     - 454
+     - 410
+     - 881
+     - 2,274
+   * - noise, before
+     - 6,698
+     - 309 / 8
+     - 1,679
+     - 3,247
+     - 3,186
+     - 1,228
+     - 892
+     - 3,590
+   * - noise, after
+     - 5,566
+     - 231 / 8
+     - 393
+     - 3,578
+     - 3,145
+     - 1,227
+     - 878
+     - 2,487
+   * - scroll, before
+     - 4,136
+     - 224 / 7
+     - 578
+     - 370
+     - 173
+     - 222
+     - 856
+     - 2,401
+   * - scroll, after
+     - 3,940
+     - 211 / 7
+     - 37
+     - 372
+     - 168
+     - 220
+     - 866
+     - 2,198
+   * - scroll P, after
+     - 5,538
+     - 234 / 60
+     - 159
+     - 310
+     - 210
+     - 231
+     - 1,921
+     - 1,939
+   * - testsrc2 P, after
+     - 5,570
+     - 236 / 62
+     - 183
+     - 300
+     - 312
+     - 218
+     - 1,960
+     - 1,943
+
+On noise, writing the luma part at the decision takes the chroma job's latency off each CU's chain (309 to
+231 cycles) and the gate wait of the 8x8 luma candidates from 1,679 to 393 cycles per CTU. The luma lane
+is then busy for 3,578 cycles per CTU at one context bin per cycle, and the quadrant start waits 1,227
+cycles per CTU for the last records to enter the replay, so the chain still exceeds 5,200. In the P
+slices, 21.6 inter candidates per CTU are issued ahead and wait 341 (scroll) and 365 (testsrc2) cycles per
+CTU at the rate gate. The candidates of the CU in decision wait 466 and 463 cycles per CTU for a free luma
+half, the candidates issued ahead 475 and 467, and chroma jobs never wait for their chroma half. The next
+CU's first candidate is issued 60 cycles after a decision, against 7 in intra slices, and in the issue
+state some unit of the pipe has no room for 1,762 (scroll) and 1,804 (testsrc2) cycles per CTU, against
+about 800 in intra slices. Which unit's descriptor or level queue fills behind the candidates issued
+ahead is not counted.
 
 Later CI targets
 ----------------

@@ -19,8 +19,9 @@ module gve_dec_choice
     input  logic                                  i_result_valid,
     input  result_tag_t                           i_result,
     output logic                                  o_result_pop,
-    // A chroma result of an 8x8 CU or of a regeneration waits for these
-    input  logic                                  i_chroma8_room,
+    // An 8x8 decision, which writes the CU's luma part, and a chroma result of
+    // an 8x8 CU or of a regeneration wait for these
+    input  logic                                  i_record_room,
     input  logic                                  i_regen_room,
     // The last luma result of a CU waits for room to free its losers
     input  logic                                  i_free_room,
@@ -126,8 +127,8 @@ module gve_dec_choice
   logic quad_add_r;
   logic [COST_W-1:0] quad_total_r;
 
-  // Winner of the result at the head, the earlier on equal cost. Results of a
-  // CU come back in rank order, intra modes before inter candidates.
+  // Winner of the result at the head, the lower rank on equal cost. Inter
+  // candidates issued ahead return before the intra modes of their CU.
   logic better;
   logic first;
   logic [2:0] rank;
@@ -136,7 +137,7 @@ module gve_dec_choice
   logic winner_cbf;
 
   assign rank  = {i_result.inter, i_result.index};
-  assign first = !i_result.inter && (i_result.index == 2'd0);
+  assign first = i_result.first;
 
   always_comb begin
     winner_cost  = best8_cost_r;
@@ -155,7 +156,7 @@ module gve_dec_choice
       end
       default: ;
     endcase
-    better = first || (cost < winner_cost);
+    better = first || (cost < winner_cost) || (cost == winner_cost && rank < winner_index);
     if (better) begin
       winner_cost  = cost;
       winner_index = rank;
@@ -171,7 +172,8 @@ module gve_dec_choice
   logic take_chroma32;
 
   assign cost_take = cost_valid && i_result_valid &&
-      (i_result.kind != RESULT_CHROMA_8 || i_chroma8_room) &&
+      (i_result.kind != RESULT_CHROMA_8 || i_record_room) &&
+      (i_result.kind != RESULT_LUMA_8 || !i_result.last || i_record_room) &&
       (i_result.kind != RESULT_REGEN || i_regen_room) &&
       (!i_result.last || i_free_room);
   assign take_luma8 = cost_take && i_result.kind == RESULT_LUMA_8;
@@ -330,7 +332,7 @@ module gve_dec_choice
   end
 
   logic unused_tag;
-  assign unused_tag = ^{cost_tag, chroma_ready};
+  assign unused_tag = ^{cost_tag, chroma_ready, i_result.ahead};
 
   // Assertions
 `ifndef SYNTHESIS

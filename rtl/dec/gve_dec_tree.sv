@@ -10,7 +10,7 @@ module gve_dec_tree
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_flush,
-    input  job_desc_t                 i_job_table        [8],
+    input  job_desc_t                 i_job_table         [8],
     // CTUs with their source in a slot, and their pre-selected modes
     input  logic                      i_ctu_valid,
     output logic                      o_ctu_ready,
@@ -32,6 +32,7 @@ module gve_dec_tree
     output job_info_t                 o_info,
     output tag_t                      o_info_tag,
     output logic                      o_clear_valid,
+    output logic                      o_clear_chroma,
     output logic         [SLOT_W-1:0] o_clear_slot,
     // Results in issue order
     input  logic                      i_dist_valid,
@@ -55,6 +56,7 @@ module gve_dec_tree
     input  logic                      i_record_ready,
     output record_cmd_t               o_record,
     input  logic                      i_record_done,
+    input  logic                      i_record_done_chroma,
     input  logic         [SLOT_W-1:0] i_record_done_slot,
     input  logic                      i_record_idle,
     output logic                      o_region_valid,
@@ -67,7 +69,10 @@ module gve_dec_tree
     output cand_free_t                o_cand_free,
     input  logic                      i_cand_free_ready,
     output logic                      o_cand_winner_valid,
-    output cand_winner_t              o_cand_winner
+    output cand_winner_t              o_cand_winner,
+    // Predictor of the next 8x8 CU for its inter candidates issued ahead
+    output logic                      o_mvp_valid,
+    output mvp_hand_t                 o_mvp
 );
 
   typedef enum logic [4:0] {
@@ -101,6 +106,8 @@ module gve_dec_tree
   localparam int unsigned REQ_CHROMA = 0;
   localparam int unsigned REQ_REGEN = 1;
   localparam int unsigned REQ_CAND_8 = 2;
+  // Inter candidates of the current CU after its intra modes, or of the next
+  // CU while the current one waits for its decision
   localparam int unsigned REQ_INTER_8 = 3;
   localparam int unsigned REQ_CAND_16 = 4;
   localparam int unsigned REQ_CAND_32 = 5;
@@ -137,6 +144,11 @@ module gve_dec_tree
   logic [ZIDX_W-1:0] zidx_r;
   logic [1:0] cand_r;
   logic [1:0] inter8_r;
+  logic [1:0] ahead_r;
+  logic [1:0] ahead_out_r;
+  logic parity_r;
+  logic mvp_valid_r;
+  logic mvp_start_r;
   logic [ZIDX_W-1:0] next_zidx;
   logic more_in_quad;
   logic [2:0] quad_cus;
@@ -234,8 +246,8 @@ module gve_dec_tree
   result_tag_t result;
   logic [2:0][SLOT_W-1:0] cand_slot_r;
   tag_t [2:0] cand_tag_r;
-  logic [1:0][SLOT_W-1:0] inter_slot_r;
-  tag_t [1:0] inter_tag_r;
+  logic [1:0][1:0][SLOT_W-1:0] inter_slot_r;
+  tag_t [1:0][1:0] inter_tag_r;
   logic loser8_valid;
   logic [2:0] loser8_index;
   logic [2:0] issued16_r;
@@ -260,6 +272,7 @@ module gve_dec_tree
 
   // Inter candidates of the CTU; an I slice has none
   cand_set_t cu_cands;
+  cand_set_t next_cands;
   cand_set_t quad_cands;
   cand_set_t ctu_cands;
   logic cu_known;
@@ -296,8 +309,10 @@ module gve_dec_tree
       .o_cu_cand_ready    (o_cu_cand_ready),
       .i_cu_cand          (i_cu_cand),
       .i_cu_zidx          (zidx_r),
+      .i_next_zidx        (next_zidx),
       .i_quad             (quad_r),
       .o_cu               (cu_cands),
+      .o_next             (next_cands),
       .o_quad             (quad_cands),
       .o_ctu              (ctu_cands),
       .i_lose_valid       (lose_valid),
@@ -345,9 +360,10 @@ module gve_dec_tree
   assign winner8_inter = winner_index[2];
   assign winner8_mv = cu_cands.mv[winner_index[0]];
   assign winner8_mvd = mvd_of(winner8_mv, cu_mvp);
-  assign winner8_slot = winner8_inter ? inter_slot_r[winner_index[0]] :
+  assign winner8_slot = winner8_inter ? inter_slot_r[parity_r][winner_index[0]] :
       cand_slot_r[winner_index[1:0]];
-  assign winner8_tag = winner8_inter ? inter_tag_r[winner_index[0]] : cand_tag_r[winner_index[1:0]];
+  assign winner8_tag = winner8_inter ? inter_tag_r[parity_r][winner_index[0]] :
+      cand_tag_r[winner_index[1:0]];
 
   // Winners of the quadrant and the CTU at their regeneration
   logic regen_inter;
@@ -391,18 +407,15 @@ module gve_dec_tree
   tag_t take_tag;
   logic [SLOT_W-1:0] take_slot;
   logic [SLOTS-1:0] slot_release;
+  logic [SLOTS-1:0] chroma_release;
   logic [SLOTS-1:0] slot_busy;
-  logic [2:0] total16;
-  logic [2:0] total32;
-  mv_t inter8_mv;
-  mv_t inter16_mv;
-  mv_t inter32_mv;
+  logic ahead8_valid;
 
-  assign total16 = 3'd2 + 3'(quad_count);
-  assign total32 = 3'd2 + 3'(ctu_count);
-  assign inter8_mv = cu_cands.mv[inter8_r[0]];
-  assign inter16_mv = quad_cands.mv[issued16_r[0]];
-  assign inter32_mv = ctu_cands.mv[issued32_r[0]];
+  // The next CU's inter candidates may go ahead once every luma job of this
+  // CU is issued, never past the quadrant. They wait in the rate estimator
+  // for this CU's luma replay and the predictor hand-over at its decision.
+  assign ahead8_valid = (state_r == ST_CU_WAIT) && inter_slice && more_in_quad &&
+      next_cands.known && (ahead_r < next_cands.count);
 
   always_comb begin
     op_valid = 1'b0;
@@ -439,129 +452,101 @@ module gve_dec_tree
     endcase
   end
 
-  always_comb begin
-    for (int r = 0; r < REQUESTS; r++) req[r] = '0;
-
-    // The chroma of an inter winner may still be on the stream, and it reaches
-    // the buffer only through frees that fetch applies before this job, so
-    // the job waits until every free has left
-    req_valid[REQ_CHROMA] = chroma_valid && (free_idle || !chroma_head.inter);
-    req[REQ_CHROMA] = chroma_head;
-
-    req_valid[REQ_REGEN] = regen_valid_r && (win_room || !(regen_r.inter && regen_r.chroma));
-    req[REQ_REGEN] = regen_r;
-
-    // The last intra mode waits for the CU's entry, which tells whether it
-    // closes the CU
-    req_valid[REQ_CAND_8] = (state_r == ST_CU_ISSUE) && (cand_r != 2'd3) &&
-        (cand_r != 2'd2 || cu_known);
-    req[REQ_CAND_8].kind = RESULT_LUMA_8;
-    req[REQ_CAND_8].index = cand_r;
-    req[REQ_CAND_8].size = CU_8;
-    req[REQ_CAND_8].zidx = zidx_r;
-    req[REQ_CAND_8].mode = i_presel.modes_8[zidx_r][cand_r];
-    req[REQ_CAND_8].mpm = mpm_code(cu_mpm, i_presel.modes_8[zidx_r][cand_r]);
-    req[REQ_CAND_8].last = (cand_r == 2'd2) && (inter8_r == cu_count);
-    req[REQ_CAND_8].run = RUN_STORE;
-    req[REQ_CAND_8].bank = BANK_WORK;
-    req[REQ_CAND_8].seq = cu_seq_r;
-
-    // Inter candidates follow the intra modes. They pass through the pipe
-    // fastest, so the one that waits for a slot freed by its own CU delays the
-    // decision least.
-    req_valid[REQ_INTER_8] = (state_r == ST_CU_ISSUE) && (cand_r == 2'd3) && cu_known &&
-        (inter8_r < cu_count);
-    req[REQ_INTER_8].kind = RESULT_LUMA_8;
-    req[REQ_INTER_8].index = {1'b0, inter8_r[0]};
-    req[REQ_INTER_8].size = CU_8;
-    req[REQ_INTER_8].zidx = zidx_r;
-    req[REQ_INTER_8].inter = 1'b1;
-    req[REQ_INTER_8].cand = inter8_r[0];
-    req[REQ_INTER_8].mv = inter8_mv;
-    req[REQ_INTER_8].mvd = mvd_of(inter8_mv, cu_mvp);
-    req[REQ_INTER_8].last = (inter8_r + 2'd1 == cu_count);
-    req[REQ_INTER_8].run = RUN_STORE;
-    req[REQ_INTER_8].bank = BANK_WORK;
-    req[REQ_INTER_8].seq = cu_seq_r;
-
-    req_valid[REQ_CAND_16] = active16_r && mpm_ready &&
-        (issued16_r == 3'd0 || (quad_known && issued16_r < total16));
-    req[REQ_CAND_16].kind = RESULT_LUMA_16;
-    req[REQ_CAND_16].index = {1'b0, issued16_r[0]};
-    req[REQ_CAND_16].inter = issued16_r[1];
-    req[REQ_CAND_16].cand = issued16_r[0];
-    req[REQ_CAND_16].mv = inter16_mv;
-    req[REQ_CAND_16].mvd = mvd_of(inter16_mv, quad_mvp);
-    req[REQ_CAND_16].last = quad_known && (issued16_r + 3'd1 == total16);
-    req[REQ_CAND_16].size = CU_16;
-    req[REQ_CAND_16].zidx = {quad_r, 2'b00};
-    req[REQ_CAND_16].mode = i_presel.modes_16[quad_r][issued16_r[0]];
-    req[REQ_CAND_16].mpm = mpm_code(quad_mpm, i_presel.modes_16[quad_r][issued16_r[0]]);
-    req[REQ_CAND_16].run = RUN_COST;
-    req[REQ_CAND_16].bank = BANK_QUAD;
-    req[REQ_CAND_16].seq = quad_seq_r;
-    req[REQ_CAND_16].split_coded = 1'b1;
-    req[REQ_CAND_16].split_inc = quad_split_inc;
-
-    // In a P slice the last 32x32 luma job waits until every quadrant is
-    // decided, so that the frees of the quadrants go out before the 32x32
-    // luma winner and its chroma job
-    req_valid[REQ_CAND_32] = active32_r && mpm_ready &&
-        (issued32_r == 3'd0 || (ctu_known && issued32_r < total32)) &&
-        (!inter_slice || state_r == ST_CTU_WAIT || issued32_r + 3'd1 != total32);
-    req[REQ_CAND_32].kind = RESULT_LUMA_32;
-    req[REQ_CAND_32].index = {1'b0, issued32_r[0]};
-    req[REQ_CAND_32].inter = issued32_r[1];
-    req[REQ_CAND_32].cand = issued32_r[0];
-    req[REQ_CAND_32].mv = inter32_mv;
-    req[REQ_CAND_32].mvd = mvd_of(inter32_mv, ctu_mvp);
-    req[REQ_CAND_32].last = ctu_known && (issued32_r + 3'd1 == total32);
-    req[REQ_CAND_32].size = CU_32;
-    req[REQ_CAND_32].mode = i_presel.modes_32[issued32_r[0]];
-    req[REQ_CAND_32].mpm = mpm_code(ctu_mpm, i_presel.modes_32[issued32_r[0]]);
-    req[REQ_CAND_32].run = RUN_COST;
-    req[REQ_CAND_32].bank = BANK_CTU;
-    req[REQ_CAND_32].seq = ctu_seq_r;
-    req[REQ_CAND_32].split_coded = 1'b1;
-    req[REQ_CAND_32].split_inc = ctu_split_inc;
-  end
+  gve_dec_request #(
+      .REQUESTS(REQUESTS)
+  ) u_request (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_cu_issue      (state_r == ST_CU_ISSUE),
+      .i_cu_wait       (state_r == ST_CU_WAIT),
+      .i_ctu_wait      (state_r == ST_CTU_WAIT),
+      .i_inter_slice   (inter_slice),
+      .i_mpm_ready     (mpm_ready),
+      .i_chroma_valid  (chroma_valid),
+      .i_chroma        (chroma_head),
+      .i_free_idle     (free_idle),
+      .i_regen_valid   (regen_valid_r),
+      .i_regen         (regen_r),
+      .i_win_room      (win_room),
+      .i_zidx          (zidx_r),
+      .i_next_zidx     (next_zidx),
+      .i_cand          (cand_r),
+      .i_inter8        (inter8_r),
+      .i_ahead         (ahead_r),
+      .i_ahead_valid   (ahead8_valid),
+      .i_ahead_out     (ahead_out_r),
+      .i_modes8        (i_presel.modes_8[zidx_r]),
+      .i_cu_mpm        (cu_mpm),
+      .i_cu_mvp        (cu_mvp),
+      .i_cu_cands      (cu_cands),
+      .i_next_cands    (next_cands),
+      .i_cu_known      (cu_known),
+      .i_cu_count      (cu_count),
+      .i_cu_seq        (cu_seq_r),
+      .i_quad          (quad_r),
+      .i_active16      (active16_r),
+      .i_issued16      (issued16_r),
+      .i_quad_known    (quad_known),
+      .i_quad_count    (quad_count),
+      .i_quad_cands    (quad_cands),
+      .i_modes16       (i_presel.modes_16[quad_r]),
+      .i_quad_mpm      (quad_mpm),
+      .i_quad_mvp      (quad_mvp),
+      .i_quad_seq      (quad_seq_r),
+      .i_quad_split_inc(quad_split_inc),
+      .i_active32      (active32_r),
+      .i_issued32      (issued32_r),
+      .i_ctu_known     (ctu_known),
+      .i_ctu_count     (ctu_count),
+      .i_ctu_cands     (ctu_cands),
+      .i_modes32       (i_presel.modes_32),
+      .i_ctu_mpm       (ctu_mpm),
+      .i_ctu_mvp       (ctu_mvp),
+      .i_ctu_seq       (ctu_seq_r),
+      .i_ctu_split_inc (ctu_split_inc),
+      .o_req_valid     (req_valid),
+      .o_req           (req)
+  );
 
   assign chroma_pop = req_take[REQ_CHROMA];
 
   gve_dec_issue #(
       .REQUESTS(REQUESTS)
   ) u_issue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_ctu         (ctu_r),
-      .i_qp          (job.qp),
-      .i_inter_slice (job.frame_type == FRAME_P),
-      .i_op_valid    (op_valid),
-      .i_op          (op),
-      .o_op_take     (op_take),
-      .i_req_valid   (req_valid),
-      .i_req         (req),
-      .o_req_take    (req_take),
-      .o_take_tag    (take_tag),
-      .o_take_slot   (take_slot),
-      .i_slot_release(slot_release),
-      .o_slot_busy   (slot_busy),
-      .o_job_push    (o_job_push),
-      .o_job         (o_job),
-      .i_job_ready   (i_job_ready),
-      .o_bank_valid  (o_bank_valid),
-      .o_bank_op     (o_bank_op),
-      .i_bank_ready  (i_bank_ready),
-      .o_info_valid  (o_info_valid),
-      .i_info_ready  (i_info_ready),
-      .o_info        (o_info),
-      .o_info_tag    (o_info_tag),
-      .o_clear_valid (o_clear_valid),
-      .o_clear_slot  (o_clear_slot),
-      .o_result_valid(result_valid),
-      .i_result_pop  (result_pop),
-      .o_result      (result)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_ctu           (ctu_r),
+      .i_qp            (job.qp),
+      .i_inter_slice   (job.frame_type == FRAME_P),
+      .i_op_valid      (op_valid),
+      .i_op            (op),
+      .o_op_take       (op_take),
+      .i_req_valid     (req_valid),
+      .i_req           (req),
+      .o_req_take      (req_take),
+      .o_take_tag      (take_tag),
+      .o_take_slot     (take_slot),
+      .i_slot_release  (slot_release),
+      .i_chroma_release(chroma_release),
+      .o_slot_busy     (slot_busy),
+      .o_job_push      (o_job_push),
+      .o_job           (o_job),
+      .i_job_ready     (i_job_ready),
+      .o_bank_valid    (o_bank_valid),
+      .o_bank_op       (o_bank_op),
+      .i_bank_ready    (i_bank_ready),
+      .o_info_valid    (o_info_valid),
+      .i_info_ready    (i_info_ready),
+      .o_info          (o_info),
+      .o_info_tag      (o_info_tag),
+      .o_clear_valid   (o_clear_valid),
+      .o_clear_chroma  (o_clear_chroma),
+      .o_clear_slot    (o_clear_slot),
+      .o_result_valid  (result_valid),
+      .i_result_pop    (result_pop),
+      .o_result        (result)
   );
 
   // Winners and totals
@@ -581,7 +566,7 @@ module gve_dec_tree
       .i_result_valid(result_valid),
       .i_result      (result),
       .o_result_pop  (result_pop),
-      .i_chroma8_room(i_record_ready && !regen_record),
+      .i_record_room (i_record_ready && !regen_record),
       .i_regen_room  (!commit_valid),
       .i_free_room   (lose_room),
       .i_quad_start  (state_r == ST_MARK_QUAD && i_record_idle),
@@ -611,7 +596,7 @@ module gve_dec_tree
       .i_modes16     (i_presel.modes_16[quad_r]),
       .i_modes32     (i_presel.modes_32),
       .i_cand_slot   (cand_slot_r),
-      .i_inter_slot  (inter_slot_r),
+      .i_inter_slot  (inter_slot_r[parity_r]),
       .i_cu_seq      (cu_seq_r),
       .i_quad_seq    (quad_seq_r),
       .i_ctu_seq     (ctu_seq_r),
@@ -770,12 +755,14 @@ module gve_dec_tree
       .o_record_valid      (o_record_valid),
       .o_record            (o_record),
       .i_record_done       (i_record_done),
+      .i_record_done_chroma(i_record_done_chroma),
       .i_record_done_slot  (i_record_done_slot),
       .o_commit_valid      (commit_valid),
       .i_commit_ready      (i_commit_ready),
       .o_commit            (o_commit),
       .o_commit_due        (commit_due),
-      .o_slot_release      (winner_release)
+      .o_slot_release      (winner_release),
+      .o_chroma_release    (chroma_release)
   );
 
   // Neighbour state of decided CUs
@@ -801,7 +788,7 @@ module gve_dec_tree
   logic [ SLOTS-1:0] losers;
   logic [SLOT_W-1:0] loser_slot;
 
-  assign loser_slot = loser8_index[2] ? inter_slot_r[loser8_index[0]] :
+  assign loser_slot = loser8_index[2] ? inter_slot_r[parity_r][loser8_index[0]] :
       cand_slot_r[loser8_index[1:0]];
 
   always_comb begin
@@ -823,6 +810,11 @@ module gve_dec_tree
       zidx_r <= '0;
       cand_r <= '0;
       inter8_r <= '0;
+      ahead_r <= '0;
+      ahead_out_r <= '0;
+      parity_r <= 1'b0;
+      mvp_valid_r <= 1'b0;
+      mvp_start_r <= 1'b0;
       alloc_seq_r <= '0;
       ctu_seq_r <= '0;
       quad_seq_r <= '0;
@@ -864,11 +856,25 @@ module gve_dec_tree
       if (state_r == ST_CU_START && state_nxt == ST_CU_ISSUE) begin
         cu_seq_r <= alloc_seq_r;
         cand_r   <= '0;
-        inter8_r <= '0;
+        inter8_r <= ahead_r;
+        ahead_r  <= '0;
       end
       if (req_take[REQ_CAND_8]) cand_r <= cand_r + 2'd1;
-      if (req_take[REQ_INTER_8]) inter8_r <= inter8_r + 2'd1;
+      if (req_take[REQ_INTER_8] && state_r == ST_CU_ISSUE) inter8_r <= inter8_r + 2'd1;
+      if (req_take[REQ_INTER_8] && state_r == ST_CU_WAIT) ahead_r <= ahead_r + 2'd1;
       if (state_r == ST_CU_WAIT && decide8 && more_in_quad) zidx_r <= next_zidx;
+      if (decide8) parity_r <= !parity_r;
+
+      // Inter candidates issued ahead and not yet costed
+      ahead_out_r <= ahead_out_r + 2'(req_take[REQ_INTER_8] && state_r == ST_CU_WAIT) -
+          2'(result_pop && result.ahead);
+
+      // Hand the rate estimator the predictor of the next CU in the cycle after
+      // the decision, when the neighbour state holds the decided CU. A hand-over
+      // of the CU at each CTU start retires the last one of the CTU before, so a
+      // later job of the same CU position never matches a stale predictor.
+      mvp_valid_r <= (state_r == ST_START) || (decide8 && more_in_quad);
+      mvp_start_r <= (state_r == ST_START);
       if (state_r == ST_QUAD_NEXT) begin
         active16_r <= 1'b0;
         quad_r <= quad_r + 2'd1;
@@ -899,9 +905,13 @@ module gve_dec_tree
       cand_slot_r[cand_r] <= take_slot;
       cand_tag_r[cand_r]  <= take_tag;
     end
-    if (req_take[REQ_INTER_8]) begin
-      inter_slot_r[inter8_r[0]] <= take_slot;
-      inter_tag_r[inter8_r[0]]  <= take_tag;
+    if (req_take[REQ_INTER_8] && state_r == ST_CU_ISSUE) begin
+      inter_slot_r[parity_r][inter8_r[0]] <= take_slot;
+      inter_tag_r[parity_r][inter8_r[0]]  <= take_tag;
+    end
+    if (req_take[REQ_INTER_8] && state_r == ST_CU_WAIT) begin
+      inter_slot_r[!parity_r][ahead_r[0]] <= take_slot;
+      inter_tag_r[!parity_r][ahead_r[0]]  <= take_tag;
     end
     // Regeneration descriptor
     if (regen_start) begin
@@ -941,6 +951,12 @@ module gve_dec_tree
   assign o_commit_valid = commit_valid;
   assign o_presel_ready = o_src_release;
 
+  // Predictor hand-over
+  assign o_mvp_valid = mvp_valid_r;
+  assign o_mvp = mvp_start_r ?
+      '{ctu: ctu_r, zidx: '0, mvp: '0} :
+      '{ctu: ctu_r, zidx: zidx_r, mvp: cu_mvp};
+
   logic unused_state;
   assign unused_state = ^{job, i_presel.ctu};
 
@@ -968,8 +984,25 @@ module gve_dec_tree
 
   a_entry_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (req_take[REQ_CAND_8] && cand_r == 2'd2) || req_take[REQ_INTER_8] |-> cu_known)
+      (req_take[REQ_CAND_8] && cand_r == 2'd2) || (req_take[REQ_INTER_8] && state_r == ST_CU_ISSUE)
+      |-> cu_known)
   else $error("8x8 CU closed before its candidate entry arrived");
+
+  a_ahead_in_quad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      req_take[REQ_INTER_8] && state_r == ST_CU_WAIT |-> more_in_quad &&
+      next_zidx[ZIDX_W-1:2] == quad_r && next_cands.known && inter_slice)
+  else $error("inter candidate issued ahead past the quadrant or before its entry");
+
+  a_cost_only_not_behind_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      req_take[REQ_CAND_16] || req_take[REQ_CAND_32] |-> ahead_out_r == 2'd0)
+  else $error("cost-only job issued behind an inter candidate issued ahead");
+
+  a_ahead_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ahead_out_r <= 2'd2 && (state_r != ST_MARK_QUAD || ahead_r == 2'd0))
+  else $error("inter candidates issued ahead miscounted");
 
   a_winner_named :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) decide32 |-> ctu_known)
