@@ -244,22 +244,23 @@ and every fetch replaces it.
 
 The predictor has three stages. The first computes the angular steps of a beat and the lowest reference
 index that its lanes read. The second reads the samples, and the third weights them into the output
-register. The second stage sees the line through the mode's orientation: the main side is the above row for
-vertical modes and planar, and the left column for horizontal modes. It lays out the main line from index
--32 to 74, with the corner at index 0, the main side above it and, below it, the cross-side samples that the
-mode's inverse angle projects there (a fixed choice among eight per index). A shifter cuts a window of 11
-samples out of it at the beat's lowest index, and every lane picks its two samples from the window, which
-holds one more sample on each side for the filter. Samples past the end of the line (index 2N for a block
-of size N) repeat its last sample.
+register. The stages move together whenever that register is free, so a stalled consumer holds the pipeline
+instead of filling a queue. The line is free for the next fetch as soon as the second stage has read the
+samples of a block's last beat. Apart from the line, a core holds its job queue, the skid buffer of the
+reference beats, the predictor's stage registers and the output register.
+
+The second stage sees the line through the mode's orientation: the main side is the above row for vertical
+modes and planar, and the left column for horizontal modes. It lays out the main line from index -32 to 74,
+with the corner at index 0, the main side above it and, below it, the cross-side samples that the mode's
+inverse angle projects there (a fixed choice among eight per index). A shifter cuts a window of 11 samples
+out of it at the beat's lowest index, and every lane picks its two samples from the window, which holds one
+more sample on each side for the filter. Samples past the end of the line (index 2N for a block of size N)
+repeat its last sample.
 
 Smoothing is computed where the samples are read, so the core keeps no smoothed copy of the line. The
 window's samples of the main side are filtered from their neighbours in the window, the corner from the
 first sample of each side, and each of the first 32 cross-side samples, which projection and planar read,
-from its two neighbours on the line. The planar edge samples are filtered when the block is accepted. The stages move
-together whenever that register is free, so a stalled consumer holds the pipeline instead of filling a
-queue. The line is free for the next fetch as soon as the second stage has read the samples of a block's
-last beat. Apart from the line, a core holds its job queue, the skid buffer of the reference beats, the
-predictor's stage registers and the output register.
+from its two neighbours on the line. The planar edge samples are filtered when the block is accepted.
 
 The request for the next block goes out while the current block is still being predicted, provided that
 the whole reply fits in the 6 beats held by the neighbor store's output queue and the core's skid buffer.
