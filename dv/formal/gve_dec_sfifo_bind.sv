@@ -7,6 +7,7 @@ bind gve_dec_sfifo gve_dec_sfifo_check u_region_check (
     .i_write_valid (i_write_valid),
     .i_write_ready (o_write_ready),
     .i_write       (i_write),
+    .i_write_part  (i_write_part),
     .i_region_valid(i_region_valid),
     .i_region_op   (i_region_op),
     .i_uncommitted (o_uncommitted),

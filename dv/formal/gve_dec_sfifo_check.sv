@@ -3,6 +3,9 @@
 module gve_dec_sfifo_check
   import gve_pkg::*;
   import gve_dec_pkg::*;
+  import gve_rate_pkg::record_part_e;
+  import gve_rate_pkg::PART_LUMA;
+  import gve_rate_pkg::PART_CHROMA;
 (
     input logic         i_clk,
     input logic         i_rst_n,
@@ -10,6 +13,7 @@ module gve_dec_sfifo_check
     input logic         i_write_valid,
     input logic         i_write_ready,
     input syntax_beat_t i_write,
+    input record_part_e i_write_part,
     input logic         i_region_valid,
     input region_op_e   i_region_op,
     input logic         i_uncommitted,
@@ -25,6 +29,12 @@ module gve_dec_sfifo_check
   sfifo_ptr_t   read_r;
   sfifo_ptr_t   rollback_target;
   logic         write_fire;
+  logic         patch;
+  logic         patch_fire;
+  logic         append_fire;
+  sfifo_ptr_t   header_r;
+  logic         header_open_r;
+  logic         patch_allowed;
   logic         read_fire;
   logic         rollback;
   logic         pick;
@@ -36,6 +46,12 @@ module gve_dec_sfifo_check
   logic         beat_matches;
 
   assign write_fire = i_write_valid && i_write_ready;
+
+  // Split the writes into appended beats and chroma header rewrites
+  assign patch = !i_write.is_group && (i_write_part == PART_CHROMA);
+  assign patch_fire = write_fire && patch;
+  assign append_fire = write_fire && !patch;
+  assign patch_allowed = header_open_r && (header_r - commit_r < write_r - commit_r);
   assign read_fire = i_syntax_valid && i_syntax_ready;
   assign rollback = i_region_valid
       && (i_region_op == REGION_ROLLBACK_QUAD || i_region_op == REGION_ROLLBACK_CTU);
@@ -49,9 +65,15 @@ module gve_dec_sfifo_check
       mark_ctu_r <= '0;
       mark_quad_r <= '0;
       read_r <= '0;
+      header_r <= '0;
+      header_open_r <= 1'b0;
     end else begin
-      if (write_fire) begin
+      if (append_fire) begin
         write_r <= write_r + 1'b1;
+      end
+      if (write_fire && !i_write.is_group) begin
+        header_open_r <= (i_write_part == PART_LUMA);
+        if (i_write_part == PART_LUMA) header_r <= write_r;
       end
       if (read_fire) begin
         read_r <= read_r + 1'b1;
@@ -91,7 +113,7 @@ module gve_dec_sfifo_check
   assign pick = (lfsr_r[1:0] == 2'd0);
 `endif
 
-  assign arm = pick && write_fire && !tracking_r;
+  assign arm = pick && append_fire && !tracking_r;
   assign track_read = tracking_r && read_fire && (read_r == track_r);
 
   // Drop the tracked beat when it is read or rolled back
@@ -111,6 +133,8 @@ module gve_dec_sfifo_check
   always_ff @(posedge i_clk) begin
     if (arm) begin
       track_r <= write_r;
+      track_beat_r <= i_write;
+    end else if (tracking_r && patch_fire && track_r == header_r) begin
       track_beat_r <= i_write;
     end
   end
@@ -146,6 +170,8 @@ module gve_dec_sfifo_check
     if (i_rst_n && !i_flush) begin
       // A rollback never returns behind the committed beats
       assume (!rollback || (rollback_target - commit_r <= write_r - commit_r));
+      // A chroma header follows the uncommitted luma header of its CU
+      assume (!(i_write_valid && patch) || patch_allowed);
       assert (!read_fire || read_r != commit_r);
       assert (!track_read || beat_matches);
       assert (i_uncommitted == (write_r != commit_r));
@@ -158,6 +184,10 @@ module gve_dec_sfifo_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       rollback |-> rollback_target - commit_r <= write_r - commit_r)
   else $error("gve_dec_sfifo_check: rollback behind the committed beats");
+
+  a_patch_after_luma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) patch_fire |-> patch_allowed)
+  else $error("gve_dec_sfifo_check: chroma header without an uncommitted luma header");
 
   a_committed_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) read_fire |-> read_r != commit_r)

@@ -7,6 +7,10 @@ module tb_gve_dec_sfifo #(
 
   import gve_pkg::*;
   import gve_dec_pkg::*;
+  import gve_rate_pkg::record_part_e;
+  import gve_rate_pkg::PART_WHOLE;
+  import gve_rate_pkg::PART_LUMA;
+  import gve_rate_pkg::PART_CHROMA;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
@@ -14,6 +18,7 @@ module tb_gve_dec_sfifo #(
   logic         write_valid = 1'b0;
   logic         write_ready;
   syntax_beat_t write_beat = '0;
+  record_part_e write_part = PART_LUMA;
   logic         region_valid = 1'b0;
   region_op_e   region_op = REGION_NONE;
   logic         uncommitted;
@@ -23,6 +28,7 @@ module tb_gve_dec_sfifo #(
   logic         replay_valid;
   logic         replay_ready = 1'b0;
   syntax_beat_t replay;
+  record_part_e replay_part;
 
   gve_dec_sfifo u_dut (
       .i_clk         (clk),
@@ -31,6 +37,7 @@ module tb_gve_dec_sfifo #(
       .i_write_valid (write_valid),
       .o_write_ready (write_ready),
       .i_write       (write_beat),
+      .i_write_part  (write_part),
       .i_region_valid(region_valid),
       .i_region_op   (region_op),
       .o_uncommitted (uncommitted),
@@ -39,7 +46,8 @@ module tb_gve_dec_sfifo #(
       .o_syntax      (syntax),
       .o_replay_valid(replay_valid),
       .i_replay_ready(replay_ready),
-      .o_replay      (replay)
+      .o_replay      (replay),
+      .o_replay_part (replay_part)
   );
 
   always #5 clk = ~clk;
@@ -47,6 +55,9 @@ module tb_gve_dec_sfifo #(
   syntax_beat_t pending[$];
   syntax_beat_t expected[$];
   syntax_beat_t replays[$];
+  record_part_e replay_parts[$];
+  int header_index = -1;
+  int patches = 0;
   int quad_mark = 0;
   int ctu_mark = 0;
   logic ctu_open = 1'b0;
@@ -112,17 +123,20 @@ module tb_gve_dec_sfifo #(
       end
       REGION_ROLLBACK_QUAD: begin
         while (pending.size() > quad_mark) void'(pending.pop_back());
+        if (header_index >= pending.size()) header_index = -1;
         rollbacks++;
       end
       REGION_ROLLBACK_CTU: begin
         while (pending.size() > ctu_mark) void'(pending.pop_back());
+        if (header_index >= pending.size()) header_index = -1;
         quad_open = 1'b0;
         rollbacks++;
       end
       REGION_COMMIT: begin
         foreach (pending[i]) expected.push_back(pending[i]);
         pending.delete();
-        ctu_open  = 1'b0;
+        header_index = -1;
+        ctu_open = 1'b0;
         quad_open = 1'b0;
         commits++;
       end
@@ -149,12 +163,18 @@ module tb_gve_dec_sfifo #(
       // Drive the next beat or region operation, and the stalls
       flush = rst_n && (cycle % 7919 == 7918);
       if (!write_valid) begin
-        if ($urandom_range(99) < 15) begin
+        if ($urandom_range(99) < 15 && header_index < 0) begin
           region_valid = 1'b1;
           region_op = choose_op();
         end else if ($urandom_range(99) < 60) begin
+          // Split some records into a luma part and a chroma header rewrite, as an 8x8 CU is written
           write_valid = 1'b1;
           write_beat  = random_beat();
+          if (header_index >= 0) begin
+            write_part = write_beat.is_group ? PART_LUMA : PART_CHROMA;
+          end else begin
+            write_part = ($urandom_range(1) == 0) ? PART_WHOLE : PART_LUMA;
+          end
         end
       end
       syntax_ready = ($urandom_range(99) < 70);
@@ -174,7 +194,9 @@ module tb_gve_dec_sfifo #(
       if (rst_n && !flush && replay_valid && replay_ready) begin
         if (replays.size() == 0) begin
           fail("replay beat without a write");
-        end else if (!same_beat(replay, replays.pop_front())) begin
+        end else if (!same_beat(
+                replay, replays.pop_front()
+            ) || replay_part != replay_parts.pop_front()) begin
           fail("replay beat out of order or changed");
         end
       end
@@ -190,13 +212,23 @@ module tb_gve_dec_sfifo #(
         pending.delete();
         expected.delete();
         replays.delete();
+        replay_parts.delete();
+        header_index = -1;
         ctu_open = 1'b0;
         quad_open = 1'b0;
         write_valid = 1'b0;
       end else begin
         if (write_taken) begin
-          pending.push_back(write_beat);
+          if (!write_beat.is_group && write_part == PART_CHROMA) begin
+            pending[header_index] = write_beat;
+            header_index = -1;
+            patches++;
+          end else begin
+            if (!write_beat.is_group && write_part == PART_LUMA) header_index = pending.size();
+            pending.push_back(write_beat);
+          end
           replays.push_back(write_beat);
+          replay_parts.push_back(write_part);
           writes++;
           write_valid = 1'b0;
         end
@@ -213,9 +245,9 @@ module tb_gve_dec_sfifo #(
     end
 
     $display(
-        "tb_gve_dec_sfifo: %0d writes, %0d reads, %0d commits, %0d rollbacks, %0d flushes, %0d resets",
-        writes, reads, commits, rollbacks, flushes, resets);
-    if (errors == 0 && reads > 1000 && rollbacks > 100 && flushes > 0 && resets > 0) begin
+        "tb_gve_dec_sfifo: %0d writes, %0d header rewrites, %0d reads, %0d commits, %0d rollbacks, %0d flushes, %0d resets",
+        writes, patches, reads, commits, rollbacks, flushes, resets);
+    if (errors == 0 && reads > 1000 && rollbacks > 100 && patches > 100 && flushes > 0 && resets > 0) begin
       $display("PASS tb_gve_dec_sfifo");
     end else begin
       $display("FAIL tb_gve_dec_sfifo: %0d errors", errors);
