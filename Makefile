@@ -44,7 +44,7 @@ common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w
 MODEL_TESTS := model xfm_scipy_check
 HARD_UNIT_TESTS := unit_xfm unit_xfm_scan unit_inv unit_cabac unit_cabac_ff_carry unit_nbr unit_intra unit_presel \
-	unit_bin unit_regs unit_regs_push_range unit_fetch unit_rate unit_rate_inter_ahead unit_pack
+	unit_bin unit_regs unit_regs_push_range unit_fetch unit_rate unit_rate_inter_ahead unit_rate_lane unit_pack
 TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write \
 	top_coder_rate top_carry_chain top_reset_mid_read top_reset_mid_write
@@ -129,7 +129,7 @@ include dv/unit/pack/pack.mk
 
 .PHONY: test-unit_xfm test-unit_xfm_scan test-unit_inv test-unit_cabac test-unit_cabac_ff_carry test-unit_nbr \
 	test-unit_intra test-unit_presel test-unit_bin test-unit_regs test-unit_regs_push_range test-unit_fetch \
-	test-unit_rate test-unit_rate_inter_ahead test-unit_pack test-prebuild
+	test-unit_rate test-unit_rate_inter_ahead test-unit_rate_lane test-unit_pack test-prebuild
 test-unit_xfm: unit-xfm
 test-unit_xfm_scan: unit-xfm-scan
 test-unit_inv: unit-inv
@@ -144,6 +144,7 @@ test-unit_regs_push_range: unit-regs-push-range
 test-unit_fetch: unit-fetch
 test-unit_rate: unit-rate
 test-unit_rate_inter_ahead: unit-rate-inter-ahead
+test-unit_rate_lane: unit-rate-lane
 test-unit_pack: unit-pack
 
 # Mutants: draw once, then run every row or the rows of the units in CI

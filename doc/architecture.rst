@@ -367,8 +367,18 @@ The luma and the chroma syntax of a CU use disjoint halves of the context set (f
 Contexts), so each bank is split into a luma half and a chroma half. Writing a CU record to the syntax FIFO
 starts two replays: the luma lane applies the record's luma syntax to the luma half of the working bank, and
 the chroma lane applies its chroma syntax to the chroma half. A lane walks only the context-coded bins of a
-record, one per cycle. Header flags that are not coded and every bypass bin (last position suffixes, signs
-and remainders) take no cycle, and the next level group is taken in the cycle that ends the current one. A
+record. The luma lane applies up to two bins per cycle and the chroma lane one. Header flags that are not
+coded and every bypass bin (last position suffixes, signs and remainders) take no cycle. A lane holds one
+level group, and as soon as its last bin is walked the next group fills the remaining slot of the same
+cycle, so group boundaries cost no cycle. The first two bins of a group are never level flags, so the lane
+walks them from the group beat itself while the levels of the group are put in coding order. The lanes
+and the binarizer take the order and the contexts of the residual bins from one step function of the
+binarizer package (``resid_step``), so the replay cannot drift from the bins that are coded.
+
+The two bins of a luma cycle go to the working bank as two update slots. Each slot reads its context, and
+the second slot reads the first slot's result instead when both name the same context, as the coder's
+same-context forwarding does. Two dependent probability updates are therefore on one path in that cycle,
+from the lane's output register through the context select and both adaptations to the bank register. A
 luma candidate is held only until the previous CU in coding order has finished its luma replay, and a chroma
 job only until that CU's chroma replay is done.
 
@@ -824,8 +834,8 @@ both passes at 8 samples per cycle.
      - intra candidates, chroma, regenerations
      - 1,472 each
    * - Luma replay lane
-     - context bins of all luma records written
-     - 4,000 dense, much less at QP 22 to 37
+     - context bins of all luma records written, two per cycle
+     - 2,000 dense, much less at QP 22 to 37
    * - Chroma replay lane
      - context bins of all chroma records written
      - 2,700 dense
@@ -840,5 +850,5 @@ cycles until the next CU's first candidate arrives at ``gve_rate``. A quadrant t
 if 16x16 wins, a regeneration followed by its luma replay. At the end of the CTU, the 32x32 decision and a
 possible regeneration come on top. An 8x8 CU with inter candidates adds them to its chain, and cost-only
 16x16 and 32x32 jobs fill the gaps. With the dense residuals of low QP the chain is longer than the period, so the target is stated for
-QP 22 to 37 only. Should measurement show the chain too long, the remedies to try first are a
-two-bin-per-cycle luma replay lane and early stop.
+QP 22 to 37 only. Because measurement showed the chain too long on noise at QP 22, the luma replay lane
+applies two bins per cycle, and early stop is the next remedy.

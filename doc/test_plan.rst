@@ -830,6 +830,17 @@ whether a test has landed.
        in-order rate queue for the current CU's luma replay, and the current CU's chroma job, without
        whose cost the record is never written, is behind it.
      - landed, fails: the run stops on the watchdog with the late job of CU 1 waiting for record 0
+   * - ``unit_rate_lane``
+     - The luma and chroma replay lanes of ``gve_rate`` with the context banks, without the cost engine.
+       Records of dense, sparse and large-level content, and of runs in which consecutive context bins
+       use one context (levels of one, levels above one, a dense first group behind empty groups), are
+       replayed in I and P slices with split flags and motion vector differences of 0 and 1 in either
+       sign. After every record, the lane's half of the working bank must equal the reference model's
+       contexts (probability and adaptation count) after that record. Two segments stall the beats at
+       random and apply snapshots, restores and resets of the banks between records, and every segment
+       starts after a reset or a flush. The test fails if no cycle applies two bins of one context in a
+       header and in a residual. It prints the context bins per busy cycle of each lane for each content.
+     - landed, passes
    * - ``unit_pack``
      - The ``gve_pack`` testbench against the slices, ring positions and recon bytes that it draws, with
        a ring stall, an abort and a reset described above.
@@ -959,7 +970,12 @@ build is made) killed all five: M06 in 478 s (a CTU offered out of order), M09 i
 words that differ from memory), M23 in 473 s and M26 in 464 s, all with ``unit_fetch``, three at a time
 on the shared machine in 944 s. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
 its file, when the replay lanes of ``gve_rate`` stopped using the residual engine ``gve_bin_resid``, and
-M32 was drawn in its place. M16 survives and is proved equivalent, so it is listed in
+M32 was drawn in its place. M22 left the table with its line, when the luma lane began to apply two bins
+per cycle, and ``make mutants-draw MUTANT_DRAW_COUNT=1`` drew M33 in its place (the write enable of the
+candidate buffer of ``gve_fetch`` with ``||``). A run of that row alone
+(``MUTANT_UNITS=fetch MUTANT_TOP_TEST=common_skid MUTANT_JOBS=1``) killed it with ``unit_fetch`` in 715 s.
+A row of ``gve_rate`` in the lanes, the walker or the banks also runs against ``unit_rate_lane``, which
+compiles those files, and none is in the table now. M16 survives and is proved equivalent, so it is listed in
 ``dv/mutants/survivors.txt`` but is not a waiver.
 
 The last four rows of ``make mutants-top`` ran one at a time, each with its own top-level build. M21
@@ -1001,9 +1017,9 @@ register of the cost engine under ``u_choice``, within its limit, so it is not p
      - killed
      - ``unit_fetch`` (source path), run before the rows joined ``make test-mutants_units``; M06 and M11
        earlier by ``top_partial_ctu`` in ``make mutants-top``
-   * - M15, M19, M22, M31
+   * - M15, M19, M31
      - killed
-     - ``unit_rate``, run of the four rows before they joined ``make test-mutants_units`` (M31 by
+     - ``unit_rate``, run of these rows and M22 before they joined ``make test-mutants_units`` (M31 by
        wrong rates, then the cycle watchdog); M15 and M31 were also killed by ``top_partial_ctu`` in
        ``make mutants-top``
    * - M07
@@ -1032,6 +1048,9 @@ register of the cost engine under ``u_choice``, within its limit, so it is not p
    * - M32
      - killed
      - ``unit_presel`` in 134 s, in a run of the row alone before it joined CI
+   * - M33
+     - killed
+     - ``unit_fetch`` in 715 s, in a run of the row alone before it joined CI
    * - M16
      - survived, proved equivalent
      - eqy, ``make mutant-eqy MUTANT_ID=M16``: all 105 partitions of ``gve_xfm_tpose`` proved in 1,468 s

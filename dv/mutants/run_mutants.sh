@@ -23,7 +23,7 @@ unit_tests() {
     regs) echo "unit_regs" ;;
     bin) echo "unit_bin" ;;
     fetch) echo "unit_fetch" ;;
-    rate) echo "unit_rate" ;;
+    rate) echo "unit_rate unit_rate_lane" ;;
     pack) echo "unit_pack" ;;
     *) echo "" ;;
   esac
@@ -44,6 +44,7 @@ source_variable() {
     unit_bin) echo "BIN_RTL" ;;
     unit_fetch) echo "FETCH_RTL" ;;
     unit_rate) echo "RATE_RTL" ;;
+    unit_rate_lane) echo "RATE_LANE_RTL" ;;
     unit_pack) echo "PACK_RTL" ;;
   esac
 }

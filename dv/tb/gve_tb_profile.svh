@@ -231,7 +231,7 @@ function automatic void profile_sample();
   // Replay lanes
   if (g_instance[0].u_top.u_rate.u_luma_lane.state_r != 0) luma_lane_busy++;
   if (g_instance[0].u_top.u_rate.u_chroma_lane.state_r != 0) chroma_lane_busy++;
-  if (g_instance[0].u_top.u_rate.u_luma_lane.o_update_valid) luma_lane_bins++;
+  luma_lane_bins += $countones(g_instance[0].u_top.u_rate.u_luma_lane.o_update_valid);
   if (g_instance[0].u_top.u_rate.u_luma_lane.record_done) luma_lane_records++;
 
   // Regenerations, from the drain before them to the end of their wait

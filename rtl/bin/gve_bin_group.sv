@@ -29,7 +29,6 @@ module gve_bin_group
   } phase_e;
 
   localparam int unsigned ABS_W = LEVEL_ABS_W;
-  localparam int unsigned GT1_MAX = 8;
 
   // Group held while its bins are offered
   logic active_r;
@@ -81,17 +80,14 @@ module gve_bin_group
   logic [1:0] prev_csbf;
   logic csbf_coded;
   logic csbf_own;
-  logic dc_inferred;
   logic [2:0] x_prefix;
   logic [2:0] y_prefix;
-  logic [2:0] cmax;
   logic [1:0] x_suffix_len;
   logic [1:0] y_suffix_len;
   logic [3:0] x_suffix;
   logic [3:0] y_suffix;
   logic [3:0] suffix_bits;
   logic [2:0] suffix_count;
-  logic [4:0] gt1_limit;
   phase_e after_last;
 
   assign group_xy = group_pos(group_r, coded_r);
@@ -99,10 +95,8 @@ module gve_bin_group
   assign prev_csbf = csbf_neighbours(csbf_map_r, group_r, coded_r);
   assign csbf_coded = !first_r && (group_r != 4'd0);
   assign csbf_own = !csbf_coded || (|sig_r);
-  assign dc_inferred = csbf_coded && (sig_r[GROUP_SIZE-1:1] == '0);
   assign x_prefix = last_prefix(last_x_r);
   assign y_prefix = last_prefix(last_y_r);
-  assign cmax = last_cmax(coded_r);
   assign x_suffix_len = (x_prefix > 3'd3) ? 2'((x_prefix >> 1) - 3'd1) : 2'd0;
   assign y_suffix_len = (y_prefix > 3'd3) ? 2'((y_prefix >> 1) - 3'd1) : 2'd0;
   assign x_suffix = last_x_r - last_min(x_prefix);
@@ -110,40 +104,92 @@ module gve_bin_group
   assign suffix_bits = ((x_suffix & ((4'd1 << x_suffix_len) - 4'd1)) << y_suffix_len) |
       (y_suffix & ((4'd1 << y_suffix_len) - 4'd1));
   assign suffix_count = 3'(x_suffix_len) + 3'(y_suffix_len);
-  assign gt1_limit = (sig_count_r > 5'(GT1_MAX)) ? 5'(GT1_MAX) : sig_count_r;
   assign after_last = (last_pos_r == 4'd0) ? PH_GT1 : PH_SIG;
 
   // Level flags of the held group, from prefix ORs rather than a search
-  logic [GT1_MAX-1:0] gt1_flag;
-  logic [GT1_MAX-1:0] gt1_before;
-  logic [GT1_MAX-1:0] gt2_mark;
-  logic [GT1_MAX-1:0] above_two;
-  logic gt2_coded;
+  logic [RESID_GT1_MAX-1:0] gt1_flag;
+  logic [RESID_GT1_MAX-1:0] gt1_before;
+  logic [RESID_GT1_MAX-1:0] gt2_mark;
+  logic [RESID_GT1_MAX-1:0] above_two;
   logic gt2_value;
   logic [GROUP_SIZE-1:0] rem_needed;
   logic [GROUP_SIZE-1:0][1:0] base_level;
 
   always_comb begin
-    for (int k = 0; k < GT1_MAX; k++) begin
+    for (int k = 0; k < RESID_GT1_MAX; k++) begin
       gt1_flag[k]  = (packed_abs_r[k] > ABS_W'(1));
       above_two[k] = (packed_abs_r[k] > ABS_W'(2));
     end
-    for (int k = 0; k < GT1_MAX; k++) begin
-      gt1_before[k] = |(gt1_flag & ((GT1_MAX'(1) << k) - GT1_MAX'(1)));
+    for (int k = 0; k < RESID_GT1_MAX; k++) begin
+      gt1_before[k] = |(gt1_flag & ((RESID_GT1_MAX'(1) << k) - RESID_GT1_MAX'(1)));
     end
     gt2_mark = gt1_flag & ~gt1_before;
-    for (int k = 0; k < GT1_MAX; k++) begin
+    for (int k = 0; k < RESID_GT1_MAX; k++) begin
       base_level[k] = gt2_mark[k] ? 2'd3 : 2'd2;
       rem_needed[k] = above_two[k] || (packed_abs_r[k] == ABS_W'(2) && gt1_before[k]);
     end
-    for (int k = GT1_MAX; k < GROUP_SIZE; k++) begin
+    for (int k = RESID_GT1_MAX; k < GROUP_SIZE; k++) begin
       base_level[k] = 2'd1;
       rem_needed[k] = (packed_abs_r[k] != '0);
     end
   end
 
-  assign gt2_coded = |gt1_flag;
   assign gt2_value = |(gt2_mark & above_two);
+
+  // Take the context bins from the residual step shared with the replay lanes
+  resid_group_t view;
+  resid_walk_t  walk;
+  resid_step_t  step;
+
+  function automatic resid_phase_e resid_phase(input phase_e phase);
+    case (phase)
+      PH_LAST_X: resid_phase = RESID_LAST_X;
+      PH_LAST_Y: resid_phase = RESID_LAST_Y;
+      PH_CSBF: resid_phase = RESID_CSBF;
+      PH_SIG: resid_phase = RESID_SIG;
+      PH_GT1: resid_phase = RESID_GT1;
+      PH_GT2: resid_phase = RESID_GT2;
+      default: resid_phase = RESID_DONE;
+    endcase
+  endfunction
+
+  function automatic phase_e bin_phase(input resid_phase_e phase);
+    case (phase)
+      RESID_LAST_X: bin_phase = PH_LAST_X;
+      RESID_LAST_Y: bin_phase = PH_LAST_Y;
+      RESID_CSBF: bin_phase = PH_CSBF;
+      RESID_SIG: bin_phase = PH_SIG;
+      RESID_GT1: bin_phase = PH_GT1;
+      default: bin_phase = PH_GT2;
+    endcase
+  endfunction
+
+  always_comb begin
+    view = '{
+        chroma: chroma_r,
+        coded: coded_r,
+        group: group_r,
+        first: first_r,
+        sig: sig_r,
+        count: sig_count_r,
+        gt1: gt1_flag,
+        gt2: gt2_value,
+        last_x: last_x_r,
+        last_y: last_y_r,
+        last_pos: last_pos_r,
+        prev_csbf: prev_csbf
+    };
+    walk = '{
+        phase: resid_phase(phase_r),
+        position: position_r,
+        coeff: coeff_r[2:0],
+        bin_count: bin_count_r,
+        c1: c1_r,
+        ctx_set: ctx_set_r
+    };
+  end
+
+  assign step = resid_step(view, walk);
 
   // Select the next remainder one codeword ahead of its emission
   logic [GROUP_SIZE-1:0] rem_left;
@@ -179,16 +225,14 @@ module gve_bin_group
   // Offer the bin of the current phase and step to the next one
   bin_t offer;
   logic group_end;
-  logic sig_end;
   logic sign_end;
   logic code_end;
   logic [4:0] signs_left;
   logic [2:0] code_count;
 
-  assign sig_end = (position_r == 4'd0) || (position_r == 4'd1 && dc_inferred);
   assign signs_left = sig_count_r - 5'(coeff_r);
-  assign sign_end = (signs_left <= 5'd4);
-  assign code_end = (code_len_r <= CODE_LEN_W'(4));
+  assign sign_end   = (signs_left <= 5'd4);
+  assign code_end   = (code_len_r <= CODE_LEN_W'(4));
   assign code_count = code_end ? code_len_r[2:0] : 3'd4;
 
   always_comb begin
@@ -206,26 +250,24 @@ module gve_bin_group
     code_len_nxt = code_len_r;
 
     case (phase_r)
-      PH_LAST_X: begin
-        offer.ctx   = last_ctx(chroma_r, 1'b0, coded_r, bin_count_r);
-        offer.value = (bin_count_r < x_prefix);
-        if (bin_count_r == x_prefix || bin_count_r + 3'd1 == cmax) begin
-          bin_count_nxt = 3'd0;
-          phase_nxt = PH_LAST_Y;
+      // Context bins, then a suffix beat after the last position or the signs after the level flags
+      PH_LAST_X, PH_LAST_Y, PH_CSBF, PH_SIG, PH_GT1, PH_GT2: begin
+        offer.ctx = step.ctx;
+        offer.value = step.value;
+        position_nxt = step.next.position;
+        coeff_nxt = {1'b0, step.next.coeff};
+        bin_count_nxt = step.next.bin_count;
+        ctx_set_nxt = step.next.ctx_set;
+        c1_nxt = step.next.c1;
+        if (phase_r == PH_LAST_Y && step.next.phase != RESID_LAST_Y && suffix_count != 3'd0) begin
+          phase_nxt = PH_LAST_SUFFIX;
+        end else if (step.next.phase != RESID_DONE) begin
+          phase_nxt = bin_phase(step.next.phase);
+        end else if (sig_count_r == 5'd0) begin
+          group_end = 1'b1;
         end else begin
-          bin_count_nxt = bin_count_r + 3'd1;
-        end
-      end
-
-      PH_LAST_Y: begin
-        offer.ctx   = last_ctx(chroma_r, 1'b1, coded_r, bin_count_r);
-        offer.value = (bin_count_r < y_prefix);
-        if (bin_count_r == y_prefix || bin_count_r + 3'd1 == cmax) begin
-          bin_count_nxt = 3'd0;
-          position_nxt = last_pos_r - 4'd1;
-          phase_nxt = (suffix_count != 3'd0) ? PH_LAST_SUFFIX : after_last;
-        end else begin
-          bin_count_nxt = bin_count_r + 3'd1;
+          phase_nxt = PH_SIGN;
+          coeff_nxt = 4'd0;
         end
       end
 
@@ -235,46 +277,6 @@ module gve_bin_group
         offer.bypass_count = suffix_count;
         offer.bypass = suffix_bits << (3'd4 - suffix_count);
         phase_nxt = after_last;
-      end
-
-      PH_CSBF: begin
-        offer.ctx = (chroma_r ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA) + ctx_idx_t'(|prev_csbf);
-        offer.value = |sig_r;
-        position_nxt = 4'd15;
-        phase_nxt = PH_SIG;
-        group_end = !(|sig_r);
-      end
-
-      // Significance flags in reverse scan order, skipping an inferred DC
-      PH_SIG: begin
-        offer.ctx   = sig_ctx(chroma_r, coded_r, group_xy, group_r, position_r, prev_csbf);
-        offer.value = sig_r[position_r];
-        if (sig_end && sig_count_r == 5'd0) begin
-          group_end = 1'b1;
-        end else if (sig_end) begin
-          phase_nxt = PH_GT1;
-        end else begin
-          position_nxt = position_r - 4'd1;
-        end
-      end
-
-      PH_GT1: begin
-        offer.ctx   = (chroma_r ? CTX_GT1_CHROMA : CTX_GT1_LUMA) + ctx_idx_t'({ctx_set_r, c1_r});
-        offer.value = (packed_abs_r[coeff_r] > ABS_W'(1));
-        if (offer.value) c1_nxt = 2'd0;
-        else if (c1_r == 2'd1 || c1_r == 2'd2) c1_nxt = c1_r + 2'd1;
-        if (5'(coeff_r) + 5'd1 == gt1_limit) begin
-          coeff_nxt = 4'd0;
-          phase_nxt = gt2_coded ? PH_GT2 : PH_SIGN;
-        end else begin
-          coeff_nxt = coeff_r + 4'd1;
-        end
-      end
-
-      PH_GT2: begin
-        offer.ctx   = (chroma_r ? CTX_GT2_CHROMA : CTX_GT2_LUMA) + ctx_idx_t'(ctx_set_r);
-        offer.value = gt2_value;
-        phase_nxt   = PH_SIGN;
       end
 
       // Signs, four per beat, then the first remainder codeword
@@ -314,13 +316,6 @@ module gve_bin_group
     if (code_load) begin
       code_bits_nxt = pend_code.bits;
       code_len_nxt  = pend_code.length;
-    end
-
-    // Context set and c1 at the start of the level flags
-    if (phase_nxt == PH_GT1 && phase_r != PH_GT1) begin
-      ctx_set_nxt = ((!chroma_r && group_r != 4'd0) ? 2'd2 : 2'd0) + ((c1_r == 2'd0) ? 2'd1 : 2'd0);
-      c1_nxt = 2'd1;
-      coeff_nxt = 4'd0;
     end
 
     // Hold every step until the offer is taken

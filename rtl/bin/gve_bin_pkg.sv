@@ -217,6 +217,182 @@ package gve_bin_pkg;
     return order;
   endfunction
 
+  // Context-coded bins of one group, in the order of the residual syntax
+  localparam int unsigned RESID_GT1_MAX = 8;
+
+  typedef enum logic [2:0] {
+    RESID_LAST_X,
+    RESID_LAST_Y,
+    RESID_CSBF,
+    RESID_SIG,
+    RESID_GT1,
+    RESID_GT2,
+    RESID_DONE
+  } resid_phase_e;
+
+  // Group fields that select and value its context bins. Significance is by
+  // scan position, the level flags are in coding order, and the last position
+  // fields matter only in the first group of a block.
+  typedef struct packed {
+    logic                     chroma;
+    tb_size_e                 coded;
+    logic [3:0]               group;
+    logic                     first;
+    logic [GROUP_SIZE-1:0]    sig;
+    logic [4:0]               count;
+    logic [RESID_GT1_MAX-1:0] gt1;
+    logic                     gt2;
+    logic [3:0]               last_x;
+    logic [3:0]               last_y;
+    logic [3:0]               last_pos;
+    logic [1:0]               prev_csbf;
+  } resid_group_t;
+
+  typedef struct packed {
+    resid_phase_e phase;
+    logic [3:0]   position;
+    logic [2:0]   coeff;
+    logic [2:0]   bin_count;
+    logic [1:0]   c1;
+    logic [1:0]   ctx_set;
+  } resid_walk_t;
+
+  typedef struct packed {
+    ctx_idx_t    ctx;
+    logic        value;
+    resid_walk_t next;
+  } resid_step_t;
+
+  // Level flags of a group in coding order
+  function automatic logic [RESID_GT1_MAX:0] resid_level_flags(
+      input logic [RESID_GT1_MAX-1:0][LEVEL_ABS_W-1:0] abs);
+    logic [RESID_GT1_MAX-1:0] gt1;
+    logic [RESID_GT1_MAX-1:0] gt1_before;
+    logic [RESID_GT1_MAX-1:0] above_two;
+    for (int k = 0; k < RESID_GT1_MAX; k++) begin
+      gt1[k] = (abs[k] > LEVEL_ABS_W'(1));
+      above_two[k] = (abs[k] > LEVEL_ABS_W'(2));
+    end
+    for (int k = 0; k < RESID_GT1_MAX; k++) begin
+      gt1_before[k] = |(gt1 & ((RESID_GT1_MAX'(1) << k) - RESID_GT1_MAX'(1)));
+    end
+    return {|(gt1 & ~gt1_before & above_two), gt1};
+  endfunction
+
+  // First step of a group; c1 carries over from the previous group of the block
+  function automatic resid_walk_t resid_start(input logic first, input logic [3:0] group,
+                                              input logic [1:0] c1);
+    resid_walk_t walk;
+    walk = '0;
+    walk.position = 4'd15;
+    walk.c1 = first ? 2'd1 : c1;
+    if (first) walk.phase = RESID_LAST_X;
+    else if (group != 4'd0) walk.phase = RESID_CSBF;
+    else walk.phase = RESID_SIG;
+    return walk;
+  endfunction
+
+  // Enter the level flags, or end a group without a level
+  function automatic resid_walk_t resid_enter_gt1(input logic chroma, input logic [3:0] group,
+                                                  input logic any_sig, input resid_walk_t walk);
+    resid_walk_t next;
+    next = walk;
+    if (!any_sig) begin
+      next.phase = RESID_DONE;
+    end else begin
+      next.phase = RESID_GT1;
+      next.ctx_set = ((!chroma && group != 4'd0) ? 2'd2 : 2'd0) + ((walk.c1 == 2'd0) ? 2'd1 : 2'd0);
+      next.c1 = 2'd1;
+      next.coeff = 3'd0;
+    end
+    return next;
+  endfunction
+
+  // One context bin of a group and the walk after it
+  function automatic resid_step_t resid_step(input resid_group_t group, input resid_walk_t walk);
+    resid_step_t step;
+    logic [2:0] prefix;
+    logic [2:0] cmax;
+    logic [4:0] gt1_limit;
+    logic dc_inferred;
+    logic sig_end;
+
+    step.ctx = '0;
+    step.value = 1'b0;
+    step.next = walk;
+    cmax = last_cmax(group.coded);
+    prefix = last_prefix((walk.phase == RESID_LAST_Y) ? group.last_y : group.last_x);
+    gt1_limit = (group.count > 5'(RESID_GT1_MAX)) ? 5'(RESID_GT1_MAX) : group.count;
+    dc_inferred = !group.first && (group.group != 4'd0) && (group.sig[GROUP_SIZE-1:1] == '0);
+    sig_end = (walk.position == 4'd0) || (walk.position == 4'd1 && dc_inferred);
+
+    case (walk.phase)
+      RESID_LAST_X, RESID_LAST_Y: begin
+        step.ctx = last_ctx(group.chroma, walk.phase == RESID_LAST_Y, group.coded, walk.bin_count);
+        step.value = (walk.bin_count < prefix);
+        if (walk.bin_count == prefix || walk.bin_count + 3'd1 == cmax) begin
+          step.next.bin_count = 3'd0;
+          if (walk.phase == RESID_LAST_X) step.next.phase = RESID_LAST_Y;
+          else if (group.last_pos == 4'd0)
+            step.next = resid_enter_gt1(group.chroma, group.group, |group.sig, step.next);
+          else begin
+            step.next.phase = RESID_SIG;
+            step.next.position = group.last_pos - 4'd1;
+          end
+        end else begin
+          step.next.bin_count = walk.bin_count + 3'd1;
+        end
+      end
+
+      RESID_CSBF: begin
+        step.ctx = (group.chroma ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA) + ctx_idx_t'(|group.prev_csbf);
+        step.value = |group.sig;
+        step.next.position = 4'd15;
+        step.next.phase = (|group.sig) ? RESID_SIG : RESID_DONE;
+      end
+
+      // Significance flags in reverse scan order, without an inferred DC
+      RESID_SIG: begin
+        step.ctx = sig_ctx(
+            group.chroma,
+            group.coded,
+            group_pos(
+                group.group, group.coded
+            ),
+            group.group,
+            walk.position,
+            group.prev_csbf
+        );
+        step.value = group.sig[walk.position];
+        if (sig_end) step.next = resid_enter_gt1(group.chroma, group.group, |group.sig, walk);
+        else step.next.position = walk.position - 4'd1;
+      end
+
+      // Greater-than-one flags of the first eight coefficients
+      RESID_GT1: begin
+        step.ctx = (group.chroma ? CTX_GT1_CHROMA : CTX_GT1_LUMA) +
+            ctx_idx_t'({walk.ctx_set, walk.c1});
+        step.value = group.gt1[walk.coeff];
+        if (step.value) step.next.c1 = 2'd0;
+        else if (walk.c1 == 2'd1 || walk.c1 == 2'd2) step.next.c1 = walk.c1 + 2'd1;
+        if (5'(walk.coeff) + 5'd1 == gt1_limit) begin
+          step.next.phase = (|group.gt1) ? RESID_GT2 : RESID_DONE;
+        end else begin
+          step.next.coeff = walk.coeff + 3'd1;
+        end
+      end
+
+      RESID_GT2: begin
+        step.ctx = (group.chroma ? CTX_GT2_CHROMA : CTX_GT2_LUMA) + ctx_idx_t'(walk.ctx_set);
+        step.value = group.gt2;
+        step.next.phase = RESID_DONE;
+      end
+
+      default: ;
+    endcase
+    return step;
+  endfunction
+
   // Remainder codeword, left aligned, with its length
   typedef struct packed {
     logic [CODE_W-1:0]     bits;

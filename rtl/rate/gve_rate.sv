@@ -227,19 +227,23 @@ module gve_rate
   );
 
   // Replay lanes
+  localparam int unsigned LUMA_LANE_BINS = 2;
+  localparam int unsigned CHROMA_LANE_BINS = 1;
+
   logic luma_op_apply;
   bank_kind_e luma_op_kind;
-  logic luma_update_valid;
-  ctx_bin_t luma_update;
+  logic [LUMA_LANE_BINS-1:0] luma_update_valid;
+  ctx_bin_t [LUMA_LANE_BINS-1:0] luma_update;
   seq_t luma_count;
   logic chroma_op_apply;
   bank_kind_e chroma_op_kind;
-  logic chroma_update_valid;
-  ctx_bin_t chroma_update;
+  logic [CHROMA_LANE_BINS-1:0] chroma_update_valid;
+  ctx_bin_t [CHROMA_LANE_BINS-1:0] chroma_update;
   seq_t chroma_count;
 
   gve_rate_lane #(
-      .CHROMA(1'b0)
+      .CHROMA(1'b0),
+      .BINS  (LUMA_LANE_BINS)
   ) u_luma_lane (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -258,7 +262,8 @@ module gve_rate
   );
 
   gve_rate_lane #(
-      .CHROMA(1'b1)
+      .CHROMA(1'b1),
+      .BINS  (CHROMA_LANE_BINS)
   ) u_chroma_lane (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -282,7 +287,10 @@ module gve_rate
   logic freeze_chroma;
   logic [NUM_CTX_LUMA-1:0][PROB_W-1:0] frozen;
 
-  gve_rate_banks u_banks (
+  gve_rate_banks #(
+      .LUMA_BINS  (LUMA_LANE_BINS),
+      .CHROMA_BINS(CHROMA_LANE_BINS)
+  ) u_banks (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_flush              (i_flush),

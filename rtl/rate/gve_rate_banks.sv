@@ -3,15 +3,18 @@
 module gve_rate_banks
   import gve_pkg::*;
   import gve_rate_pkg::*;
-(
+#(
+    parameter int unsigned LUMA_BINS   = 2,
+    parameter int unsigned CHROMA_BINS = 1
+) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
     input  logic                                      i_flush,
-    // Replay updates of the working bank, one bin per half per cycle
-    input  logic                                      i_luma_update_valid,
-    input  ctx_bin_t                                  i_luma_update,
-    input  logic                                      i_chroma_update_valid,
-    input  ctx_bin_t                                  i_chroma_update,
+    // Replay updates of the working bank, in slot order per half
+    input  logic       [   LUMA_BINS-1:0]             i_luma_update_valid,
+    input  ctx_bin_t   [   LUMA_BINS-1:0]             i_luma_update,
+    input  logic       [ CHROMA_BINS-1:0]             i_chroma_update_valid,
+    input  ctx_bin_t   [ CHROMA_BINS-1:0]             i_chroma_update,
     // Bank operations per half
     input  logic                                      i_luma_op_valid,
     input  bank_kind_e                                i_luma_op,
@@ -34,19 +37,57 @@ module gve_rate_banks
   ctx_state_t quad_nxt[NUM_CTX];
   ctx_state_t ctu_nxt[NUM_CTX];
 
+  // Adapt the contexts that the replay bins of this cycle name
+  // A later slot on the same context takes the earlier slot's result, as the
+  // coder's forwarding does, so two dependent updates share the cycle.
+  ctx_state_t luma_adapted[LUMA_BINS];
+  ctx_state_t chroma_adapted[CHROMA_BINS];
+
+  // Waive the order warning: slot s reads only the results of the slots
+  // before it, which the loop has already assigned.
+  /* verilator lint_off ALWCOMBORDER */
+  always_comb begin
+    ctx_state_t current;
+    for (int s = 0; s < LUMA_BINS; s++) begin
+      current = '0;
+      for (int c = 0; c < NUM_CTX_LUMA; c++) begin
+        if (i_luma_update[s].ctx == ctx_idx_t'(c)) current = work_r[c];
+      end
+      for (int e = 0; e < s; e++) begin
+        if (i_luma_update_valid[e] && i_luma_update[e].ctx == i_luma_update[s].ctx) begin
+          current = luma_adapted[e];
+        end
+      end
+      luma_adapted[s] = ctx_update(current, i_luma_update[s].value);
+    end
+  end
+
+  always_comb begin
+    ctx_state_t current;
+    for (int s = 0; s < CHROMA_BINS; s++) begin
+      current = '0;
+      for (int c = NUM_CTX_LUMA; c < NUM_CTX; c++) begin
+        if (i_chroma_update[s].ctx == ctx_idx_t'(c)) current = work_r[c];
+      end
+      for (int e = 0; e < s; e++) begin
+        if (i_chroma_update_valid[e] && i_chroma_update[e].ctx == i_chroma_update[s].ctx) begin
+          current = chroma_adapted[e];
+        end
+      end
+      chroma_adapted[s] = ctx_update(current, i_chroma_update[s].value);
+    end
+  end
+
+  /* verilator lint_on ALWCOMBORDER */
+
   always_comb begin
     logic luma_half;
     logic op_valid;
     bank_kind_e op;
-    logic update_hit;
-    ctx_bin_t update;
     for (int c = 0; c < NUM_CTX; c++) begin
       luma_half = (c < NUM_CTX_LUMA);
       op_valid = luma_half ? i_luma_op_valid : i_chroma_op_valid;
       op = luma_half ? i_luma_op : i_chroma_op;
-      update = luma_half ? i_luma_update : i_chroma_update;
-      update_hit = (luma_half ? i_luma_update_valid : i_chroma_update_valid) &&
-          (update.ctx == ctx_idx_t'(c));
       work_nxt[c] = work_r[c];
       quad_nxt[c] = quad_r[c];
       ctu_nxt[c] = ctu_r[c];
@@ -64,8 +105,18 @@ module gve_rate_banks
           end
           default: ;
         endcase
-      end else if (update_hit) begin
-        work_nxt[c] = ctx_update(work_r[c], update.value);
+      end else if (luma_half) begin
+        for (int s = 0; s < LUMA_BINS; s++) begin
+          if (i_luma_update_valid[s] && i_luma_update[s].ctx == ctx_idx_t'(c)) begin
+            work_nxt[c] = luma_adapted[s];
+          end
+        end
+      end else begin
+        for (int s = 0; s < CHROMA_BINS; s++) begin
+          if (i_chroma_update_valid[s] && i_chroma_update[s].ctx == ctx_idx_t'(c)) begin
+            work_nxt[c] = chroma_adapted[s];
+          end
+        end
       end
     end
   end
@@ -112,20 +163,30 @@ module gve_rate_banks
 
   // Assertions
 `ifndef SYNTHESIS
-  a_luma_update_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_luma_update_valid |-> i_luma_update.ctx < ctx_idx_t'(NUM_CTX_LUMA))
-  else $error("luma replay updated a chroma context");
+  logic update_outside;
 
-  a_chroma_update_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_chroma_update_valid |-> i_chroma_update.ctx >= ctx_idx_t'(NUM_CTX_LUMA) &&
-      i_chroma_update.ctx < ctx_idx_t'(NUM_CTX))
-  else $error("chroma replay updated a context outside its half");
+  always_comb begin
+    update_outside = 1'b0;
+    for (int s = 0; s < LUMA_BINS; s++) begin
+      if (i_luma_update_valid[s] && i_luma_update[s].ctx >= ctx_idx_t'(NUM_CTX_LUMA)) begin
+        update_outside = 1'b1;
+      end
+    end
+    for (int s = 0; s < CHROMA_BINS; s++) begin
+      if (i_chroma_update_valid[s] && (i_chroma_update[s].ctx < ctx_idx_t'(NUM_CTX_LUMA) ||
+                                       i_chroma_update[s].ctx >= ctx_idx_t'(NUM_CTX))) begin
+        update_outside = 1'b1;
+      end
+    end
+  end
+
+  a_update_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !update_outside)
+  else $error("replay updated a context outside its lane's half");
 
   a_op_not_with_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      !(i_luma_op_valid && i_luma_update_valid) && !(i_chroma_op_valid && i_chroma_update_valid))
+      !(i_luma_op_valid && |i_luma_update_valid) && !(i_chroma_op_valid && |i_chroma_update_valid))
   else $error("bank operation and replay update in one cycle");
 `endif
 

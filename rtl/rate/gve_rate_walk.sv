@@ -4,310 +4,171 @@ module gve_rate_walk
   import gve_pkg::*;
   import gve_bin_pkg::*;
   import gve_rate_pkg::ctx_bin_t;
-(
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  logic         i_flush,
-    input  logic         i_group_valid,
-    output logic         o_group_ready,
-    input  level_group_t i_group,
-    output logic         o_bin_valid,
-    output ctx_bin_t     o_bin,
-    output logic         o_block_done
+#(
+    parameter int unsigned BINS = 2
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_flush,
+    input  logic                    i_group_valid,
+    output logic                    o_group_ready,
+    input  level_group_t            i_group,
+    output logic         [BINS-1:0] o_bin_valid,
+    output ctx_bin_t     [BINS-1:0] o_bin,
+    output logic                    o_block_done
 );
 
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_LAST_X,
-    ST_LAST_Y,
-    ST_CSBF,
-    ST_SIG,
-    ST_GT1,
-    ST_GT2
-  } state_e;
-
-  localparam int unsigned ABS_W = LEVEL_ABS_W;
-  localparam int unsigned GT1_MAX = 8;
-
-  state_e state_r;
-  state_e state_nxt;
-
-  // Group held while its context bins are walked
-  logic [GROUP_SIZE-1:0] sig_r;
-  logic [GT1_MAX-1:0] gt1_r;
-  logic [GT1_MAX-1:0] gt2_r;
-  logic [4:0] sig_count_r;
-  logic chroma_r;
-  tb_size_e coded_r;
-  logic [3:0] group_r;
-  logic first_r;
+  // Held group and its walk
+  resid_group_t held_r;
+  resid_walk_t walk_r;
   logic last_r;
-
-  // Block state
-  logic [3:0] last_x_r;
-  logic [3:0] last_y_r;
-  logic [3:0] last_group_r;
-  logic [3:0] last_pos_r;
   logic [15:0] csbf_map_r;
-  logic [1:0] c1_r;
 
-  // Group state
-  logic infer_dc_r;
-  logic [3:0] position_r;
-  logic [1:0] ctx_set_r;
-  logic [2:0] coeff_r;
-  logic gt2_found_r;
-  logic [2:0] gt2_coeff_r;
-  logic [2:0] bin_count_r;
+  // Read the offered group for its first two bins
+  // The first two context bins of a group are never level flags, so the
+  // offered group needs no coding order in these steps. The held copy gets
+  // the full fields when it is taken.
+  resid_group_t offered;
+  logic [GROUP_SIZE-1:0] offered_sig;
+  pos4_t offered_xy;
+  logic offered_coded;
 
-  logic [3:0] position_nxt;
-  logic [2:0] coeff_nxt;
-  logic [2:0] bin_count_nxt;
-  logic [1:0] c1_nxt;
-  logic [1:0] ctx_set_nxt;
-  logic gt2_found_nxt;
-  logic [2:0] gt2_coeff_nxt;
-  logic infer_dc_nxt;
-  logic [15:0] csbf_map_nxt;
-  logic block_done_nxt;
-  logic emit;
-  ctx_bin_t emit_bin;
-
-  // Derived values of the held group
-  pos4_t group_xy;
-  logic [3:0] group_raster;
-  logic [1:0] prev_csbf;
-  logic [2:0] x_prefix;
-  logic [2:0] y_prefix;
-  logic [2:0] cmax;
-  logic [4:0] gt1_limit;
-  logic [3:0] sig_start;
-
-  assign group_xy = group_pos(group_r, coded_r);
-  assign group_raster = {group_xy.y, group_xy.x};
-  assign prev_csbf = csbf_neighbours(csbf_map_r, group_r, coded_r);
-  assign x_prefix = last_prefix(last_x_r);
-  assign y_prefix = last_prefix(last_y_r);
-  assign cmax = last_cmax(coded_r);
-  assign gt1_limit = (sig_count_r > 5'(GT1_MAX)) ? 5'(GT1_MAX) : sig_count_r;
-  assign sig_start = (group_r == last_group_r && first_r) ? last_pos_r - 4'd1 : 4'd15;
-
-  // Sequencer, one context bin per cycle; sign and remainder bins are bypass
-  // coded and leave the contexts alone, so they are not walked at all
   always_comb begin
-    state_nxt = state_r;
-    emit = 1'b0;
-    emit_bin = '0;
-    position_nxt = position_r;
-    coeff_nxt = coeff_r;
-    bin_count_nxt = bin_count_r;
-    c1_nxt = c1_r;
-    ctx_set_nxt = ctx_set_r;
-    gt2_found_nxt = gt2_found_r;
-    gt2_coeff_nxt = gt2_coeff_r;
-    infer_dc_nxt = infer_dc_r;
-    csbf_map_nxt = csbf_map_r;
-    block_done_nxt = 1'b0;
+    for (int n = 0; n < GROUP_SIZE; n++) offered_sig[n] = (i_group.levels[n] != '0);
+  end
 
-    case (state_r)
-      ST_IDLE: ;
+  assign offered_xy = group_pos(i_group.group, i_group.coded_size);
+  assign offered_coded = !i_group.first && (i_group.group != 4'd0);
 
-      ST_LAST_X: begin
-        emit = 1'b1;
-        emit_bin.ctx = last_ctx(chroma_r, 1'b0, coded_r, bin_count_r);
-        emit_bin.value = (bin_count_r < x_prefix);
-        if (bin_count_r == x_prefix || bin_count_r + 3'd1 == cmax) begin
-          bin_count_nxt = 3'd0;
-          state_nxt = ST_LAST_Y;
-        end else begin
-          bin_count_nxt = bin_count_r + 3'd1;
-        end
+  always_comb begin
+    offered = '0;
+    offered.chroma = (i_group.comp != COMP_Y);
+    offered.coded = i_group.coded_size;
+    offered.group = i_group.group;
+    offered.first = i_group.first;
+    offered.sig = offered_sig;
+    offered.last_x = i_group.last_x;
+    offered.last_y = i_group.last_y;
+    offered.last_pos = diag4_index('{x: i_group.last_x[1:0], y: i_group.last_y[1:0]});
+    offered.prev_csbf = i_group.first ? 2'b00 :
+        csbf_neighbours(csbf_map_r, i_group.group, i_group.coded_size);
+  end
+
+  // Step each slot through the held group, or through the offered one once
+  // the held group is done
+  logic held_busy;
+  logic [BINS-1:0] fire;
+  logic [BINS-1:0] from_offered;
+  resid_walk_t slot_walk[BINS];
+  resid_step_t slot_step[BINS];
+  resid_walk_t walk_nxt;
+  logic offered_level_step;
+
+  assign held_busy = (walk_r.phase != RESID_DONE);
+
+  always_comb begin
+    resid_group_t group;
+    resid_walk_t walk;
+    logic on_offered;
+    logic fired;
+    group = held_r;
+    walk = walk_r;
+    on_offered = 1'b0;
+    fired = 1'b1;
+    walk_nxt = walk_r;
+    offered_level_step = 1'b0;
+    for (int s = 0; s < BINS; s++) begin
+      from_offered[s] = (walk.phase == RESID_DONE) && !on_offered;
+      if (from_offered[s]) begin
+        on_offered = 1'b1;
+        group = offered;
+        slot_walk[s] = resid_start(offered.first, offered.group, walk.c1);
+        fire[s] = fired && i_group_valid;
+      end else begin
+        slot_walk[s] = walk;
+        fire[s] = fired && (walk.phase != RESID_DONE);
       end
-
-      ST_LAST_Y: begin
-        emit = 1'b1;
-        emit_bin.ctx = last_ctx(chroma_r, 1'b1, coded_r, bin_count_r);
-        emit_bin.value = (bin_count_r < y_prefix);
-        if (bin_count_r == y_prefix || bin_count_r + 3'd1 == cmax) begin
-          bin_count_nxt = 3'd0;
-          state_nxt = ST_CSBF;
-        end else begin
-          bin_count_nxt = bin_count_r + 3'd1;
-        end
+      slot_step[s] = resid_step(group, slot_walk[s]);
+      if (fire[s]) walk_nxt = slot_step[s].next;
+      if (fire[s] && on_offered && slot_walk[s].phase inside {RESID_GT1, RESID_GT2}) begin
+        offered_level_step = 1'b1;
       end
-
-      // Coded group flag, coded only between the last group and group 0
-      ST_CSBF: begin
-        position_nxt = sig_start;
-        coeff_nxt = 3'd0;
-        if (group_r != 4'd0 && !(first_r && group_r == last_group_r)) begin
-          emit = 1'b1;
-          emit_bin.ctx = (chroma_r ? CTX_CSBF_CHROMA : CTX_CSBF_LUMA) + ctx_idx_t'(|prev_csbf);
-          emit_bin.value = |sig_r;
-          infer_dc_nxt = |sig_r;
-          csbf_map_nxt[group_raster] = |sig_r;
-          state_nxt = (|sig_r) ? ST_SIG : ST_IDLE;
-          block_done_nxt = !(|sig_r) && last_r;
-        end else begin
-          infer_dc_nxt = 1'b0;
-          csbf_map_nxt[group_raster] = 1'b1;
-          if (first_r && group_r == last_group_r && last_pos_r == 4'd0) state_nxt = ST_GT1;
-          else state_nxt = ST_SIG;
-        end
-      end
-
-      // Significance flags in reverse scan order
-      ST_SIG: begin
-        if (position_r == 4'd0 && infer_dc_r) begin
-          state_nxt = ST_GT1;
-        end else begin
-          emit = 1'b1;
-          emit_bin.ctx = sig_ctx(chroma_r, coded_r, group_xy, group_r, position_r, prev_csbf);
-          emit_bin.value = sig_r[position_r];
-          if (sig_r[position_r]) infer_dc_nxt = 1'b0;
-          if (position_r == 4'd0) state_nxt = ST_GT1;
-          else position_nxt = position_r - 4'd1;
-        end
-      end
-
-      // Greater-than-one flags of the first eight coefficients
-      ST_GT1: begin
-        emit = 1'b1;
-        emit_bin.ctx = (chroma_r ? CTX_GT1_CHROMA : CTX_GT1_LUMA) + ctx_idx_t'({ctx_set_r, c1_r});
-        emit_bin.value = gt1_r[coeff_r];
-        if (gt1_r[coeff_r]) begin
-          c1_nxt = 2'd0;
-          if (!gt2_found_r) begin
-            gt2_found_nxt = 1'b1;
-            gt2_coeff_nxt = coeff_r;
-          end
-        end else if (c1_r == 2'd1 || c1_r == 2'd2) begin
-          c1_nxt = c1_r + 2'd1;
-        end
-        if ({2'b00, coeff_r} + 5'd1 == gt1_limit) begin
-          if (gt2_found_nxt) begin
-            state_nxt = ST_GT2;
-          end else begin
-            state_nxt = ST_IDLE;
-            block_done_nxt = last_r;
-          end
-        end else begin
-          coeff_nxt = coeff_r + 3'd1;
-        end
-      end
-
-      ST_GT2: begin
-        emit = 1'b1;
-        emit_bin.ctx = (chroma_r ? CTX_GT2_CHROMA : CTX_GT2_LUMA) + ctx_idx_t'(ctx_set_r);
-        emit_bin.value = gt2_r[gt2_coeff_r];
-        state_nxt = ST_IDLE;
-        block_done_nxt = last_r;
-      end
-
-      default: state_nxt = ST_IDLE;
-    endcase
-
-    // Enter the level flags of a group, or finish a group with no level
-    if (state_nxt == ST_GT1 && state_r != ST_GT1 && sig_count_r == 5'd0) begin
-      state_nxt = ST_IDLE;
-      block_done_nxt = last_r;
-    end else if (state_nxt == ST_GT1 && state_r != ST_GT1) begin
-      ctx_set_nxt = ((!chroma_r && group_r != 4'd0) ? 2'd2 : 2'd0) + ((c1_r == 2'd0) ? 2'd1 : 2'd0);
-      c1_nxt = 2'd1;
-      coeff_nxt = 3'd0;
-      gt2_found_nxt = 1'b0;
+      walk  = slot_step[s].next;
+      fired = fire[s];
     end
   end
 
-  // The next group is taken in the cycle that ends the current one
+  // Take the offered group in the slot that starts it
   logic take;
 
-  assign o_group_ready = (state_nxt == ST_IDLE);
+  assign o_group_ready = |from_offered;
   assign take = i_group_valid && o_group_ready;
+
+  // Fill in the coding-order fields of a taken group
+  coding_order_t in_order;
+  logic [RESID_GT1_MAX:0] in_flags;
+  resid_group_t taken;
+  pos4_t taken_xy;
+
+  assign in_order = coding_order(i_group.levels);
+  assign in_flags = resid_level_flags(in_order.abs[RESID_GT1_MAX-1:0]);
+  assign taken_xy = offered_xy;
+
+  always_comb begin
+    taken = offered;
+    taken.count = in_order.count;
+    taken.gt1 = in_flags[RESID_GT1_MAX-1:0];
+    taken.gt2 = in_flags[RESID_GT1_MAX];
+  end
 
   // Tag, empty flag and signs are not needed here
   logic unused_group_fields;
-  assign unused_group_fields = ^{i_group.tag, i_group.empty};
-
-  // Greater-than flags of the first eight coefficients in coding order
-  coding_order_t in_order;
-  logic [GT1_MAX-1:0] in_gt1;
-  logic [GT1_MAX-1:0] in_gt2;
-  logic unused_signs;
-
-  assign in_order = coding_order(i_group.levels);
-  assign unused_signs = ^in_order.neg;
-
-  always_comb begin
-    for (int k = 0; k < GT1_MAX; k++) begin
-      in_gt1[k] = (in_order.abs[k] > ABS_W'(1));
-      in_gt2[k] = (in_order.abs[k] > ABS_W'(2));
-    end
-  end
+  assign unused_group_fields = ^{i_group.tag, i_group.empty, in_order.neg, in_order.sig,
+                               in_order.abs[GROUP_SIZE-1:RESID_GT1_MAX]};
 
   always_ff @(posedge i_clk) begin
+    if (take) held_r <= taken;
+  end
+
+  // End a block when the walk of its last group is done
+  logic last_nxt;
+  logic block_done_nxt;
+
+  assign last_nxt = take ? i_group.last : last_r;
+  assign block_done_nxt = (walk_nxt.phase == RESID_DONE) && last_nxt && (held_busy || take);
+
+  // Set the coded group flag of each group as it is taken
+  logic [15:0] csbf_map_nxt;
+
+  always_comb begin
+    csbf_map_nxt = csbf_map_r;
     if (take) begin
-      sig_r <= in_order.sig;
-      gt1_r <= in_gt1;
-      gt2_r <= in_gt2;
-      sig_count_r <= in_order.count;
-      chroma_r <= (i_group.comp != COMP_Y);
-      coded_r <= i_group.coded_size;
-      group_r <= i_group.group;
-      first_r <= i_group.first;
-      last_r <= i_group.last;
-      if (i_group.first) begin
-        last_x_r <= i_group.last_x;
-        last_y_r <= i_group.last_y;
-        last_group_r <= i_group.group;
-        last_pos_r <= diag4_index('{x: i_group.last_x[1:0], y: i_group.last_y[1:0]});
-      end
+      if (i_group.first) csbf_map_nxt = '0;
+      csbf_map_nxt[{taken_xy.y, taken_xy.x}] = !offered_coded || (|offered_sig);
     end
   end
 
   // Control state
-  logic out_valid_r;
-  ctx_bin_t out_bin_r;
+  logic [BINS-1:0] out_valid_r;
+  ctx_bin_t [BINS-1:0] out_bin_r;
   logic block_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r <= ST_IDLE;
-      out_valid_r <= 1'b0;
+      walk_r <= '{phase: RESID_DONE, c1: 2'd1, default: '0};
+      last_r <= 1'b0;
+      csbf_map_r <= '0;
+      out_valid_r <= '0;
       out_bin_r <= '0;
       block_done_r <= 1'b0;
-      position_r <= '0;
-      coeff_r <= '0;
-      bin_count_r <= '0;
-      c1_r <= 2'd1;
-      ctx_set_r <= '0;
-      gt2_found_r <= 1'b0;
-      gt2_coeff_r <= '0;
-      infer_dc_r <= 1'b0;
-      csbf_map_r <= '0;
     end else begin
-      state_r <= state_nxt;
-      position_r <= position_nxt;
-      coeff_r <= coeff_nxt;
-      bin_count_r <= bin_count_nxt;
-      c1_r <= c1_nxt;
-      ctx_set_r <= ctx_set_nxt;
-      gt2_found_r <= gt2_found_nxt;
-      gt2_coeff_r <= gt2_coeff_nxt;
-      infer_dc_r <= infer_dc_nxt;
+      walk_r <= walk_nxt;
+      last_r <= last_nxt;
       csbf_map_r <= csbf_map_nxt;
+      out_valid_r <= fire;
       block_done_r <= block_done_nxt;
-      out_valid_r <= emit;
-      if (emit) out_bin_r <= emit_bin;
-
-      // A new block starts its own flags and coded group map
-      if (take) begin
-        state_r <= i_group.first ? ST_LAST_X : ST_CSBF;
-        if (i_group.first) begin
-          csbf_map_r <= '0;
-          c1_r <= 2'd1;
-          bin_count_r <= 3'd0;
-        end
+      for (int s = 0; s < BINS; s++) begin
+        if (fire[s]) out_bin_r[s] <= '{ctx: slot_step[s].ctx, value: slot_step[s].value};
       end
     end
   end
@@ -318,15 +179,18 @@ module gve_rate_walk
 
   // Assertions
 `ifndef SYNTHESIS
-  a_take_when_done :
+  a_slots_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      take |-> state_r == ST_IDLE || state_nxt == ST_IDLE)
-  else $error("group taken while the walker is busy");
+      ((out_valid_r + 1'b1) & out_valid_r) == '0)
+  else $error("replay bin slot used after an empty one");
 
-  a_gt2_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      state_r == ST_GT2 |-> gt2_found_r && gt1_r[gt2_coeff_r])
-  else $error("greater-than-two flag without a greater-than-one coefficient");
+  a_offered_no_levels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !offered_level_step)
+  else $error("level flag walked from the offered group");
+
+  a_take_one_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $countones(from_offered) <= 1)
+  else $error("two groups taken in one cycle");
 `endif
 
 endmodule

@@ -42,3 +42,33 @@ unit-rate-inter-ahead: $(RATE_BUILD)/sim
 	@$(RATE_BUILD)/sim +seed=$(RATE_SEED) +mode=1 +verilator+seed+$(RATE_SEED) +verilator+rand+reset+2 \
 		| tee $(RATE_BUILD)/run_inter_ahead.log
 	@grep -q "^PASS tb_gve_rate" $(RATE_BUILD)/run_inter_ahead.log
+
+# Replay lanes and banks against the model's context states
+RATE_LANE_BUILD := $(BUILD)/rate_lane
+
+RATE_LANE_RTL := \
+	rtl/pkg/gve_pkg.sv \
+	rtl/bin/gve_bin_pkg.sv \
+	rtl/rate/gve_rate_pkg.sv \
+	rtl/rate/gve_rate_walk.sv \
+	rtl/rate/gve_rate_lane.sv \
+	rtl/rate/gve_rate_banks.sv
+
+RATE_LANE_TB := dv/unit/rate/tb_gve_rate_lane.sv
+RATE_LANE_DPI := dv/unit/rate/tb_gve_rate_lane_dpi.c
+
+.PHONY: unit-rate-lane
+
+$(RATE_LANE_BUILD)/sim: $(RATE_LANE_RTL) $(RATE_LANE_TB) $(RATE_LANE_DPI) $(RATE_MODEL_LIB) $(MACRO_LIST)
+	@mkdir -p $(RATE_LANE_BUILD)
+	@echo "unit-rate-lane: building"
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(RATE_LANE_BUILD) -o sim --top-module tb_gve_rate_lane \
+		-CFLAGS "-O1 -I$(CURDIR)/dv/model" -f $(MACRO_LIST) $(RATE_LANE_RTL) $(RATE_LANE_TB) \
+		$(CURDIR)/$(RATE_LANE_DPI) -LDFLAGS "$(abspath $(RATE_MODEL_LIB)) -lm" > $(RATE_LANE_BUILD)/build.log 2>&1 \
+		|| { tail -n 40 $(RATE_LANE_BUILD)/build.log; echo "FAIL unit-rate-lane: build"; exit 1; }
+
+unit-rate-lane: $(RATE_LANE_BUILD)/sim
+	@echo "unit-rate-lane: running (seed $(RATE_SEED))"
+	@$(RATE_LANE_BUILD)/sim +seed=$(RATE_SEED) +verilator+seed+$(RATE_SEED) +verilator+rand+reset+2 \
+		| tee $(RATE_LANE_BUILD)/run.log
+	@grep -q "^PASS tb_gve_rate_lane" $(RATE_LANE_BUILD)/run.log
