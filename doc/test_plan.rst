@@ -731,7 +731,7 @@ whether a test has landed.
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - landed, fails on noise only: the worst figure is 7,080 (noise, QP 22)
+     - landed, fails on noise at QP 22 to 32: the worst figure is 5,472 (noise, QP 22)
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. The pre-selection
@@ -840,7 +840,8 @@ whether a test has landed.
        random and apply snapshots, restores and resets of the banks between records, and every segment
        starts after a reset or a flush. The test fails if no cycle applies two bins of one context in a
        header and in a residual. It prints the context bins per busy cycle of each lane for each content.
-     - landed, passes
+     - landed, passes; on commit ba10b5e the luma lane applies 1.962 bins per busy cycle on dense, 1.828
+       on sparse, 1.963 on large-level and 1.915 on same-context content, the chroma lane 0.96 to 0.99
    * - ``unit_pack``
      - The ``gve_pack`` testbench against the slices, ring positions and recon bytes that it draws, with
        a ring stall, an abort and a reset described above.
@@ -851,6 +852,51 @@ whether a test has landed.
    * - ``synth_sram_total``
      - ``make synth`` reports the macro bits per instance. The limit is the specification's 160 Kbit.
      - planned
+
+Cycle profile of the two-bin luma lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table compares the ``+cycle_profile`` output of ``top_cycles_qp_sweep`` at QP 22 on commit 3882cc3,
+where the luma lane applied one bin per cycle, with commit ba10b5e, where it applies two. Both runs used the
+testbench built with ``-O0`` C++, which changes no cycle. The lane is busy from a record's header to its
+last bin, which includes waiting for the record's level groups, and the gate wait counts the cycles in
+which an 8x8 luma job waited at the cost engine for the previous CU's luma replay. Every slice was
+bit-exact in both runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Clip
+     - Cycles per CTU
+     - Luma lane busy per CTU
+     - 8x8 luma gate wait per CTU
+     - 8x8 CU issue to decision
+   * - testsrc2
+     - 4,272 to 4,151
+     - 415 to 243 (339 bins)
+     - 583.5 to 462.1
+     - 226.7 to 219.1
+   * - gradient
+     - 4,728 to 4,723
+     - 510 to 461 (105 bins)
+     - 368.5 to 351.9
+     - 218.2 to 217.9
+   * - noise
+     - 6,698 to 5,472
+     - 3,247 to 1,833 (3,173 bins)
+     - 1,678.9 to 1,041.8
+     - 308.8 to 264.7
+   * - scroll
+     - 4,136 to 4,016
+     - 370 to 194 (339 bins)
+     - 578.3 to 448.7
+     - 224.2 to 216.1
+
+On commit ba10b5e the sweep gives, at QP 22, 27, 32 and 37: testsrc2 4,151, 4,132, 4,110 and 4,096;
+gradient 4,723, 4,547, 4,478 and 4,445; noise 5,472, 5,465, 5,333 and 4,960; scroll 4,016, 3,985, 3,963
+and 3,957 cycles per CTU. Noise still misses 5,200 at QP 22 to 32, because a CU's record, and with it the
+luma replay, still waits for the CU's chroma cost.
 
 Later CI targets
 ----------------
