@@ -436,8 +436,18 @@ beat (``i_replay_part``).
      - header by both lanes, each level group by the lane of its component
 
 A lane counts the records it has replayed, so each 8x8 CU counts once in each half. A lane walks only the context-coded bins of a
-record, one per cycle. Header flags that are not coded and every bypass bin (last position suffixes, signs
-and remainders) take no cycle, and the next level group is taken in the cycle that ends the current one. A
+record. The luma lane applies up to two bins per cycle and the chroma lane one. Header flags that are not
+coded and every bypass bin (last position suffixes, signs and remainders) take no cycle. A lane holds one
+level group, and as soon as its last bin is walked the next group fills the remaining slot of the same
+cycle, so group boundaries cost no cycle. The first two bins of a group are never level flags, so the lane
+walks them from the group beat itself while the levels of the group are put in coding order. The lanes
+and the binarizer take the order and the contexts of the residual bins from one step function of the
+binarizer package (``resid_step``), so the replay cannot drift from the bins that are coded.
+
+The two bins of a luma cycle go to the working bank as two update slots. Each slot reads its context, and
+the second slot reads the first slot's result instead when both name the same context, as the coder's
+same-context forwarding does. Two dependent probability updates are therefore on one path in that cycle,
+from the lane's output register through the context select and both adaptations to the bank register. A
 luma candidate is held only until the previous CU in coding order has finished its luma replay, and a chroma
 job only until that CU's chroma replay is done.
 
@@ -1043,8 +1053,8 @@ both passes at 8 samples per cycle.
      - intra candidates, chroma, regenerations
      - 1,472 each
    * - Luma replay lane
-     - context bins of all luma records written
-     - 4,000 dense, much less at QP 22 to 37
+     - context bins of all luma records written, two per cycle
+     - 2,000 dense, much less at QP 22 to 37
    * - Chroma replay lane
      - context bins of all chroma records written
      - 2,700 dense
@@ -1063,8 +1073,8 @@ QP 22 to 37 only.
 
 The luma part of a record is written and replayed at the luma decision, not after the chroma cost, and in a
 P slice the next CU's inter candidates are costed as soon as that replay is done, so neither the chroma job
-nor the inter candidates of the next CU add to the chain. What remains on it is the luma replay itself, one
-context bin per cycle, which dominates on noise at QP 22, and in P slices the wait of the next CU's intra
-candidates for a free luma half and for room in the pipe behind the candidates issued ahead. The
-verification plan, section Cycle profile, gives the measured split. The remedies left are a
-two-bin-per-cycle luma replay lane, a fifth level and recon slot, and early stop.
+nor the inter candidates of the next CU add to the chain. The luma replay lane applies two context bins per
+cycle. What remains on the chain is that replay, which still dominates on noise at QP 22, and in P slices
+the wait of the next CU's intra candidates for a free luma half and for room in the pipe behind the
+candidates issued ahead. The verification plan, section Cycle profile, gives the measured split. The
+remedies left are a fifth level and recon slot and early stop.

@@ -1162,8 +1162,8 @@ whether a test has landed.
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - landed, fails on noise at QP 22 to 32: 5,566, 5,556, 5,361 and 5,065 at QP 22, 27, 32 and 37 on
-       commit 3691d37, against 6,698 to 5,793 on commit 3882cc3
+     - landed, fails on noise: the figures of each commit are in the known-issues list and section Cycle
+       profile
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
@@ -1268,6 +1268,18 @@ whether a test has landed.
        the head of the in-order rate queue for the current CU's luma part and hand-over, both of which the
        stimulus sends at the decision, while the current CU's chroma job waits behind them.
      - landed, passes
+   * - ``unit_rate_lane``
+     - The luma and chroma replay lanes of ``gve_rate`` with the context banks, without the cost engine.
+       Records of dense, sparse and large-level content, and of runs in which consecutive context bins
+       use one context (levels of one, levels above one, a dense first group behind empty groups), are
+       replayed in I and P slices with split flags and motion vector differences of 0 and 1 in either
+       sign. After every record, the lane's half of the working bank must equal the reference model's
+       contexts (probability and adaptation count) after that record. Two segments stall the beats at
+       random and apply snapshots, restores and resets of the banks between records, and every segment
+       starts after a reset or a flush. The test fails if no cycle applies two bins of one context in a
+       header and in a residual. It prints the context bins per busy cycle of each lane for each content.
+     - landed, passes; on commit ba10b5e the luma lane applies 1.962 bins per busy cycle on dense, 1.828
+       on sparse, 1.963 on large-level and 1.915 on same-context content, the chroma lane 0.96 to 0.99
    * - ``unit_pack``
      - The ``gve_pack`` testbench against the slices, ring positions and recon bytes that it draws, with
        a ring stall, an abort and a reset described above.
@@ -1645,6 +1657,51 @@ state some unit of the pipe has no room for 1,762 (scroll) and 1,804 (testsrc2) 
 about 800 in intra slices. Which unit's descriptor or level queue fills behind the candidates issued
 ahead is not counted.
 
+Cycle profile of the two-bin luma lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table compares the ``+cycle_profile`` output of ``top_cycles_qp_sweep`` at QP 22 on commit 3882cc3,
+where the luma lane applied one bin per cycle, with commit ba10b5e, where it applies two. Both runs used the
+testbench built with ``-O0`` C++, which changes no cycle. The lane is busy from a record's header to its
+last bin, which includes waiting for the record's level groups, and the gate wait counts the cycles in
+which an 8x8 luma job waited at the cost engine for the previous CU's luma replay. Every slice was
+bit-exact in both runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Clip
+     - Cycles per CTU
+     - Luma lane busy per CTU
+     - 8x8 luma gate wait per CTU
+     - 8x8 CU issue to decision
+   * - testsrc2
+     - 4,272 to 4,151
+     - 415 to 243 (339 bins)
+     - 583.5 to 462.1
+     - 226.7 to 219.1
+   * - gradient
+     - 4,728 to 4,723
+     - 510 to 461 (105 bins)
+     - 368.5 to 351.9
+     - 218.2 to 217.9
+   * - noise
+     - 6,698 to 5,472
+     - 3,247 to 1,833 (3,173 bins)
+     - 1,678.9 to 1,041.8
+     - 308.8 to 264.7
+   * - scroll
+     - 4,136 to 4,016
+     - 370 to 194 (339 bins)
+     - 578.3 to 448.7
+     - 224.2 to 216.1
+
+On commit ba10b5e the sweep gives, at QP 22, 27, 32 and 37: testsrc2 4,151, 4,132, 4,110 and 4,096;
+gradient 4,723, 4,547, 4,478 and 4,445; noise 5,472, 5,465, 5,333 and 4,960; scroll 4,016, 3,985, 3,963
+and 3,957 cycles per CTU. Noise still misses 5,200 at QP 22 to 32, because a CU's record, and with it the
+luma replay, still waits for the CU's chroma cost.
+
 Later CI targets
 ----------------
 
@@ -1758,10 +1815,14 @@ build is made) killed all five: M06 in 478 s (a CTU offered out of order), M09 i
 words that differ from memory), M23 in 473 s and M26 in 464 s, all with ``unit_fetch``, three at a time
 on the shared machine in 944 s. M29 is killed by ``unit_regs`` in 42 s. M12 left the table with
 its file, when the replay lanes of ``gve_rate`` stopped using the residual engine ``gve_bin_resid``, and
-M32 was drawn in its place. M16 survives and is proved equivalent, so it is listed in
-``dv/mutants/survivors.txt`` but is not a waiver. M13 left the table with its line, when ``gve_nbr`` stopped
-keeping flip-flop copies of the inner block columns and began to read them from the top line RAM. No row has
-been drawn in its place yet, so the table holds 29 rows.
+M32 was drawn in its place. M13 left the table with its line, when ``gve_nbr`` stopped keeping flip-flop
+copies of the inner block columns and began to read them from the top line RAM. M22 left the table with its
+line, when the luma lane began to apply two bins per cycle, and ``make mutants-draw MUTANT_DRAW_COUNT=1``
+drew M33 in its place (the write enable of the candidate buffer of ``gve_fetch`` with ``||``). A run of that
+row alone (``MUTANT_UNITS=fetch MUTANT_TOP_TEST=common_skid MUTANT_JOBS=1``) killed it with ``unit_fetch`` in
+715 s. A row of ``gve_rate`` in the lanes, the walker or the banks also runs against ``unit_rate_lane``, which
+compiles those files. M16 survives and is proved equivalent, so it is listed in ``dv/mutants/survivors.txt``
+but is not a waiver.
 
 The last four rows of ``make mutants-top`` ran one at a time, each with its own top-level build. M21
 (the recon address of ``gve_pack_recon`` with a subtraction) was killed by ``top_partial_ctu`` in 1,911 s,
@@ -1823,9 +1884,9 @@ with ``unit_pack`` in 27 s, and found the lines of the two listed survivors, in 
      - killed
      - ``unit_fetch`` (source path), run before the rows joined ``make test-mutants_units``; M06 and M11
        earlier by ``top_partial_ctu`` in ``make mutants-top``
-   * - M15, M19, M22, M31
+   * - M15, M19, M31
      - killed
-     - ``unit_rate``, run of the four rows before they joined ``make test-mutants_units`` (M31 by
+     - ``unit_rate``, run of these rows and M22 before they joined ``make test-mutants_units`` (M31 by
        wrong rates, then the cycle watchdog); M15 and M31 were also killed by ``top_partial_ctu`` in
        ``make mutants-top``
    * - M07
@@ -1854,6 +1915,9 @@ with ``unit_pack`` in 27 s, and found the lines of the two listed survivors, in 
    * - M32
      - killed
      - ``unit_presel`` in 134 s, in a run of the row alone before it joined CI
+   * - M33
+     - killed
+     - ``unit_fetch`` in 715 s, in a run of the row alone before it joined CI
    * - M16
      - survived, proved equivalent
      - eqy, ``make mutant-eqy MUTANT_ID=M16``: all 105 partitions of ``gve_xfm_tpose`` proved in 1,468 s
