@@ -41,8 +41,9 @@ export ADDER_MAP_FILE :=
 # Whole design
 # Flat synthesis of gve_top hands ABC about a million cells in one piece and
 # did not finish technology mapping in two hours. The whole design therefore
-# keeps every unit and every module above 20,000 gate equivalents as a module
-# of its own, so ABC maps one module at a time, with the flow's area script.
+# keeps every unit as a module of its own, so ABC maps one unit at a time, with
+# the flow's area script. The size threshold keeps large modules when none is
+# named, and with the units named it has kept no module below them.
 # The read_slang frontend names each module after its instance path, and $$
 # passes one dollar sign on to Yosys.
 SYN_UNITS = regs fetch nbr intra xfm inv rate dec bin cabac pack
