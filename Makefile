@@ -54,18 +54,29 @@ TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inte
 	top_inter_regen_quadrant top_cycles_inter top_queued_packet_held top_abort_during_hold \
 	top_reset_mid_packet top_malformed_packet
 TOP_TESTS += top_two_instances_inter top_ring_full_inter
+TOP_TESTS += top_presel_slow_two top_abort_repeat_two
 MUTANT_TESTS := mutants_units
 # Start the mutant step first, so that its builds overlap the other tests
 TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(TOP_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
-SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS)
+# Line, branch and user coverage in every simulation build, so that make test
+# also gathers the data that make coverage merges (COVERAGE=0 leaves it out)
+COVERAGE ?= 1
+COVERAGE_DATA := $(BUILD)/coverage/data
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/testbench.vlt)
+coverage_file = $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
+ifeq ($(COVERAGE),1)
+$(shell mkdir -p $(COVERAGE_DATA))
+endif
+
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) $(COVERAGE_FLAGS)
 SIM_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 SV_SOURCES := $(shell find rtl dv -name '*.sv' 2>/dev/null)
 
-.PHONY: all lint elab test format-check clean
+.PHONY: all lint elab test coverage format-check clean
 .PHONY: $(addprefix lint-verilator-,$(LINT_TOPS)) $(addprefix lint-slang-,$(LINT_TOPS))
 .PHONY: $(addprefix elab-,$(LINT_TOPS)) $(addprefix test-,$(UNIT_TESTS))
 
@@ -88,9 +99,20 @@ elab: $(addprefix elab-,$(LINT_TOPS))
 $(addprefix elab-,$(LINT_TOPS)): elab-%:
 	@dv/scripts/elab.sh $* $(BUILD)/elab $(MACRO_LIST) $(RTL_LIST)
 
-# Run every registered test and count the results
+# Run every registered test and count the results. A run with coverage
+# marks its data complete, so that make coverage can merge it without a rerun.
 test:
-	@BUILD=$(BUILD) MAKE="$(MAKE)" dv/scripts/run_tests.sh $(KNOWN_ISSUES) $(TESTS)
+	@rm -rf $(COVERAGE_DATA) $(COVERAGE_STAMP)
+	@mkdir -p $(COVERAGE_DATA)
+	@BUILD=$(BUILD) MAKE="$(MAKE)" dv/scripts/run_tests.sh $(KNOWN_ISSUES) $(TESTS); status=$$?; \
+		$(if $(COVERAGE_FLAGS),touch $(COVERAGE_STAMP);) exit $$status
+
+# Merge the coverage of the simulated tests, running them first if needed
+COVERAGE_STAMP := $(BUILD)/coverage/complete
+COVERAGE_TESTS := $(filter-out $(MUTANT_TESTS) $(MODEL_TESTS),$(TESTS))
+
+coverage:
+	@BUILD=$(BUILD) MAKE="$(MAKE)" dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_TESTS)
 
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	@mkdir -p $(BUILD)/unit/$*
@@ -99,7 +121,7 @@ $(addprefix test-,$(UNIT_TESTS)): test-%:
 		$($*_FLAGS) -f $(MACRO_LIST) $($*_SOURCES) > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { cat $(BUILD)/unit/$*/build.log; echo "FAIL $*: build"; exit 1; }
 	@echo "$*: running"
-	@$(BUILD)/unit/$*/sim $(SIM_RUN_FLAGS)
+	@$(BUILD)/unit/$*/sim $(SIM_RUN_FLAGS) $(call coverage_file,$*)
 
 # Reference model and its checks
 include dv/model/model.mk

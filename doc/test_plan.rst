@@ -709,6 +709,22 @@ whether a test has landed.
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
        never seen.
      - landed, passes
+   * - ``top_presel_slow_two``
+     - Noise and flat intra frames at 256x144 and 200x120, at QP 22 and 37, on two instances that share
+       the memory model, each with the slow reads of ``top_slow_fetch_preselect``. Each instance codes the
+       four pictures in its own order. Pre-selection of CTU n+1 then runs past the final decision of CTU
+       n, on noise at QP 22 and on flat content at QP 37, so its latched left column and above-left
+       samples of luma, Cb and Cr decide the kept modes. Both streams equal the model's and decode to the
+       recon in memory.
+     - landed
+   * - ``top_abort_repeat_two``
+     - Two instances on one memory with random timing. Instance 0 fills its queue, freezes it with
+       ``CTRL.ENABLE`` at 0 once two jobs are in flight and aborts, then writes ``CTRL.ABORT`` again
+       while ``STATUS.ABORTING`` reads 1, and a third time once records are being written if the host sees
+       that step. Every push gets exactly one record with an allowed status, the registers after the abort
+       are those of a single abort, and a following job matches the model. Instance 1 keeps encoding
+       throughout, and its slices match the model.
+     - landed
    * - ``top_queued_packet_held``
      - With ``CTRL.ENABLE`` at 0 an intra job and a P job are queued, and the P job's first beat must
        wait 3,000 cycles untaken. Then the jobs run, and a second round queues a P job behind a running
@@ -849,11 +865,86 @@ These targets join CI once every unit runs at the top level. None of them has be
 Coverage
 ~~~~~~~~
 
-``make coverage`` reruns the test set with Verilator line, branch and user coverage and requires 90 % of the
-RTL's lines and branches, with a written reason for every exclusion. The cover points of this plan are read
-from the coverage database: each CU size winning as intra and as inter, 16x16 and 32x32 regeneration, the
-32x32 chroma hold, a held first beat of a queued job, a ring-full stall, a pending 0xFF run longer than 64
-bytes, each partial CTU shape, a slice starting mid-row, and an abort and a reset in each sequencing state.
+Every simulation build of ``make test`` is a coverage build (Verilator ``--coverage-line --coverage-user``),
+and each test writes its own data file to ``build/coverage/data``. A complete ``make test`` marks the data as
+belonging to the current sources, and ``make coverage`` then merges it with ``verilator_coverage``, exports it
+in lcov form and sums the line and branch points of the files under ``rtl/`` per unit folder, so CI gets
+coverage without a second run. When no complete data exists for the current sources, ``make coverage`` runs
+the simulated tests itself. ``COVERAGE=0`` builds without coverage, and the mutant runner uses it for its
+copies.
+
+The target is the requirements' figure: 90 % of the lines and 90 % of the branches of the shipped RTL,
+summed over all units. The per-unit figures are printed but have no target of their own. Testbench files
+carry no line or branch points (``dv/coverage/testbench.vlt``), because they are not shipped. The exclusions
+below are listed in ``dv/coverage/exclusions.txt``, each with its reason, and no other point is left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Excluded
+     - Kind
+     - Reason
+   * - ``rtl/macros/``
+     - not shipped
+     - Simulation models of the platform's RAM macros. Synthesis replaces them with the macros.
+
+Concurrent assertions carry no line or branch points in Verilator, so they need no exclusion.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups and cover properties in ``dv/tb/gve_tb_cover.svh``. Decision outcomes are
+taken from the reference model's trace of the same job, and they are sampled only once the scoreboard has
+found the block's slice equal to the model's byte for byte, so every sample is also an outcome of the block.
+Port events are counted from the handshakes of the instance's own interfaces. ``get_coverage()`` returns 0
+in Verilator, so ``make coverage`` reads each bin's count from the merged data and fails on any bin or cover
+property that was not hit, unless ``dv/coverage/cover_waivers.txt`` lists it with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Group
+     - Bins
+     - Sampled from
+   * - ``cg_cu``
+     - CU size 8, 16 and 32 at QP 22, 27, 32 and 37, and each size chosen as intra and as inter
+     - Chosen CUs of matched slices
+   * - ``cg_intra_mode``
+     - Each of the 35 intra modes chosen at each of the three sizes
+     - Chosen intra CUs of matched slices
+   * - ``cg_node``
+     - Split and whole verdict of 16x16 and 32x32 nodes at each of the four QPs. A whole verdict is a
+       regeneration.
+     - Node verdicts of matched slices
+   * - ``cg_slice``
+     - Slices starting at a row start and mid-row, in I and P frames
+     - Matched slices
+   * - ``cg_partial``
+     - CTUs partial at the right edge, the bottom edge and both, in I and P frames
+     - CTUs of matched slices
+   * - ``cg_carry``
+     - Longest 0xFF run resolved by a carry, 16 to 31 bytes and 32 or more
+     - Model coder of matched slices
+   * - ``cg_abort``
+     - Abort started by the host, a read error and a write error. At the start, work left for each step of
+       the abort sequence of the interface specification: an AR or AW held, W beats owed, read beats owed,
+       write responses owed, a packet open on the stream, or nothing owed. A host abort written while the
+       last one is still running.
+     - APB, AXI and stream handshakes, and STATUS as the host reads it
+   * - ``cg_axi_error``
+     - Error response on a read, a bitstream write and a recon write
+     - AXI handshakes
+   * - ``cg_malformed``
+     - Each of the seven malformed-packet causes
+     - ``ERR_JOB`` as the host reads it after a malformed packet
+   * - ``cover_ring_full_seen``
+     - The ring within one burst of full
+     - Host ring model
+   * - ``cover_chroma_hold_seen``
+     - The stream held for 16 cycles at the first chroma beat of a 32x32 record
+     - Candidate-stream source
 
 Formal
 ~~~~~~

@@ -53,7 +53,7 @@ source_variable() {
 run_test() {
   local copy=$1 test=$2 log=$3
   local status
-  timeout "$time_limit" make -C "$copy" --no-print-directory "test-$test" BUILD=build TB_CASES="$cases" \
+  timeout "$time_limit" make -C "$copy" --no-print-directory "test-$test" BUILD=build COVERAGE=0 TB_CASES="$cases" \
     OPT_FAST="$optimize" TB_OPTIMIZE="$optimize" $shared > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then

@@ -260,6 +260,8 @@ class gve_tb_env;
       gve_tb_log::error($sformatf("%s: model cannot encode %s", name, job.label()));
     end else begin
       for (int i = 0; i < length; i++) job.expected.push_back(byte'(gve_tb_encoded_byte(i)));
+      job.decisions = gve_tb_cover_slice::take(picture.width, picture.height, first_ctu, ctu_count,
+                                               picture.frame_type, qp);
       foreach (model_stats[k]) model_stats[k] += gve_tb_encoded_stat(k);
     end
 

@@ -13,6 +13,7 @@ package gve_tb_pkg;
   `include "gve_tb_axi_mem.svh"
   `include "gve_tb_cand_source.svh"
   `include "gve_tb_watchdog.svh"
+  `include "gve_tb_cover_slice.svh"
   `include "gve_tb_scoreboard.svh"
   `include "gve_tb_env.svh"
 

@@ -41,6 +41,7 @@ class gve_tb_job;
   byte unsigned expected[$];
   int unsigned push_cycle;
   gve_tb_cand_packet packets[$];
+  gve_tb_cover_slice decisions;
 
   function string label();
     return $sformatf("tag %0d (%s, QP %0d, CTUs %0d+%0d)", tag, picture.label(), qp, first_ctu,
@@ -197,7 +198,10 @@ class gve_tb_scoreboard;
         mismatches++;
       end
     end
-    if (mismatches == 0 && record.length == job.expected.size()) slices_matched++;
+    if (mismatches == 0 && record.length == job.expected.size()) begin
+      slices_matched++;
+      if (job.decisions != null) gve_tb_cover_slice::matched.push_back(job.decisions);
+    end
 
     // Decode the block's own bytes and compare with its recon
     gve_tb_decode_clear();

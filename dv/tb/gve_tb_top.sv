@@ -788,7 +788,9 @@ module gve_tb_top;
   `include "gve_tb_tests_periph.svh"
   `include "gve_tb_tests_full.svh"
   `include "gve_tb_tests_inter.svh"
+  `include "gve_tb_tests_review.svh"
   `include "gve_tb_profile.svh"
+  `include "gve_tb_cover.svh"
 
   initial begin
     int unsigned idle_limit;
@@ -864,6 +866,8 @@ module gve_tb_top;
       "top_malformed_packet": test_malformed_packet();
       "top_two_instances_inter": test_two_instances_inter();
       "top_ring_full_inter": test_ring_full_inter();
+      "top_presel_slow_two": test_presel_slow_two();
+      "top_abort_repeat_two": test_abort_repeat_two();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

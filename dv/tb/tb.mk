@@ -17,10 +17,11 @@ TB_SOURCES := \
 	$(TB_DIR)/gve_tb_cand_if.sv \
 	$(TB_DIR)/gve_tb_pkg.sv \
 	$(TB_DIR)/gve_tb_top.sv
-TB_C_SOURCES := $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_full_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_inter_dpi.c
-TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_C_SOURCES) dv/model/gve_model.h
+TB_C_SOURCES := $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_full_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_inter_dpi.c \
+	$(CURDIR)/$(TB_DIR)/gve_tb_cover_dpi.c
+TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_C_SOURCES) dv/model/gve_model.h dv/coverage/testbench.vlt
 
-TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) \
+TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) $(COVERAGE_FLAGS) \
 	--timescale 1ns/1ps \
 	--top-module gve_tb_top -I$(TB_DIR) -CFLAGS "$(TB_OPTIMIZE) -I$(CURDIR)/dv/model"
 
@@ -34,6 +35,7 @@ TB_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inter
 	top_inter_regen_quadrant top_cycles_inter top_queued_packet_held top_abort_during_hold \
 	top_reset_mid_packet top_malformed_packet
 TB_TESTS += top_two_instances_inter top_ring_full_inter
+TB_TESTS += top_presel_slow_two top_abort_repeat_two
 TB_TARGETS := $(subst _,-,$(TB_TESTS))
 
 .PHONY: tb-build tb-cases $(TB_TARGETS)
@@ -69,7 +71,7 @@ $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_
 		|| { tail -n 40 $(TB_BUILD)/$*/build.log; echo "FAIL tb build ($*): see $(TB_BUILD)/$*/build.log"; exit 1; }
 
 # Run one test; the simulator prints PASS or FAIL, and anything else is a failure
-TB_TWO_TARGETS := top-two-instances top-two-instances-inter
+TB_TWO_TARGETS := top-two-instances top-two-instances-inter top-presel-slow-two top-abort-repeat-two
 $(filter-out $(TB_TWO_TARGETS),$(TB_TARGETS)): $(TB_BUILD)/one/sim
 $(TB_TWO_TARGETS): $(TB_BUILD)/two/sim
 
@@ -79,7 +81,7 @@ $(TB_TARGETS): top-%: $(TB_CASES)/done
 	log=$(TB_BUILD)/$$test.log; \
 	echo "$$test: running (seed $(TB_SEED), log $$log)"; \
 	( $$sim +test=$$test +cases=$(TB_CASES) +decision=$(TB_DECISION) \
-	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2; echo "simulator exit $$?" ) 2>&1 | tee $$log; \
+	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 $(call coverage_file,$$test); echo "simulator exit $$?" ) 2>&1 | tee $$log; \
 	if grep -q "^PASS $$test$$" $$log && grep -q "^simulator exit 0$$" $$log; then exit 0; fi; \
 	grep -q "^FAIL $$test" $$log || echo "FAIL $$test: no result line"; \
 	exit 1

@@ -28,5 +28,5 @@ $(BIN_BUILD)/sim: $(BIN_RTL) $(BIN_TB) $(BIN_DPI) $(BIN_MODEL_LIB) $(MACRO_LIST)
 unit-bin: $(BIN_BUILD)/sim
 	@echo "unit-bin: running (seed $(BIN_SEED))"
 	@$(BIN_BUILD)/sim +seed=$(BIN_SEED) +verilator+seed+$(BIN_SEED) +verilator+rand+reset+2 \
-		| tee $(BIN_BUILD)/run.log
+		$(call coverage_file,unit_bin) | tee $(BIN_BUILD)/run.log
 	@grep -q "^PASS tb_gve_bin" $(BIN_BUILD)/run.log

@@ -48,8 +48,8 @@ $(eval $(call cabac_sim,unit-cabac-ff-carry,-GFF_CARRY=1 -GSEED=23))
 
 unit-cabac: $(CABAC_BUILD)/unit-cabac/sim
 	@echo "unit-cabac: running"
-	@$(CABAC_BUILD)/unit-cabac/sim $(SIM_RUN_FLAGS)
+	@$(CABAC_BUILD)/unit-cabac/sim $(SIM_RUN_FLAGS) $(call coverage_file,unit_cabac)
 
 unit-cabac-ff-carry: $(CABAC_BUILD)/unit-cabac-ff-carry/sim
 	@echo "unit-cabac-ff-carry: running"
-	@$(CABAC_BUILD)/unit-cabac-ff-carry/sim $(SIM_RUN_FLAGS)
+	@$(CABAC_BUILD)/unit-cabac-ff-carry/sim $(SIM_RUN_FLAGS) $(call coverage_file,unit_cabac_ff_carry)

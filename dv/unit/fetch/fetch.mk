@@ -32,10 +32,10 @@ $(FETCH_BUILD)/cand/sim $(FETCH_BUILD)/src/sim: $(FETCH_BUILD)/%/sim: $(FETCH_SO
 unit-fetch: $(FETCH_BUILD)/cand/sim $(FETCH_BUILD)/src/sim
 	@echo "unit-fetch: running the candidate path (seed $(FETCH_SEED))"
 	@$(FETCH_BUILD)/cand/sim +seed=$(FETCH_SEED) +verilator+seed+$(FETCH_SEED) +verilator+rand+reset+2 \
-		| tee $(FETCH_BUILD)/cand.log
+		$(call coverage_file,unit_fetch.cand) | tee $(FETCH_BUILD)/cand.log
 	@echo "unit-fetch: running the source path (seed $(FETCH_SEED))"
 	@$(FETCH_BUILD)/src/sim +seed=$(FETCH_SEED) +verilator+seed+$(FETCH_SEED) +verilator+rand+reset+2 \
-		| tee $(FETCH_BUILD)/src.log
+		$(call coverage_file,unit_fetch.src) | tee $(FETCH_BUILD)/src.log
 	@grep -q "^PASS tb_gve_fetch_cand" $(FETCH_BUILD)/cand.log \
 		|| { echo "FAIL unit-fetch: candidate path"; exit 1; }
 	@grep -q "^PASS tb_gve_fetch_src" $(FETCH_BUILD)/src.log \

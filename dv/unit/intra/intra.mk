@@ -30,5 +30,5 @@ unit-intra: $(INTRA_MODEL_LIB)
 		|| { tail -40 $(INTRA_BUILD)/build.log; echo "FAIL unit_intra: build"; exit 1; }
 	@echo "intra: running with seed $(INTRA_SEED)"
 	@$(INTRA_BUILD)/sim_intra +seed=$(INTRA_SEED) +verilator+seed+$(INTRA_SEED) \
-		+verilator+rand+reset+2 | tee $(INTRA_BUILD)/run.log
+		+verilator+rand+reset+2 $(call coverage_file,unit_intra) | tee $(INTRA_BUILD)/run.log
 	@grep -q "^PASS unit_intra" $(INTRA_BUILD)/run.log

@@ -45,14 +45,15 @@ $(INV_MODEL_LIB): $(INV_MODEL_OBJS)
 $(INV_BUILD)/sim/sim: $(INV_SOURCES) $(INV_MODEL_LIB)
 	@mkdir -p $(INV_BUILD)/sim
 	@echo "unit-inv: building"
-	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) -Wno-fatal --Mdir $(INV_BUILD)/sim -o sim \
+	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) $(COVERAGE_FLAGS) -Wno-fatal --Mdir $(INV_BUILD)/sim -o sim \
 		--top-module tb_gve_inv $(INV_SOURCES) $(abspath $(INV_MODEL_LIB)) -LDFLAGS -lm \
 		> $(INV_BUILD)/sim/build.log 2>&1 \
 		|| { cat $(INV_BUILD)/sim/build.log; echo "FAIL unit-inv: build"; exit 1; }
 
 unit-inv: $(INV_BUILD)/sim/sim
 	@echo "unit-inv: running"
-	@$(INV_BUILD)/sim/sim +seed=$(INV_SEED) +verilator+seed+$(INV_SEED) +verilator+rand+reset+2
+	@$(INV_BUILD)/sim/sim +seed=$(INV_SEED) +verilator+seed+$(INV_SEED) +verilator+rand+reset+2 \
+		$(call coverage_file,unit_inv)
 
 # Lint of the unit alone
 lint-inv:

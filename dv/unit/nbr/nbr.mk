@@ -31,4 +31,5 @@ $(NBR_BUILD)/sim/sim: $(NBR_SOURCES) $(MACRO_LIST)
 
 unit-nbr: $(NBR_BUILD)/sim/sim
 	@echo "unit-nbr: running (seed $(NBR_SEED))"
-	@$(NBR_BUILD)/sim/sim +seed=$(NBR_SEED) +verilator+seed+$(NBR_SEED) +verilator+rand+reset+2
+	@$(NBR_BUILD)/sim/sim +seed=$(NBR_SEED) +verilator+seed+$(NBR_SEED) +verilator+rand+reset+2 \
+		$(call coverage_file,unit_nbr)

@@ -28,5 +28,5 @@ $(PACK_BUILD)/sim: $(PACK_SOURCES) $(MACRO_LIST)
 unit-pack: $(PACK_BUILD)/sim
 	@echo "unit-pack: running (seed $(PACK_SEED))"
 	@$(PACK_BUILD)/sim +seed=$(PACK_SEED) +verilator+seed+$(PACK_SEED) +verilator+rand+reset+2 \
-		| tee $(PACK_BUILD)/run.log
+		$(call coverage_file,unit_pack) | tee $(PACK_BUILD)/run.log
 	@grep -q "^PASS tb_gve_pack" $(PACK_BUILD)/run.log

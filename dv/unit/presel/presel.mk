@@ -24,7 +24,7 @@ PRESEL_TB := dv/unit/presel/tb_gve_intra_presel.sv dv/unit/presel/tb_presel_dpi.
 unit-presel:
 	@mkdir -p $(PRESEL_BUILD)
 	@echo "presel: building the testbench in $(PRESEL_BUILD)"
-	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique \
+	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 		--Mdir $(PRESEL_BUILD) -o sim_presel --top-module tb_gve_intra_presel \
 		-CFLAGS "-O1 -I$(abspath $(PRESEL_MODEL_DIR))" -LDFLAGS -lm \
 		-f rtl/sim_macros.f -Irtl/pkg $(PRESEL_RTL) $(abspath $(PRESEL_TB)) $(PRESEL_MODEL_C) \
@@ -32,5 +32,5 @@ unit-presel:
 		|| { tail -40 $(PRESEL_BUILD)/build.log; echo "FAIL presel: build"; exit 1; }
 	@echo "presel: running with seed $(PRESEL_SEED)"
 	@$(PRESEL_BUILD)/sim_presel +seed=$(PRESEL_SEED) +verilator+seed+$(PRESEL_SEED) \
-		+verilator+rand+reset+2 | tee $(PRESEL_BUILD)/run.log
+		+verilator+rand+reset+2 $(call coverage_file,unit_presel) | tee $(PRESEL_BUILD)/run.log
 	@grep -q "^PASS presel" $(PRESEL_BUILD)/run.log

@@ -33,12 +33,12 @@ $(RATE_BUILD)/sim: $(RATE_RTL) $(RATE_TB) $(RATE_DPI) $(RATE_MODEL_LIB) $(MACRO_
 unit-rate: $(RATE_BUILD)/sim
 	@echo "unit-rate: running (seed $(RATE_SEED))"
 	@$(RATE_BUILD)/sim +seed=$(RATE_SEED) +verilator+seed+$(RATE_SEED) +verilator+rand+reset+2 \
-		| tee $(RATE_BUILD)/run.log
+		$(call coverage_file,unit_rate) | tee $(RATE_BUILD)/run.log
 	@grep -q "^PASS tb_gve_rate" $(RATE_BUILD)/run.log
 
 # Inter candidates of the next CU issued ahead of the current CU's chroma job
 unit-rate-inter-ahead: $(RATE_BUILD)/sim
 	@echo "unit-rate-inter-ahead: running (seed $(RATE_SEED))"
 	@$(RATE_BUILD)/sim +seed=$(RATE_SEED) +mode=1 +verilator+seed+$(RATE_SEED) +verilator+rand+reset+2 \
-		| tee $(RATE_BUILD)/run_inter_ahead.log
+		$(call coverage_file,unit_rate_inter_ahead) | tee $(RATE_BUILD)/run_inter_ahead.log
 	@grep -q "^PASS tb_gve_rate" $(RATE_BUILD)/run_inter_ahead.log

@@ -25,11 +25,11 @@ $(REGS_BUILD)/sim: $(REGS_RTL) $(REGS_TB) $(MACRO_LIST)
 unit-regs: $(REGS_BUILD)/sim
 	@echo "unit-regs: running (seed $(REGS_SEED))"
 	@$(REGS_BUILD)/sim +seed=$(REGS_SEED) +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2 \
-		| tee $(REGS_BUILD)/run.log
+		$(call coverage_file,unit_regs) | tee $(REGS_BUILD)/run.log
 	@grep -q "^PASS tb_gve_regs" $(REGS_BUILD)/run.log
 
 unit-regs-push-range: $(REGS_BUILD)/sim
 	@echo "unit-regs-push-range: running (seed $(REGS_SEED))"
 	@$(REGS_BUILD)/sim +seed=$(REGS_SEED) +oversize +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2 \
-		| tee $(REGS_BUILD)/run_push_range.log
+		$(call coverage_file,unit_regs_push_range) | tee $(REGS_BUILD)/run_push_range.log
 	@grep -q "^PASS tb_gve_regs" $(REGS_BUILD)/run_push_range.log

@@ -30,7 +30,7 @@ unit-xfm:
 	@mkdir -p $(XFM_BUILD)
 	@test -f $(XFM_DPI_PKG) || { echo "FAIL xfm: missing $(XFM_DPI_PKG)"; exit 1; }
 	@echo "xfm: building the testbench in $(XFM_BUILD)"
-	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique \
+	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 		-Wno-fatal --Mdir $(XFM_BUILD) -o sim_xfm --top-module tb_gve_xfm \
 		-CFLAGS "-O1 -I$(abspath $(XFM_MODEL_DIR))" -LDFLAGS -lm \
 		-f rtl/sim_macros.f $(XFM_RTL) $(XFM_DPI_PKG) $(XFM_TB) $(XFM_MODEL_C) \
@@ -38,7 +38,7 @@ unit-xfm:
 		|| { tail -40 $(XFM_BUILD)/build.log; echo "FAIL xfm: build"; exit 1; }
 	@echo "xfm: running with seed $(XFM_SEED)"
 	@$(XFM_BUILD)/sim_xfm +seed=$(XFM_SEED) +verilator+seed+$(XFM_SEED) +verilator+rand+reset+2 \
-		| tee $(XFM_BUILD)/run.log
+		$(call coverage_file,unit_xfm) | tee $(XFM_BUILD)/run.log
 	@grep -q "^PASS xfm" $(XFM_BUILD)/run.log
 
 # Level scan testbench, which holds the sender on each group in turn
@@ -57,5 +57,5 @@ unit-xfm-scan:
 		|| { tail -40 $(XFM_SCAN_BUILD)/build.log; echo "FAIL xfm_scan: build"; exit 1; }
 	@echo "xfm_scan: running with seed $(XFM_SEED)"
 	@$(XFM_SCAN_BUILD)/sim +seed=$(XFM_SEED) +verilator+seed+$(XFM_SEED) +verilator+rand+reset+2 \
-		| tee $(XFM_SCAN_BUILD)/run.log
+		$(call coverage_file,unit_xfm_scan) | tee $(XFM_SCAN_BUILD)/run.log
 	@grep -q "^PASS xfm_scan" $(XFM_SCAN_BUILD)/run.log
