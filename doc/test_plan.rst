@@ -716,7 +716,7 @@ whether a test has landed.
        n, on noise at QP 22 and on flat content at QP 37, so its latched left column and above-left
        samples of luma, Cb and Cr decide the kept modes. Both streams equal the model's and decode to the
        recon in memory.
-     - landed
+     - landed, not yet run to its end
    * - ``top_abort_repeat_two``
      - Two instances on one memory with random timing. Instance 0 fills its queue, freezes it with
        ``CTRL.ENABLE`` at 0 once two jobs are in flight and aborts, then writes ``CTRL.ABORT`` again
@@ -724,7 +724,7 @@ whether a test has landed.
        that step. Every push gets exactly one record with an allowed status, the registers after the abort
        are those of a single abort, and a following job matches the model. Instance 1 keeps encoding
        throughout, and its slices match the model.
-     - landed
+     - landed, passes
    * - ``top_queued_packet_held``
      - With ``CTRL.ENABLE`` at 0 an intra job and a P job are queued, and the P job's first beat must
        wait 3,000 cycles untaken. Then the jobs run, and a second round queues a P job behind a running
@@ -860,7 +860,8 @@ whether a test has landed.
 Later CI targets
 ----------------
 
-These targets join CI once every unit runs at the top level. None of them has been run yet.
+These targets join CI once every unit runs at the top level. Coverage has been run as described below, and
+the others have not been run yet.
 
 Coverage
 ~~~~~~~~
@@ -890,6 +891,75 @@ below are listed in ``dv/coverage/exclusions.txt``, each with its reason, and no
      - Simulation models of the platform's RAM macros. Synthesis replaces them with the macros.
 
 Concurrent assertions carry no line or branch points in Verilator, so they need no exclusion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Figure
+     - Target
+     - Measured
+   * - Lines of the RTL
+     - 90 %
+     - 99.2 % (7,030 of 7,084)
+   * - Branches of the RTL
+     - 90 %
+     - 98.8 % (2,299 of 2,328)
+
+The figures come from the script of ``make coverage`` on the sources of commit 515ed3d, over the data of
+every unit test and every top-level test except ``top_cycles_qp_sweep``, which was stopped before it ended,
+and ``top_presel_slow_two``, whose first run stopped at a clip frame that does not exist. The tests were run by
+hand outside ``make test``. A line is counted once over all tests and instances, and so is a branch.
+Branches are Verilator's if, else and conditional points. Per unit, in lines and then branches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``bin``
+     - 100.0 % (340 of 340)
+     - 98.1 % (106 of 108)
+   * - ``cabac``
+     - 99.6 % (234 of 235)
+     - 100.0 % (80 of 80)
+   * - ``common``
+     - 100.0 % (86 of 86)
+     - 100.0 % (42 of 42)
+   * - ``dec``
+     - 99.4 % (894 of 899)
+     - 97.2 % (375 of 386)
+   * - ``fetch``
+     - 99.5 % (1,094 of 1,100)
+     - 100.0 % (348 of 348)
+   * - ``intra``
+     - 98.3 % (1,124 of 1,144)
+     - 98.5 % (325 of 330)
+   * - ``inv``
+     - 96.3 % (492 of 511)
+     - 95.3 % (141 of 148)
+   * - ``nbr``
+     - 100.0 % (690 of 690)
+     - 100.0 % (226 of 226)
+   * - ``pack``
+     - 100.0 % (369 of 369)
+     - 100.0 % (112 of 112)
+   * - ``rate``
+     - 99.7 % (584 of 586)
+     - 98.1 % (202 of 206)
+   * - ``regs``
+     - 99.7 % (350 of 351)
+     - 100.0 % (62 of 62)
+   * - ``xfm``
+     - 100.0 % (773 of 773)
+     - 100.0 % (280 of 280)
+
+Coverage costs simulation time. On ``unit_rate``, ``unit_bin`` and ``unit_xfm`` the simulator's own CPU time
+grew from 0.87 s, 5.68 s and 2.02 s without coverage to 1.46 s, 9.24 s and 3.49 s with it (1.6 to 1.7 times),
+measured on the same commit with ``COVERAGE=0`` in a separate build folder. The top-level tests, whose model
+and testbench code carries no coverage points, were not measured without coverage.
 
 Cover points
 ~~~~~~~~~~~~
@@ -945,6 +1015,11 @@ property that was not hit, unless ``dv/coverage/cover_waivers.txt`` lists it wit
    * - ``cover_chroma_hold_seen``
      - The stream held for 16 cycles at the first chroma beat of a 32x32 record
      - Candidate-stream source
+
+On the same data, 231 of the 243 points are hit, and 12 are waived because no test reaches them yet. Nine are
+intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29) that no clip makes win. The carry bin of 16 to 31
+bytes has no input, because the carry case gives 33. No abort lands while W beats of an accepted AW are
+owed, nor a host abort while a write response is owed. Each needs a new input or test.
 
 Formal
 ~~~~~~

@@ -26,7 +26,8 @@ command -v verilator_coverage > /dev/null || { echo "FAIL coverage: verilator_co
 
 # Run the test set when the last make test left no data for these sources
 newer=""
-[[ -f $stamp ]] && newer=$(find rtl dv Makefile -type f -newer "$stamp" | head -1)
+[[ -f $stamp ]] && newer=$(find rtl dv Makefile -type f -newer "$stamp" \( -name '*.sv' -o -name '*.svh' \
+  -o -name '*.c' -o -name '*.h' -o -name '*.f' -o -name '*.vlt' -o -name '*.mk' -o -name Makefile \) | head -1)
 if [[ ! -f $stamp || -n $newer ]]; then
   echo "coverage: no complete data for these sources${newer:+ ($newer changed)}, running $# tests"
   rm -rf "$data" "$stamp"
@@ -58,7 +59,9 @@ verilator_coverage --write "$out/merged.dat" "${files[@]}" > "$out/merge.log" 2>
 verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" > "$out/info.log" 2>&1 \
   || { cat "$out/info.log"; echo "FAIL coverage: lcov export"; exit 1; }
 
-# Sum lines and branches of the RTL per unit folder, leaving out the listed exclusions
+# Sum lines of the RTL per unit folder from the lcov export, and branches from
+# the data file, where a branch counts once however many instances carry it.
+# The listed exclusions are left out.
 awk -v line_target="$line_target" -v branch_target="$branch_target" '
   function unit_of(path, parts) {
     split(path, parts, "/")
@@ -94,17 +97,37 @@ awk -v line_target="$line_target" -v branch_target="$branch_target" '
     if (field[2] + 0 > 0) lines_hit[unit]++
     next
   }
-  /^BRDA:/ {
-    if (!keep) next
-    split(substr($0, 6), field, ",")
-    if (excluded(path, field[1] + 0)) { excluded_branches++; next }
-    branches[unit]++
-    if (field[4] != "-" && field[4] + 0 > 0) branches_hit[unit]++
+  FILENAME ~ /\.dat$/ {
+    if ($0 !~ /^C /) next
+    key = $0
+    hits = key
+    sub(/^.*\047 /, "", hits)
+    n = split(key, field, "\001")
+    type = ""; file = ""; line = ""; column = ""; name = ""
+    for (i = 1; i <= n; i++) {
+      if (field[i] ~ /^t\002/) type = substr(field[i], 3)
+      if (field[i] ~ /^f\002/) file = substr(field[i], 3)
+      if (field[i] ~ /^l\002/) line = substr(field[i], 3)
+      if (field[i] ~ /^n\002/) column = substr(field[i], 3)
+      if (field[i] ~ /^o\002/) name = substr(field[i], 3)
+    }
+    if (type != "branch") next
+    sub("^.*/rtl/", "rtl/", file)
+    if (file !~ /^rtl\//) next
+    if (excluded(file, line + 0)) { excluded_branch[file, line, column, name] = 1; next }
+    branch_unit[file, line, column, name] = unit_of(file)
+    branch_count[file, line, column, name] += hits
     next
   }
+  /^BRDA:/ { next }
   /^(TN|FN|FNDA|FNF|FNH|LF|LH|BRF|BRH):/ || /^end_of_record$/ { next }
   { printf "FAIL coverage: unparsed line in the lcov export: %s\n", $0; bad = 1 }
   END {
+    for (key in branch_unit) {
+      branches[branch_unit[key]]++
+      if (branch_count[key] > 0) branches_hit[branch_unit[key]]++
+    }
+    for (key in excluded_branch) excluded_branches++
     printf "%-8s %18s %18s\n", "unit", "lines", "branches"
     for (unit in lines) names[++count] = unit
     for (unit in branches) if (!(unit in lines)) names[++count] = unit
@@ -133,7 +156,7 @@ awk -v line_target="$line_target" -v branch_target="$branch_target" '
     }
     exit below ? 2 : 0
   }
-' "$exclusions" "$out/merged.info" | tee "$out/summary.txt"
+' "$exclusions" "$out/merged.info" "$out/merged.dat" | tee "$out/summary.txt"
 case ${PIPESTATUS[0]} in
   0) ;;
   2)
@@ -169,18 +192,21 @@ awk -v waivers="$waivers" '
     }
     if (type != "covergroup" && type != "user") next
     if (hier == "") { printf "FAIL coverage: cover point without a name: %s\n", key; bad = 1; next }
-    points++
-    seen[hier] = 1
-    if (count + 0 > 0) {
-      hit++
-      if (hier in waived) printf "coverage: waived point %s is hit (%d)\n", hier, count
-      next
-    }
-    if (hier in waived) { printf "MISS %s, waived\n", hier; waived_misses++; next }
-    printf "MISS %s\n", hier
-    misses++
+    total[hier] += count
   }
   END {
+    for (hier in total) {
+      points++
+      seen[hier] = 1
+      if (total[hier] > 0) {
+        hit++
+        if (hier in waived) printf "coverage: waived point %s is hit (%d)\n", hier, total[hier]
+        continue
+      }
+      if (hier in waived) { printf "MISS %s, waived\n", hier; waived_misses++; continue }
+      printf "MISS %s\n", hier
+      misses++
+    }
     for (hier in waived) if (!(hier in seen)) { printf "FAIL coverage: waiver for unknown point %s\n", hier; bad = 1 }
     printf "cover points: %d of %d hit, %d waived, %d missed\n", hit, points, waived_misses, misses
     if (points == 0) { print "FAIL coverage: no cover points in the data"; exit 1 }

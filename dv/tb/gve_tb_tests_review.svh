@@ -36,7 +36,7 @@ task automatic test_presel_slow_two();
       gve_tb_env env = envs[0];
       foreach (clips_first[n]) begin
         gve_tb_picture picture = env.new_picture(
-            clips_first[n], (n < 2) ? 256 : 200, (n < 2) ? 144 : 120, n, FRAME_I
+            clips_first[n], (n < 2) ? 256 : 200, (n < 2) ? 144 : 120, n % 3, FRAME_I
         );
         env.push_picture(picture, qps_first[n]);
       end
@@ -46,7 +46,7 @@ task automatic test_presel_slow_two();
       gve_tb_env env = envs[1];
       foreach (clips_second[n]) begin
         gve_tb_picture picture = env.new_picture(
-            clips_second[n], (n < 2) ? 200 : 256, (n < 2) ? 120 : 144, n, FRAME_I
+            clips_second[n], (n < 2) ? 200 : 256, (n < 2) ? 120 : 144, n % 3, FRAME_I
         );
         env.push_picture(picture, 59 - qps_first[n]);
       end
