@@ -71,9 +71,11 @@ TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMA
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
-# Line, branch and user coverage in every simulation build, so that make test
-# also gathers the data that make coverage merges (COVERAGE=0 leaves it out)
-COVERAGE ?= 1
+# Line, branch and user coverage in the simulation builds. It is off by default
+# because the instrumented top-level testbenches take several times as long to
+# build. make coverage turns it on, and make test COVERAGE=1 gathers the data
+# that make coverage then merges without a rerun.
+COVERAGE ?= 0
 COVERAGE_DATA := $(BUILD)/coverage/data
 COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/testbench.vlt)
 coverage_file = $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
@@ -122,7 +124,7 @@ COVERAGE_STAMP := $(BUILD)/coverage/complete
 COVERAGE_TESTS := $(filter-out $(MUTANT_TESTS) $(MODEL_TESTS),$(TESTS))
 
 coverage:
-	@BUILD=$(BUILD) MAKE="$(MAKE)" dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_TESTS)
+	@BUILD=$(BUILD) MAKE="$(MAKE) COVERAGE=1" dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_TESTS)
 
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	@mkdir -p $(BUILD)/unit/$*

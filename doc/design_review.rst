@@ -235,3 +235,48 @@ document contains both fixes.
        the candidates costed ahead while the current CU's chroma cost is outstanding, in a quadrant after a
        16x16 regeneration, and fails if there are none. An assertion in ``gve_dec_tree`` fails on a cost-only
        job issued behind a look-ahead candidate
+
+Chroma-aware pre-selection
+--------------------------
+
+The plan for a wider 32x32 search and a chroma term in pre-selection was reviewed in the same way. Its
+measures were first measured on the reference model (verification plan, section Rate-distortion check).
+None reaches the rate-distortion target within the requirements, and the one that comes closest does worse
+than the present decision on the hold-out clips, so none was built. The rows stay here for a later design
+that takes them up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 8 26 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Pre-selection load with the wider search
+     - Taking every mode the children kept at 16x16 and 32x32 together with the coarse-to-fine 32x32 search
+       and the chroma shortlist reaches 596 SATD blocks, about 4,770 cycles before stalls, so pre-selection
+       of the next CTU outlasts the decision of the current one and sets the period.
+     - high
+     - At most 10 modes at 16x16 and 19 at 32x32, at most 516 blocks per CTU, and an average below the
+       decision time of a CTU.
+     - not built. ``make rd-check`` reports the SATD blocks per CTU of every variant, mean and worst case
+   * - Late chroma round of pre-selection
+     - Pre-selection of the next CTU runs past the current CTU's final decision on flat content at QP 37.
+       Its 32x32 chroma round then reads the above-left Cb and Cr samples and the left CTU's chroma source
+       column after the commit and the next fetch have replaced them, so the kept modes depend on memory
+       timing.
+     - high
+     - Pre-selection latches the left CTU's right column and the above-left sample of luma, Cb and Cr when
+       it starts a CTU.
+     - not built. ``top_presel_slow_two`` runs noise and flat intra frames at QP 22 and 37 with slow reads
+       on two instances against the model, for the luma latch that is built
+   * - Chroma estimate against inter candidates
+     - In a P slice an intra candidate ranked by luma J plus its chroma estimate loses to an inter candidate
+       ranked by luma J alone although its real cost is lower.
+     - medium
+     - Intra candidates are ranked among themselves with the estimate, and the best of them is compared
+       with the inter candidates by luma J alone.
+     - not built. The model's variant ``estimate`` follows this rule, and the P-frame figures of
+       ``make rd-check`` include it

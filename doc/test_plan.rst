@@ -1721,8 +1721,9 @@ luma replay, still waits for the CU's chroma cost.
 Later CI targets
 ----------------
 
-These targets run in CI. ``make test`` runs the formal proofs and the mutants, and ``make coverage`` merges
-the coverage data of the same run.
+``make test`` runs the formal proofs and the mutants in CI. ``make coverage`` runs outside CI, because the
+top-level testbenches built with coverage take several times as long to build. It runs the simulated tests
+with coverage, or merges the data that ``make test COVERAGE=1`` left.
 
 Coverage
 ~~~~~~~~
@@ -1986,7 +1987,9 @@ line, when the luma lane began to apply two bins per cycle, and ``make mutants-d
 drew M33 in its place (the write enable of the candidate buffer of ``gve_fetch`` with ``||``). A run of that
 row alone (``MUTANT_UNITS=fetch MUTANT_TOP_TEST=common_skid MUTANT_JOBS=1``) killed it with ``unit_fetch`` in
 715 s. A row of ``gve_rate`` in the lanes, the walker or the banks also runs against ``unit_rate_lane``, which
-compiles those files. M16 survives and is proved equivalent, so it is listed in ``dv/mutants/survivors.txt``
+compiles those files. ``make mutants-draw MUTANT_DRAW_COUNT=1`` then drew M34 (the hand-over flag of a
+reference line walk of ``gve_intra_line`` never set) in the place of M13, and ``unit_intra`` kills it with
+its cycle watchdog in 24 s. M16 survives and is proved equivalent, so it is listed in ``dv/mutants/survivors.txt``
 but is not a waiver.
 
 The last four rows of ``make mutants-top`` ran one at a time, each with its own top-level build. M21

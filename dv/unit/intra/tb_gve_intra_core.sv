@@ -96,6 +96,20 @@ module tb_gve_intra_core;
   int beat_stall = 30;
   int pred_stall = 30;
 
+  // Stop the run when work is left and no prediction beat comes for too long
+  int stall_cycles = 0;
+
+  always @(posedge clk) begin
+    if ((pred_valid && pred_ready) || (jobs.size() == 0 && blocks.size() == 0)) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+    if (stall_cycles == 2 * TIMEOUT) begin
+      $display(
+          "FAIL unit_intra: cycle watchdog, no prediction beat in %0d cycles with %0d jobs and %0d blocks left",
+          2 * TIMEOUT, jobs.size(), blocks.size());
+      $finish;
+    end
+  end
+
   function automatic void error(string message);
     errors++;
     if (errors <= 20) $display("[%0d] ERROR %s", cycle, message);
