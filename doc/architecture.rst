@@ -1074,7 +1074,7 @@ QP 22 to 37 only.
 The luma part of a record is written and replayed at the luma decision, not after the chroma cost, and in a
 P slice the next CU's inter candidates are costed as soon as that replay is done, so neither the chroma job
 nor the inter candidates of the next CU add to the chain. The luma replay lane applies two context bins per
-cycle. What remains on the chain is that replay, which still dominates on noise at QP 22, and in P slices
-the wait of the next CU's intra candidates for a free luma half and for room in the pipe behind the
-candidates issued ahead. The verification plan, section Cycle profile, gives the measured split. The
-remedies left are a fifth level and recon slot and early stop.
+cycle. With both, intra slices stay within the period at QP 22 to 37. In P slices the wait of the next CU's
+intra candidates for a free luma half and for room in the pipe behind the candidates issued ahead stays on
+the chain. The verification plan, section Cycle profile, gives the measured split. The remedies left are a
+fifth level and recon slot and early stop.

@@ -110,7 +110,8 @@ Findings
      - Separate luma and chroma replay lanes that skip bypass bins. The chain is in the cycle budget, with a
        two-bin luma lane and early stop as remedies.
      - ``top_cycles_qp_sweep``, whose ``+cycle_profile`` option counts replay lane busy cycles and gate
-       waits. It misses 5,200 cycles per CTU on noise only (known issues)
+       waits. With the two-bin luma lane and the luma replay at the luma decision it stays within 5,200
+       cycles per CTU on every clip and QP (4,907 at worst, noise at QP 22)
    * - Transpose in one macro
      - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it
        writes and eight for the column it reads, while the macro gives one.

@@ -1178,8 +1178,8 @@ whether a test has landed.
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - landed, fails on noise: the figures of each commit are in the known-issues list and section Cycle
-       profile
+     - landed, passes: on commit 8815f63 the worst figure is 4,907 (noise, QP 22). Section Cycle profile
+       gives the profiles of the changes that brought it below the limit
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
@@ -1187,7 +1187,7 @@ whether a test has landed.
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - landed, fails: P slices match the model, but on commit 3691d37 they take 5,447 to 5,712 cycles per
+     - landed, fails: P slices match the model, but on commit 8815f63 they take 5,441 to 5,710 cycles per
        CTU (worst scroll at QP 32), against 5,681 to 5,953 on commit 3882cc3
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04

@@ -7,6 +7,7 @@ module gve_intra_presel_line
     parameter int unsigned SIDE = 64
 ) (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
     input  logic                     i_start,
     input  logic      [         2:0] i_log2_size,
     input  logic      [  SIDE/8-1:0] i_left_avail,
@@ -232,11 +233,12 @@ module gve_intra_presel_line
 
   // Assertions
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) i_start |-> i_log2_size >= 3'd3
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_log2_size >= 3'd3
       && (1 << (i_log2_size - 3'd2)) <= CHUNKS)
   else $error("gve_intra_presel_line: block too large for this line");
 
-  assert property (@(posedge i_clk) i_write_valid |-> (32'(i_write_chunk) < CHUNKS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write_valid |-> (32'(i_write_chunk) < CHUNKS))
   else $error("gve_intra_presel_line: chunk outside the line");
 `endif
 

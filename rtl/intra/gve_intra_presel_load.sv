@@ -379,6 +379,7 @@ module gve_intra_presel_load
       .SIDE(SIDE_MAX)
   ) u_line0 (
       .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
       .i_start            (line_start[0]),
       .i_log2_size        (pick_log2),
       .i_left_avail       (pick_left_avail),
@@ -410,6 +411,7 @@ module gve_intra_presel_load
       .SIDE(16)
   ) u_line1 (
       .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
       .i_start            (line_start[1]),
       .i_log2_size        (pick_log2),
       .i_left_avail       (pick_left_avail[1:0]),

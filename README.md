@@ -113,10 +113,10 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 6,698 (noise, QP 22), missed on noise only. At QP 22, 27, 32 and 37: testsrc2 4,272, 4,238, 4,187, 4,141; gradient 4,728, 4,551, 4,481, 4,447; noise 6,698, 6,687, 6,460, 5,793; scroll 4,136, 4,077, 4,024, 3,982 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, whole slice, same runs | none | testsrc2 4,365 to 4,233, gradient 4,826 to 4,540, noise 6,829 to 5,897, scroll 4,207 to 4,053 | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,482 | `make test-top_intra_dc8` |
-| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: at QP 22, 27, 32 and 37 scroll 5,832, 5,869, 5,953, 5,914; testsrc2 5,892, 5,765, 5,769, 5,681 | `make test-top_cycles_inter` |
+| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 4,907 (noise, QP 22), met on every clip and QP. At QP 22, 27, 32 and 37: testsrc2 4,061, 4,059, 4,058, 4,070; gradient 4,715, 4,543, 4,474, 4,442; noise 4,907, 4,903, 4,802, 4,656; scroll 3,933, 3,932, 3,927, 3,942 (commit 8815f63) | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, whole slice, same runs | none | testsrc2 4,153 to 4,162, gradient 4,813 to 4,534, noise 5,039 to 4,759, scroll 4,003 to 4,012 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,144 (commit 8815f63) | `make test-top_intra_dc8` |
+| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: at QP 22, 27, 32 and 37 scroll 5,478, 5,609, 5,710, 5,693; testsrc2 5,516, 5,447, 5,471, 5,441 (commit 8815f63) | `make test-top_cycles_inter` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.372, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
@@ -145,14 +145,9 @@ of `gve_inv`, whose unit figures are in `syn/README.rst` with the per-unit table
 
 ## Known issues
 
-- The cycle target is missed on noise (`make test-top_cycles_qp_sweep`, @NOISE@). Testsrc2, gradient and
-  scroll stay within 5,200 at every QP. An 8x8 CU's luma part is now written and replayed at its luma
-  decision, and the luma lane applies two context bins per cycle, but on noise at low QP the luma replay of
-  the CU before still sets the chain, and the quadrant mark waits for the last record of a quadrant to enter
-  the replay (the verification plan, section Cycle profile, gives the split measured with `+cycle_profile`
-  on each change alone). Early stop of a split path is the remedy left.
-- The cycle target is missed on P frames (`make test-top_cycles_inter`, @INTER@ with two candidates on
-  every CU). The next CU's inter candidates are issued ahead and the predictor hand-over is live, but the
+- The cycle target is missed on P frames (`make test-top_cycles_inter`, 5,441 to 5,710 cycles per CTU with
+  two candidates on every CU). Intra frames meet it on every clip and QP since an 8x8 CU's luma part is
+  written and replayed at its luma decision and the luma lane applies two context bins per cycle. The next CU's inter candidates are issued ahead and the predictor hand-over is live, but the
   current CU's candidates and those issued ahead wait about 470 cycles per CTU each for a free luma half of
   the four level and recon slots, and the next CU's first candidate is issued about 60 cycles after a
   decision. A fifth slot (the recon plane has room for it) and early stop are the remedies left. In a P slice
@@ -215,15 +210,20 @@ of `gve_inv`, whose unit figures are in `syn/README.rst` with the per-unit table
 - Coverage. 12 cover points are waived in `dv/coverage/cover_waivers.txt` because no test input reaches
   them: nine intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29), a carry run of 16 to 31 bytes, an
   abort while W beats of an accepted AW are owed and a host abort while a write response is owed.
-  `top_presel_slow_two` (noise and flat frames at QP 22 and 37, slow reads, two instances) @PRESEL@.
+  `top_presel_slow_two` (noise and flat frames at QP 22 and 37, slow reads, two instances) has not run to
+  its end (known issues list).
 - Formal. The candidate buffer check reaches only the first allocations within its depth of 24, so its
   frees, the 32x32 chroma hold and the cut sections are checked in simulation only, and it runs in
   `make formal` only. The syntax FIFO is checked to depth 12. Slot ownership and tag order in `gve_dec`
   have no proof, and the abort chain through `gve_top` is left to the top-level tests.
 - Mutants. All 30 rows run in `make test`: the rows of units with a testbench against it, and the two rows
   of `gve_dec` against `top_partial_ctu` with their own -O0 build of the top-level testbench. M16
-  (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row is waived. @MUT@
-- CI time. @CI@ `.ci/run` has not been measured on two processors.
+  (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row is waived. The
+  mutant step took 1,560 s of the `.ci/run` below.
+- CI time. `.ci/run` on a clean clone of commit 8815f63 with an empty HOME took 43 minutes on 8
+  processors, above the aim of about 30, and used 14,003 s of processor time, so two processors would need
+  about two hours. It has not been run on two processors. The mutant step (about 40 top-level and unit
+  builds) and the prebuild of the top-level testbenches take most of it.
 - No layout of the full decision has been run, and the synthesized netlist has not been simulated.
 
 ## Layout
