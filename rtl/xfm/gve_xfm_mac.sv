@@ -36,9 +36,6 @@ module gve_xfm_mac
 
   localparam int SHIFT_W = 4;
   localparam int TERMS = 8;
-  localparam int QUADS = TERMS / 4;
-
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // Issue state
@@ -74,39 +71,27 @@ module gve_xfm_mac
   logic         [     SHIFT_W-1:0]                shift;
   result_meta_t                                   issue_meta;
 
-  // Multiply stage
+  // Multiply and sum stage
   logic                                           s1_valid_r;
-  product_t     [       LANES-1:0][    TERMS-1:0] product_r;
+  sum_t         [       LANES-1:0]                sum_r;
   result_meta_t                                   s1_meta_r;
   logic         [     SHIFT_W-1:0]                s1_shift_r;
-  logic                                           s1_round_r;
   logic                                           s1_final_r;
   logic                                           s1_accumulate_r;
-  product_t     [       LANES-1:0][    TERMS-1:0] product;
-
-  // Adder tree stages
-  logic                                           s2_valid_r;
-  sum_t         [       LANES-1:0][    QUADS-1:0] quad_r;
-  result_meta_t                                   s2_meta_r;
-  logic         [     SHIFT_W-1:0]                s2_shift_r;
-  logic                                           s2_round_r;
-  logic                                           s2_final_r;
-  logic                                           s2_accumulate_r;
-  sum_t         [       LANES-1:0][    QUADS-1:0] quad_sum;
-  logic                                           s3_valid_r;
-  sum_t         [       LANES-1:0]                sum_r;
-  result_meta_t                                   s3_meta_r;
-  logic         [     SHIFT_W-1:0]                s3_shift_r;
-  logic                                           s3_final_r;
-  logic                                           s3_accumulate_r;
   sum_t         [       LANES-1:0]                sum;
+  logic                                           round;
 
-  // Accumulate and output stage
+  // Shift and clip stage
+  logic                                           s2_valid_r;
+  coef_beat_t                                     s2_result_r;
+  result_meta_t                                   s2_meta_r;
   sum_t         [       LANES-1:0]                partial_r;
+  coef_beat_t                                     result;
+
+  // Output stage
   logic                                           out_valid_r;
   coef_beat_t                                     out_r;
   result_meta_t                                   out_meta_r;
-  coef_beat_t                                     result;
 
   // Find a level buffer for the first column of a block: the 16x16 buffer
   // for 16x16 levels, any one quarter below
@@ -245,9 +230,14 @@ module gve_xfm_mac
     end
   end
 
-  // Multiply each folded term by its matrix entry
+  // Multiply each folded term by its matrix entry and sum the line with its rounding offset
+  // The products and the offset form one sum, so synthesis reduces them in one carry-save tree
+  // with a single carry-propagate adder per lane.
+  assign round = (size != TB_32) || !half;
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
+      sum[lane] = round ? (sum_t'(1) <<< (shift - 1'b1)) : '0;
       for (int term = 0; term < TERMS; term++) begin
         logic                        data_half;
         logic signed [OPERAND_W-1:0] operand;
@@ -263,7 +253,7 @@ module gve_xfm_mac
           TB_16:   entry = MATRIX16[k][term];
           default: entry = MATRIX32[k][8*int'(half)+term];
         endcase
-        product[lane][term] = PRODUCT_W'(operand * entry);
+        sum[lane] = sum[lane] + sum_t'(operand) * sum_t'(entry);
       end
     end
   end
@@ -278,71 +268,11 @@ module gve_xfm_mac
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      product_r       <= product;
+      sum_r           <= sum;
       s1_meta_r       <= issue_meta;
       s1_shift_r      <= shift;
-      s1_round_r      <= (size != TB_32) || !half;
       s1_final_r      <= (size != TB_32) || half;
       s1_accumulate_r <= (size == TB_32) && half;
-    end
-  end
-
-  // Add the products in pairs and quads
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int quad = 0; quad < QUADS; quad++) begin
-        sum_t low;
-        sum_t high;
-
-        low = SUM_W'(product_r[lane][4*quad]) + SUM_W'(product_r[lane][4*quad+1]);
-        high = SUM_W'(product_r[lane][4*quad+2]) + SUM_W'(product_r[lane][4*quad+3]);
-        quad_sum[lane][quad] = low + high;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r && !i_flush;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      quad_r          <= quad_sum;
-      s2_meta_r       <= s1_meta_r;
-      s2_shift_r      <= s1_shift_r;
-      s2_round_r      <= s1_round_r;
-      s2_final_r      <= s1_final_r;
-      s2_accumulate_r <= s1_accumulate_r;
-    end
-  end
-
-  // Join the quads with the rounding offset
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      sum[lane] = quad_r[lane][0] + quad_r[lane][1]
-          + (s2_round_r ? (sum_t'(1) <<< (s2_shift_r - 1'b1)) : '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-    end else begin
-      s3_valid_r <= s2_valid_r && !i_flush;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      sum_r           <= sum;
-      s3_meta_r       <= s2_meta_r;
-      s3_shift_r      <= s2_shift_r;
-      s3_final_r      <= s2_final_r;
-      s3_accumulate_r <= s2_accumulate_r;
     end
   end
 
@@ -352,8 +282,8 @@ module gve_xfm_mac
       sum_t total;
       sum_t shifted;
 
-      total   = s3_accumulate_r ? partial_r[lane] + sum_r[lane] : sum_r[lane];
-      shifted = total >>> s3_shift_r;
+      total   = s1_accumulate_r ? partial_r[lane] + sum_r[lane] : sum_r[lane];
+      shifted = total >>> s1_shift_r;
       if (shifted > sum_t'(32767)) begin
         result[lane] = COEF_W'(32767);
       end else if (shifted < -sum_t'(32768)) begin
@@ -365,8 +295,23 @@ module gve_xfm_mac
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r && !s3_final_r) begin
+    if (s1_valid_r && !s1_final_r) begin
       partial_r <= sum_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r && s1_final_r && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && s1_final_r) begin
+      s2_result_r <= result;
+      s2_meta_r   <= s1_meta_r;
     end
   end
 
@@ -374,14 +319,14 @@ module gve_xfm_mac
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= s3_valid_r && s3_final_r && !i_flush;
+      out_valid_r <= s2_valid_r && !i_flush;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r && s3_final_r) begin
-      out_r      <= result;
-      out_meta_r <= s3_meta_r;
+    if (s2_valid_r) begin
+      out_r      <= s2_result_r;
+      out_meta_r <= s2_meta_r;
     end
   end
 
