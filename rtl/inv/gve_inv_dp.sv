@@ -14,7 +14,6 @@ module gve_inv_dp
     output out_half_t o_high
 );
 
-  localparam int unsigned PART_W = PROD_W + 2;
   localparam int unsigned FIRST_SHIFT = 7;
   localparam int unsigned SECOND_SHIFT = 12;
   localparam logic signed [SUM_W-1:0] COL_MAX = 32767;
@@ -27,18 +26,19 @@ module gve_inv_dp
   op_t op_a3_r;
   op_t op_w_r;
 
-  logic [OUTS-1:0][VEC-1:0][PROD_W-1:0] prod_r;
-  logic [OUTS-1:0][1:0][PART_W-1:0] even_part_r;
-  logic [OUTS-1:0][1:0][PART_W-1:0] odd_part_r;
+  logic signed [SUM_W-1:0] offset;
+  logic signed [SUM_W-1:0] even_sum[OUTS];
+  logic signed [SUM_W-1:0] odd_sum[OUTS];
   logic [OUTS-1:0][SUM_W-1:0] even_r;
   logic [OUTS-1:0][SUM_W-1:0] odd_r;
-  logic [OUTS-1:0][1:0][PART_W-1:0] even_part;
-  logic [OUTS-1:0][1:0][PART_W-1:0] odd_part;
-  logic signed [SUM_W-1:0] offset;
   logic signed [SUM_W-1:0] low_sum[OUTS];
   logic signed [SUM_W-1:0] high_sum[OUTS];
   out_half_t low;
   out_half_t high;
+  out_half_t low_a2_r;
+  out_half_t high_a2_r;
+  out_half_t low_a3_r;
+  out_half_t high_a3_r;
   out_half_t low_r;
   out_half_t high_r;
 
@@ -62,42 +62,28 @@ module gve_inv_dp
     end
   end
 
-  // Multiply by the matrix entries of this phase
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < OUTS; i++) begin
-      for (int k = 0; k < VEC; k++) begin
-        prod_r[i][k] <= PROD_W'($signed(i_vec[k]) * lane_coef(i_op.size, i_op.phase, i, k));
-      end
-    end
-  end
-
-  // Partial sums of the even and odd inputs
-  always_comb begin
-    for (int i = 0; i < OUTS; i++) begin
-      for (int h = 0; h < 2; h++) begin
-        even_part[i][h] = '0;
-        odd_part[i][h]  = '0;
-        for (int k = 0; k < 8; k += 2) begin
-          even_part[i][h] = even_part[i][h] + PART_W'($signed(prod_r[i][8*h+k]));
-          odd_part[i][h]  = odd_part[i][h] + PART_W'($signed(prod_r[i][8*h+k+1]));
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    even_part_r <= even_part;
-    odd_part_r  <= odd_part;
-  end
-
-  // Even and odd halves with the rounding offset
-  assign offset = (op_a2_r.pass == PASS_COL) ? SUM_W'(1 << (FIRST_SHIFT - 1)) :
+  // Multiply by the matrix entries of this phase and sum the even and odd inputs
+  // Each half is one sum of eight products, which synthesis reduces in one carry-save tree.
+  assign offset = (i_op.pass == PASS_COL) ? SUM_W'(1 << (FIRST_SHIFT - 1)) :
       SUM_W'(1 << (SECOND_SHIFT - 1));
 
+  always_comb begin
+    for (int i = 0; i < OUTS; i++) begin
+      even_sum[i] = offset;
+      odd_sum[i]  = '0;
+      for (int k = 0; k < VEC; k += 2) begin
+        even_sum[i] = even_sum[i] +
+            SUM_W'($signed(i_vec[k])) * SUM_W'(lane_coef(i_op.size, i_op.phase, i, k));
+        odd_sum[i] = odd_sum[i] +
+            SUM_W'($signed(i_vec[k+1])) * SUM_W'(lane_coef(i_op.size, i_op.phase, i, k + 1));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < OUTS; i++) begin
-      even_r[i] <= SUM_W'($signed(even_part_r[i][0])) + SUM_W'($signed(even_part_r[i][1])) + offset;
-      odd_r[i] <= SUM_W'($signed(odd_part_r[i][0])) + SUM_W'($signed(odd_part_r[i][1]));
+      even_r[i] <= even_sum[i];
+      odd_r[i]  <= odd_sum[i];
     end
   end
 
@@ -106,7 +92,7 @@ module gve_inv_dp
     for (int i = 0; i < OUTS; i++) begin
       low_sum[i]  = $signed(even_r[i]) + $signed(odd_r[i]);
       high_sum[i] = $signed(even_r[i]) - $signed(odd_r[i]);
-      if (op_a3_r.pass == PASS_COL) begin
+      if (op_a1_r.pass == PASS_COL) begin
         low[i]  = clip(low_sum[i] >>> FIRST_SHIFT, COL_MIN, COL_MAX);
         high[i] = clip(high_sum[i] >>> FIRST_SHIFT, COL_MIN, COL_MAX);
       end else begin
@@ -116,9 +102,14 @@ module gve_inv_dp
     end
   end
 
+  // Keep the datapath four cycles deep
   always_ff @(posedge i_clk) begin
-    low_r  <= low;
-    high_r <= high;
+    low_a2_r  <= low;
+    high_a2_r <= high;
+    low_a3_r  <= low_a2_r;
+    high_a3_r <= high_a2_r;
+    low_r     <= low_a3_r;
+    high_r    <= high_a3_r;
   end
 
   function automatic logic [XF_W-1:0] clip(logic signed [SUM_W-1:0] value,
