@@ -235,8 +235,8 @@ module gve_xfm_mac
   // with a single carry-propagate adder per lane.
   assign round = (size != TB_32) || !half;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    always_comb begin
       sum[lane] = round ? (sum_t'(1) <<< (shift - 1'b1)) : '0;
       for (int term = 0; term < TERMS; term++) begin
         logic                        data_half;

@@ -23,24 +23,24 @@ module gve_xfm_quant
   localparam int ROUND_SHIFT = 9;
   localparam int ROUND_INTRA = 171;
   localparam int ROUND_INTER = 85;
+  localparam int KEPT_W = SCALED_W + 1 - ROUND_SHIFT;
 
-  logic         [  LANES-1:0][SCALED_W-1:0] scaled;
-  logic         [QBITS_W-1:0]               qbits;
-  logic         [ROUND_W-1:0]               round;
+  logic         [  LANES-1:0][SCALED_W:0] rounded;
+  logic         [QBITS_W-1:0]             qbits;
+  logic         [ROUND_W-1:0]             round;
 
   // Scale stage
-  logic                                     s1_valid_r;
-  logic         [  LANES-1:0][SCALED_W-1:0] scaled_r;
-  logic         [  LANES-1:0]               negative_r;
-  logic         [QBITS_W-1:0]               qbits_r;
-  logic         [ROUND_W-1:0]               round_r;
-  result_meta_t                             s1_meta_r;
+  logic                                   s1_valid_r;
+  logic         [  LANES-1:0][KEPT_W-1:0] rounded_r;
+  logic         [  LANES-1:0]             negative_r;
+  logic         [QBITS_W-1:0]             qbits_r;
+  result_meta_t                           s1_meta_r;
 
   // Shift and clip stage
-  logic                                     out_valid_r;
-  level_beat_t                              levels_r;
-  result_meta_t                             out_meta_r;
-  level_beat_t                              levels;
+  logic                                   out_valid_r;
+  level_beat_t                            levels_r;
+  result_meta_t                           out_meta_r;
+  level_beat_t                            levels;
 
   // Derive the shift: 21 + QP / 6 - log2(N)
   assign qbits = QBITS_W'(QBITS_BASE) + QBITS_W'(i_meta.line.block.qp_div)
@@ -48,7 +48,7 @@ module gve_xfm_quant
   assign round = (i_meta.line.block.intra ? ROUND_W'(ROUND_INTRA) : ROUND_W'(ROUND_INTER))
       << (qbits - QBITS_W'(ROUND_SHIFT));
 
-  // Scale the magnitudes
+  // Scale the magnitudes and add the rounding offset
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic signed [MAGNITUDE_W-1:0] value;
@@ -56,7 +56,9 @@ module gve_xfm_quant
 
       value = MAGNITUDE_W'($signed(i_coef[lane]));
       magnitude = value[MAGNITUDE_W-1] ? -value : value;
-      scaled[lane]  = SCALED_W'(magnitude) * SCALED_W'(gve_xfm_coef_pkg::QUANT_SCALE[i_meta.line.block.qp_mod]);
+      rounded[lane] = (SCALED_W + 1)'(magnitude)
+          * (SCALED_W + 1)'(gve_xfm_coef_pkg::QUANT_SCALE[i_meta.line.block.qp_mod])
+          + (SCALED_W + 1)'(round);
     end
   end
 
@@ -70,26 +72,24 @@ module gve_xfm_quant
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      scaled_r <= scaled;
       for (int lane = 0; lane < LANES; lane++) begin
+        rounded_r[lane]  <= rounded[lane][SCALED_W:ROUND_SHIFT];
         negative_r[lane] <= i_coef[lane][COEF_W-1];
       end
-      qbits_r   <= qbits;
-      round_r   <= round;
+      qbits_r   <= qbits - QBITS_W'(ROUND_SHIFT);
       s1_meta_r <= i_meta;
     end
   end
 
-  // Round, shift and clip to the level range
+  // Shift and clip to the level range
+  // The shift is never below the rounding offset's, so the stage keeps only the bits above it.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [ SCALED_W:0] rounded;
-      logic [ SCALED_W:0] shifted;
+      logic [ KEPT_W-1:0] shifted;
       logic [LEVEL_W-1:0] magnitude;
 
-      rounded = (SCALED_W + 1)'(scaled_r[lane]) + (SCALED_W + 1)'(round_r);
-      shifted = rounded >> qbits_r;
-      magnitude = (shifted > (SCALED_W + 1)'(LEVEL_MAX)) ? LEVEL_W'(LEVEL_MAX) : LEVEL_W'(shifted);
+      shifted = rounded_r[lane] >> qbits_r;
+      magnitude = (shifted > KEPT_W'(LEVEL_MAX)) ? LEVEL_W'(LEVEL_MAX) : LEVEL_W'(shifted);
       levels[lane] = negative_r[lane] ? -magnitude : magnitude;
     end
   end
