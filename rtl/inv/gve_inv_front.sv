@@ -83,16 +83,24 @@ module gve_inv_front
   end
 
   // Dequantizer shift and clip, or the second pass operands
+  // The product is shifted left by QP / 6 + 4 and then right by log2(N) + 3 with rounding. One
+  // shift by the difference gives the same result, because the left shift only appends zeros.
   always_comb begin
     vec_nxt = vec_r;
     for (int k = 0; k < VEC; k++) begin
       logic signed [DQ_WIDE_W-1:0] wide;
       logic signed [DQ_WIDE_W-1:0] rounded;
+      logic        [   QP_DIV_W:0] gain;
+      logic        [   QP_DIV_W:0] loss;
       localparam logic signed [DQ_WIDE_W-1:0] ROUND_ONE = 1;
-      int bd;
-      bd = int'(op_f2_r.size) + 5;
-      wide = DQ_WIDE_W'($signed(prod_r[k])) <<< op_f2_r.qp_div;
-      rounded = (wide + (ROUND_ONE <<< (bd - 1))) >>> bd;
+      gain = (QP_DIV_W + 1)'(op_f2_r.qp_div) + (QP_DIV_W + 1)'(DEQUANT_GAIN);
+      loss = (QP_DIV_W + 1)'(op_f2_r.size) + (QP_DIV_W + 1)'(5);
+      wide = DQ_WIDE_W'($signed(prod_r[k]));
+      if (gain >= loss) begin
+        rounded = wide <<< (gain - loss);
+      end else begin
+        rounded = (wide + (ROUND_ONE <<< (loss - gain - 1'b1))) >>> (loss - gain);
+      end
       if (op_f2_r.pass == PASS_COL) begin
         if (rounded > 32767) begin
           vec_nxt[k] = 16'sd32767;
@@ -127,6 +135,10 @@ module gve_inv_front
       op_m_r.pass, op_m_r.size
   ) |-> m_vector_end)
   else $error("gve_inv_front: operands replaced before the vector finished");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_f2_r.valid && op_f2_r.pass == PASS_COL |-> op_f2_r.qp_div <= QP_DIV_W'(QP_MAX / 6))
+  else $error("gve_inv_front: QP above the dequantizer's range");
 `endif
 
 endmodule

@@ -9,9 +9,9 @@ package gve_inv_pkg;
   localparam int unsigned VEC = 16;
   localparam int unsigned OUTS = 4;
   localparam int unsigned XF_W = COEF_W;
-  localparam int unsigned SCALE_W = 11;
+  localparam int unsigned SCALE_W = 7;
   localparam int unsigned DQ_PROD_W = LEVEL_W + SCALE_W;
-  localparam int unsigned DQ_WIDE_W = 32;
+  localparam int unsigned DQ_WIDE_W = DQ_PROD_W + 8;
   localparam int unsigned PROD_W = XF_W + MATRIX_W - 1;
   localparam int unsigned SUM_W = 28;
   localparam int unsigned QP_DIV_W = 4;
@@ -50,8 +50,9 @@ package gve_inv_pkg;
     return ROB_PTR_W'(sum);
   endfunction
 
-  // Dequantizer scale 16 * S by QP % 6
-  localparam logic [SCALE_W-1:0] DEQUANT_SCALE[6] = '{640, 720, 816, 912, 1024, 1152};
+  // Dequantizer scale S by QP % 6, whose factor 16 goes into the shift
+  localparam logic [SCALE_W-1:0] DEQUANT_SCALE[6] = '{40, 45, 51, 57, 64, 72};
+  localparam int unsigned DEQUANT_GAIN = 4;
 
   typedef logic signed [XF_W-1:0] xf_t;
   typedef logic [VEC-1:0][XF_W-1:0] vec_t;
