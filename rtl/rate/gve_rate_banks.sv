@@ -37,44 +37,40 @@ module gve_rate_banks
   ctx_state_t quad_nxt[NUM_CTX];
   ctx_state_t ctu_nxt[NUM_CTX];
 
+  // Replay bins of both halves, luma slots first
+  localparam int unsigned BINS = LUMA_BINS + CHROMA_BINS;
+
+  logic       [BINS-1:0] update_valid;
+  ctx_bin_t   [BINS-1:0] update;
+  ctx_state_t            adapted      [BINS];
+
+  assign update_valid = {i_chroma_update_valid, i_luma_update_valid};
+  assign update       = {i_chroma_update, i_luma_update};
+
   // Adapt the contexts that the replay bins of this cycle name
   // A later slot on the same context takes the earlier slot's result, as the
-  // coder's forwarding does, so two dependent updates share the cycle.
-  ctx_state_t luma_adapted[LUMA_BINS];
-  ctx_state_t chroma_adapted[CHROMA_BINS];
-
+  // coder's forwarding does, so two dependent updates share the cycle. A slot
+  // reads and forwards only within its own half, so the two halves build the
+  // same logic as two separate blocks would.
   // Waive the order warning: slot s reads only the results of the slots
   // before it, which the loop has already assigned.
   /* verilator lint_off ALWCOMBORDER */
   always_comb begin
     ctx_state_t current;
-    for (int s = 0; s < LUMA_BINS; s++) begin
+    for (int s = 0; s < BINS; s++) begin
       current = '0;
-      for (int c = 0; c < NUM_CTX_LUMA; c++) begin
-        if (i_luma_update[s].ctx == ctx_idx_t'(c)) current = work_r[c];
-      end
-      for (int e = 0; e < s; e++) begin
-        if (i_luma_update_valid[e] && i_luma_update[e].ctx == i_luma_update[s].ctx) begin
-          current = luma_adapted[e];
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if ((c < NUM_CTX_LUMA) == (s < LUMA_BINS) && update[s].ctx == ctx_idx_t'(c)) begin
+          current = work_r[c];
         end
       end
-      luma_adapted[s] = ctx_update(current, i_luma_update[s].value);
-    end
-  end
-
-  always_comb begin
-    ctx_state_t current;
-    for (int s = 0; s < CHROMA_BINS; s++) begin
-      current = '0;
-      for (int c = NUM_CTX_LUMA; c < NUM_CTX; c++) begin
-        if (i_chroma_update[s].ctx == ctx_idx_t'(c)) current = work_r[c];
-      end
       for (int e = 0; e < s; e++) begin
-        if (i_chroma_update_valid[e] && i_chroma_update[e].ctx == i_chroma_update[s].ctx) begin
-          current = chroma_adapted[e];
+        if ((e < LUMA_BINS) == (s < LUMA_BINS) && update_valid[e]
+            && update[e].ctx == update[s].ctx) begin
+          current = adapted[e];
         end
       end
-      chroma_adapted[s] = ctx_update(current, i_chroma_update[s].value);
+      adapted[s] = ctx_update(current, update[s].value);
     end
   end
 
@@ -105,16 +101,10 @@ module gve_rate_banks
           end
           default: ;
         endcase
-      end else if (luma_half) begin
-        for (int s = 0; s < LUMA_BINS; s++) begin
-          if (i_luma_update_valid[s] && i_luma_update[s].ctx == ctx_idx_t'(c)) begin
-            work_nxt[c] = luma_adapted[s];
-          end
-        end
       end else begin
-        for (int s = 0; s < CHROMA_BINS; s++) begin
-          if (i_chroma_update_valid[s] && i_chroma_update[s].ctx == ctx_idx_t'(c)) begin
-            work_nxt[c] = chroma_adapted[s];
+        for (int s = 0; s < BINS; s++) begin
+          if ((s < LUMA_BINS) == luma_half && update_valid[s] && update[s].ctx == ctx_idx_t'(c)) begin
+            work_nxt[c] = adapted[s];
           end
         end
       end
