@@ -700,6 +700,17 @@ units (measured by ``make test-unit_xfm`` and ``make test-unit_inv``).
   the buffer covers the datapath's latency as well as the reordering. With 12 beats, back-to-back 32x32
   blocks take 212 cycles each instead of 192 (``make test-unit_inv``).
 
+Both transform datapaths add the products of an output in the cycle that forms them. In ``gve_xfm`` each of
+the eight lanes adds its eight products and the rounding offset as one sum, which synthesis reduces in one
+carry-save tree with a single carry-propagate adder, and only the sum is registered. The next stage adds the
+first half of a 32-point line, shifts and clips, so the datapath is three cycles deep. The quantizer adds
+its rounding offset in the same sum as the scaled magnitude and keeps only the bits above the smallest
+shift. In ``gve_inv`` each of the four outputs adds the eight products of the even inputs and those of the
+odd inputs in the same way, and the butterfly, shift and clip follow in the next stage. The clipped samples
+then pass two more registers, so the datapath stays four cycles deep and the reorder buffer keeps its
+timing. The dequantizer multiplies each level by a scale of 40 to 72 and makes the factor 16 and the two
+shifts of the format one shift by their difference.
+
 The quantizer's level block holds the levels of one 16x16 block or of four smaller blocks, one in each 8x8
 quarter. The scan sends them to ``gve_rate`` and ``gve_dec`` as level groups, and ``gve_inv`` reads them
 from the same block, a column of 16 levels per cycle, in the first pass of its inverse transform, so
