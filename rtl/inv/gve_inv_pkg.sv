@@ -12,7 +12,6 @@ package gve_inv_pkg;
   localparam int unsigned SCALE_W = 7;
   localparam int unsigned DQ_PROD_W = LEVEL_W + SCALE_W;
   localparam int unsigned DQ_WIDE_W = DQ_PROD_W + 8;
-  localparam int unsigned PROD_W = XF_W + MATRIX_W - 1;
   localparam int unsigned SUM_W = 28;
   localparam int unsigned QP_DIV_W = 4;
   localparam int unsigned QP_MOD_W = 3;
