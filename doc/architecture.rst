@@ -266,7 +266,9 @@ reference beats, the predictor's stage registers and the output register.
 The second stage sees the line through the mode's orientation: the main side is the above row for vertical
 modes and planar, and the left column for horizontal modes. It lays out the main line from index -32 to 74,
 with the corner at index 0, the main side above it and, below it, the cross-side samples that the mode's
-inverse angle projects there (a fixed choice among eight per index). A shifter cuts a window of 11 samples
+inverse angle projects there. Each index below 0 is a fixed choice among the eight inverse angles, narrowed
+to the angles whose blocks reach that far, because a mode of a shallow angle never reads far below index 0
+(a mode of angle -2 reads index -1 at most). A shifter cuts a window of 11 samples
 out of it at the beat's lowest index, and every lane picks its two samples from the window, which holds one
 more sample on each side for the filter. Samples past the end of the line (index 2N for a block of size N)
 repeat its last sample.
@@ -316,8 +318,8 @@ final before its own pre-selection is over, whatever decision does with the resu
 
 The core (``gve_intra_presel``) works through a CTU in a fixed order: the 8x8 CUs in z-order, the 16x16 CUs
 in quadrant order, the 32x32 CU, and last the copy of the right source column. It has two reference lines.
-Line 0 holds the 129 references of any CU and line 1 those of an 8x8 CU, each with its smoothed copy and DC
-value, so two 8x8 CUs are in flight at a time. A line is loaded as soon as the last beat of its previous CU
+Line 0 holds the 129 references of any CU and line 1 those of an 8x8 CU, each with its DC value, so two 8x8
+CUs are in flight at a time. A line is loaded as soon as the last beat of its previous CU
 has read it, and the results of that CU may still be on their way. Modes are issued one 8x8 block at a time.
 The core stays on one CU while it has modes to issue in its current round and otherwise turns to the other
 CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order. A 16x16 or 32x32 CU
@@ -352,7 +354,14 @@ Left references inside the CTU are column beats and above references inside the 
 above row of a CU on the CTU's top row is requested from ``gve_nbr``, and the core replaces the corner
 sample that the store returns for a CU at the CTU's left edge with its saved corner.
 
-The flip-flop storage of pre-selection is the two reference lines with their smoothed copies (2,592 bits),
+The prediction pipe of pre-selection reads the line of a beat's slot the way the prediction cores read
+theirs. Its first stage computes the reference index of each lane, the second the lowest index of the beat
+and each lane's offset from it, and the third lays out the main line, cuts a window out of it and smooths
+the samples that it reads. The lanes of a subsampled 32x32 beat are two samples apart, so the window holds
+18 samples instead of 11 and a lane's offset has 4 bits. The line keeps no smoothed copy, and its filter step
+only takes the DC value.
+
+The flip-flop storage of pre-selection is the two reference lines (1,296 bits),
 the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
 ``presel_t`` (two times 376 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
 10-bit mask of the modes still to issue and the two modes of an 8x8 refinement round.

@@ -15,58 +15,77 @@ package gve_intra_pkg;
   localparam int unsigned BEAT_COUNT_W = 7;
   localparam int unsigned COORD_W = 5;
   localparam int unsigned ANGLE_W = 7;
-  localparam int unsigned INV_ANGLE_W = 14;
   localparam int unsigned DC_SUM_W = 15;
   localparam int unsigned REF_INDEX_W = 8;
 
   typedef logic signed [REF_INDEX_W-1:0] ref_index_t;
 
-  // Sample selected from the reference line
+  // Side of the reference line that a write goes to
   typedef enum logic [1:0] {
     SEL_LEFT,
     SEL_TOP,
     SEL_CORNER
   } ref_side_e;
 
-  typedef struct packed {
-    ref_side_e             side;
-    logic [SIDE_IDX_W-1:0] index;
-  } ref_sel_t;
+  // Negative angles share a projection of the cross side
+  localparam int unsigned INVERSE_CLASSES = 8;
+  localparam int unsigned INVERSE_CLASS_W = 3;
 
-  // Map an angular reference index to a line sample
-  localparam int unsigned PROJECT_W = 22;
-
-  function automatic ref_sel_t ref_project(input ref_index_t index, input logic vertical,
-                                           input logic signed [INV_ANGLE_W-1:0] inverse,
-                                           input logic [2:0] log2_size);
-    ref_sel_t select;
-    logic signed [PROJECT_W-1:0] scaled;
-    ref_index_t limit;
-    ref_index_t clipped;
-
-    limit = ref_index_t'(2) <<< log2_size;
-    if (index < 0) begin
-      scaled = PROJECT_W'(index) * PROJECT_W'(inverse) + PROJECT_W'(128);
-      select.side = vertical ? SEL_LEFT : SEL_TOP;
-      select.index = SIDE_IDX_W'((scaled >>> 8) - PROJECT_W'(1));
-    end else if (index == 0) begin
-      select.side  = SEL_CORNER;
-      select.index = '0;
-    end else begin
-      clipped = (index > limit) ? limit : index;
-      select.side = vertical ? SEL_TOP : SEL_LEFT;
-      select.index = SIDE_IDX_W'(clipped - 1'b1);
-    end
-    return select;
+  // Smoothing filter of one reference sample
+  function automatic pix_t ref_smooth(input pix_t previous, input pix_t sample, input pix_t following);
+    logic [PIX_W+1:0] sum;
+    sum = (PIX_W + 2)'(previous) + {1'b0, sample, 1'b0} + (PIX_W + 2)'(following) + (PIX_W + 2)'(2);
+    return PIX_W'(sum >> 2);
   endfunction
 
-  function automatic pix_t ref_lookup(input ref_sel_t select, input pix_t [SIDE_MAX-1:0] left,
-                                      input pix_t [SIDE_MAX-1:0] top, input pix_t corner);
-    case (select.side)
-      SEL_LEFT: return left[select.index];
-      SEL_TOP:  return top[select.index];
-      default:  return corner;
+  // Modes of one inverse angle share a class, from the steepest down
+  function automatic logic [INVERSE_CLASS_W-1:0] inverse_class(input intra_mode_t mode);
+    case (mode)
+      6'd17, 6'd19: return 3'd1;
+      6'd16, 6'd20: return 3'd2;
+      6'd15, 6'd21: return 3'd3;
+      6'd14, 6'd22: return 3'd4;
+      6'd13, 6'd23: return 3'd5;
+      6'd12, 6'd24: return 3'd6;
+      6'd11, 6'd25: return 3'd7;
+      default: return 3'd0;
     endcase
+  endfunction
+
+  // Farthest distance below index 0 that a block of up to 32x32 reads with a
+  // mode of the class
+  function automatic int projected_reach(input int inverse);
+    case (inverse)
+      1: return 25;
+      2: return 20;
+      3: return 16;
+      4: return 12;
+      5: return 8;
+      6: return 4;
+      7: return 1;
+      default: return 31;
+    endcase
+  endfunction
+
+  // Cross-side sample that main line index -distance projects onto. Past the
+  // reach of its class, a class takes the sample of class 0, which is never
+  // read there, so the choice among classes is narrower. Indices that no block
+  // reaches are clipped to the last one.
+  function automatic int projected_sample(input int inverse, input int distance, input int last);
+    int magnitude;
+    int index;
+    case ((distance > projected_reach(inverse)) ? 0 : inverse)
+      1: magnitude = 315;
+      2: magnitude = 390;
+      3: magnitude = 482;
+      4: magnitude = 630;
+      5: magnitude = 910;
+      6: magnitude = 1638;
+      7: magnitude = 4096;
+      default: magnitude = 256;
+    endcase
+    index = ((distance * magnitude + 128) >> 8) - 1;
+    return (index > last) ? last : index;
   endfunction
 
   // Angle of modes 2 to 34
@@ -89,21 +108,6 @@ package gve_intra_pkg;
       6'd17, 6'd19: return -7'sd26;
       6'd18: return -7'sd32;
       default: return 7'sd0;
-    endcase
-  endfunction
-
-  // Inverse angle of modes 11 to 25
-  function automatic logic signed [INV_ANGLE_W-1:0] mode_inverse_angle(input intra_mode_t mode);
-    case (mode)
-      6'd11, 6'd25: return -14'sd4096;
-      6'd12, 6'd24: return -14'sd1638;
-      6'd13, 6'd23: return -14'sd910;
-      6'd14, 6'd22: return -14'sd630;
-      6'd15, 6'd21: return -14'sd482;
-      6'd16, 6'd20: return -14'sd390;
-      6'd17, 6'd19: return -14'sd315;
-      6'd18: return -14'sd256;
-      default: return 14'sd0;
     endcase
   endfunction
 

@@ -28,8 +28,6 @@ module gve_intra_pred
   localparam int unsigned FACT_W = 5;
   localparam int unsigned STEP_W = 13;
   localparam int unsigned OFFSET_W = 3;
-  localparam int unsigned INVERSE_CLASSES = 8;
-  localparam int unsigned INVERSE_CLASS_W = 3;
 
   // Main line around index 0: projected side samples below it, the corner at
   // it and the main side above it. A window of 11 samples from it serves every
@@ -140,46 +138,6 @@ module gve_intra_pred
     endcase
   endfunction
 
-  // Smoothing filter of one reference sample
-  function automatic pix_t smooth3(input pix_t previous, input pix_t sample, input pix_t following);
-    logic [PIX_W+1:0] sum;
-    sum = (PIX_W + 2)'(previous) + {1'b0, sample, 1'b0} + (PIX_W + 2)'(following) + (PIX_W + 2)'(2);
-    return PIX_W'(sum >> 2);
-  endfunction
-
-  // Modes of one inverse angle share a class, from the steepest down
-  function automatic logic [INVERSE_CLASS_W-1:0] inverse_class(input intra_mode_t mode);
-    case (mode)
-      6'd17, 6'd19: return 3'd1;
-      6'd16, 6'd20: return 3'd2;
-      6'd15, 6'd21: return 3'd3;
-      6'd14, 6'd22: return 3'd4;
-      6'd13, 6'd23: return 3'd5;
-      6'd12, 6'd24: return 3'd6;
-      6'd11, 6'd25: return 3'd7;
-      default: return 3'd0;
-    endcase
-  endfunction
-
-  // Cross-side sample that main line index -distance projects onto. Indices
-  // that no block reaches are clipped, since their sample is never used.
-  function automatic int projected_sample(input int inverse, input int distance);
-    int magnitude;
-    int index;
-    case (inverse)
-      1: magnitude = 315;
-      2: magnitude = 390;
-      3: magnitude = 482;
-      4: magnitude = 630;
-      5: magnitude = 910;
-      6: magnitude = 1638;
-      7: magnitude = 4096;
-      default: magnitude = 256;
-    endcase
-    index = ((distance * magnitude + 128) >> 8) - 1;
-    return (index > SIDE_USED - 1) ? SIDE_USED - 1 : index;
-  endfunction
-
   // The pipeline moves as a whole whenever the output register is free. Take
   // the next block with the last beat of the previous one, so that blocks
   // follow one another without a gap.
@@ -231,7 +189,7 @@ module gve_intra_pred
       if (i_block_mode == MODE_W'(MODE_DC)) begin
         edge_top_r <= i_block_dc;
       end else if (i_block_smooth) begin
-        edge_top_r <= smooth3(
+        edge_top_r <= ref_smooth(
             i_top[(SIDE_IDX_W'(1)<<i_block_log2_size)-1'b1],
             i_top[SIDE_IDX_W'(1)<<i_block_log2_size],
             i_top[(SIDE_IDX_W'(1)<<i_block_log2_size)+1'b1]
@@ -240,7 +198,7 @@ module gve_intra_pred
         edge_top_r <= i_top[SIDE_IDX_W'(1)<<i_block_log2_size];
       end
       if (i_block_smooth) begin
-        edge_left_r <= smooth3(
+        edge_left_r <= ref_smooth(
             i_left[(SIDE_IDX_W'(1)<<i_block_log2_size)-1'b1],
             i_left[SIDE_IDX_W'(1)<<i_block_log2_size],
             i_left[(SIDE_IDX_W'(1)<<i_block_log2_size)+1'b1]
@@ -301,17 +259,17 @@ module gve_intra_pred
     // Smooth the cross side, which the projection and planar read
     for (int p = 0; p < SIDE_USED; p++) begin
       cross_filtered[p] =
-          smooth3((p == 0) ? i_corner : cross_side[p-1], cross_side[p], cross_side[p+1]);
+          ref_smooth((p == 0) ? i_corner : cross_side[p-1], cross_side[p], cross_side[p+1]);
     end
     cross_used = smooth1_r ? cross_filtered : cross_side[SIDE_USED-1:0];
-    corner_filtered = smooth3(cross_side[0], i_corner, main_side[0]);
+    corner_filtered = ref_smooth(cross_side[0], i_corner, main_side[0]);
 
     // Lay out the main line, its last sample and the projected side below index 0
     main_line = '0;
     for (int distance = 1; distance <= PROJECTED; distance++) begin
       pix_t [INVERSE_CLASSES-1:0] choices;
       for (int inverse = 0; inverse < INVERSE_CLASSES; inverse++) begin
-        choices[inverse] = cross_used[projected_sample(inverse, distance)];
+        choices[inverse] = cross_used[projected_sample(inverse, distance, SIDE_USED - 1)];
       end
       main_line[PROJECTED-distance] = choices[inverse1_r];
     end
@@ -358,7 +316,7 @@ module gve_intra_pred
       end else if (smooth1_r && k == 0) begin
         window_used[j] = corner_filtered;
       end else if (smooth1_r && k > 0 && k < line_end) begin
-        window_used[j] = smooth3(window[j-1], window[j], window[j+1]);
+        window_used[j] = ref_smooth(window[j-1], window[j], window[j+1]);
       end
     end
 

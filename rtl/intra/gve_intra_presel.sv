@@ -68,16 +68,10 @@ module gve_intra_presel
   pix_t [SIDE_MAX-1:0] left0;
   pix_t [SIDE_MAX-1:0] top0;
   pix_t corner0;
-  pix_t [SIDE_MAX-1:0] filt_left0;
-  pix_t [SIDE_MAX-1:0] filt_top0;
-  pix_t filt_corner0;
   pix_t dc0;
   pix_t [15:0] left1;
   pix_t [15:0] top1;
   pix_t corner1;
-  pix_t [15:0] filt_left1;
-  pix_t [15:0] filt_top1;
-  pix_t filt_corner1;
   pix_t dc1;
 
   // Scheduler
@@ -236,16 +230,10 @@ module gve_intra_presel
       .o_left0        (left0),
       .o_top0         (top0),
       .o_corner0      (corner0),
-      .o_filt_left0   (filt_left0),
-      .o_filt_top0    (filt_top0),
-      .o_filt_corner0 (filt_corner0),
       .o_dc0          (dc0),
       .o_left1        (left1),
       .o_top1         (top1),
       .o_corner1      (corner1),
-      .o_filt_left1   (filt_left1),
-      .o_filt_top1    (filt_top1),
-      .o_filt_corner1 (filt_corner1),
       .o_dc1          (dc1)
   );
 
@@ -339,16 +327,10 @@ module gve_intra_presel
       .i_left0       (left0),
       .i_top0        (top0),
       .i_corner0     (corner0),
-      .i_filt_left0  (filt_left0),
-      .i_filt_top0   (filt_top0),
-      .i_filt_corner0(filt_corner0),
       .i_dc0         (dc0),
       .i_left1       (left1),
       .i_top1        (top1),
       .i_corner1     (corner1),
-      .i_filt_left1  (filt_left1),
-      .i_filt_top1   (filt_top1),
-      .i_filt_corner1(filt_corner1),
       .i_dc1         (dc1),
       .o_pred_valid  (pred_valid),
       .o_pred_beat   (pred_beat),

@@ -29,9 +29,6 @@ module gve_intra_presel_line
     output pix_t      [    SIDE-1:0] o_left,
     output pix_t      [    SIDE-1:0] o_top,
     output pix_t                     o_corner,
-    output pix_t      [    SIDE-1:0] o_filt_left,
-    output pix_t      [    SIDE-1:0] o_filt_top,
-    output pix_t                     o_filt_corner,
     output pix_t                     o_dc
 );
 
@@ -43,9 +40,6 @@ module gve_intra_presel_line
   pix_t [SIDE-1:0] left_r;
   pix_t [SIDE-1:0] top_r;
   pix_t corner_r;
-  pix_t [SIDE-1:0] filt_left_r;
-  pix_t [SIDE-1:0] filt_top_r;
-  pix_t filt_corner_r;
   pix_t dc_r;
   logic [CHUNKS-1:0] left_avail_r;
   logic [CHUNKS-1:0] top_avail_r;
@@ -58,9 +52,6 @@ module gve_intra_presel_line
   pix_t [SIDE-1:0] subst_left;
   pix_t [SIDE-1:0] subst_top;
   pix_t subst_corner;
-  pix_t [SIDE-1:0] filt_left;
-  pix_t [SIDE-1:0] filt_top;
-  pix_t filt_corner;
   pix_t dc;
 
   // Substitute whole chunks in visiting order
@@ -122,30 +113,6 @@ module gve_intra_presel_line
     end
   end
 
-  // Smooth with [1 2 1], keeping the two end samples
-  always_comb begin
-    int unsigned last;
-    logic [PIX_W+1:0] sum;
-
-    last = (1 << (log2_size_r + 3'd1)) - 1;
-    for (int index = 0; index < SIDE; index++) begin
-      if (index + 1 < SIDE && index < last) begin
-        sum = (PIX_W + 2)'(index == 0 ? corner_r : left_r[index-1]) + {1'b0, left_r[index], 1'b0}
-            + (PIX_W + 2)'(left_r[index+1]) + (PIX_W + 2)'(2);
-        filt_left[index] = PIX_W'(sum >> 2);
-        sum = (PIX_W + 2)'(index == 0 ? corner_r : top_r[index-1]) + {1'b0, top_r[index], 1'b0}
-            + (PIX_W + 2)'(top_r[index+1]) + (PIX_W + 2)'(2);
-        filt_top[index] = PIX_W'(sum >> 2);
-      end else begin
-        filt_left[index] = left_r[index];
-        filt_top[index]  = top_r[index];
-      end
-    end
-    sum = (PIX_W + 2)'(left_r[0]) + {1'b0, corner_r, 1'b0} + (PIX_W + 2)'(top_r[0])
-        + (PIX_W + 2)'(2);
-    filt_corner = PIX_W'(sum >> 2);
-  end
-
   // Add the DC references as a balanced tree
   // A running sum over 64 references is a 64-adder chain that misses the clock, so the masked
   // references are added in pairs, six levels deep.
@@ -169,7 +136,7 @@ module gve_intra_presel_line
     dc = PIX_W'((partial[0] + SUM_W'(1 << log2_size_r)) >> (log2_size_r + 3'd1));
   end
 
-  // Load, substitute and smooth
+  // Load, substitute and take the DC value
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       log2_size_r <= i_log2_size;
@@ -216,9 +183,8 @@ module gve_intra_presel_line
       top_r    <= subst_top;
       corner_r <= subst_corner;
     end else if (i_filter) begin
-      filt_left_r <= filt_left;
-      filt_top_r <= filt_top;
-      filt_corner_r <= filt_corner;
+      // The filter step only takes the DC value, because the predictor smooths
+      // the samples it reads.
       dc_r <= dc;
     end
   end
@@ -226,9 +192,6 @@ module gve_intra_presel_line
   assign o_left = left_r;
   assign o_top = top_r;
   assign o_corner = corner_r;
-  assign o_filt_left = filt_left_r;
-  assign o_filt_top = filt_top_r;
-  assign o_filt_corner = filt_corner_r;
   assign o_dc = dc_r;
 
   // Assertions

@@ -37,16 +37,10 @@ module gve_intra_presel_load
     output pix_t         [      SIDE_MAX-1:0] o_left0,
     output pix_t         [      SIDE_MAX-1:0] o_top0,
     output pix_t                              o_corner0,
-    output pix_t         [      SIDE_MAX-1:0] o_filt_left0,
-    output pix_t         [      SIDE_MAX-1:0] o_filt_top0,
-    output pix_t                              o_filt_corner0,
     output pix_t                              o_dc0,
     output pix_t         [              15:0] o_left1,
     output pix_t         [              15:0] o_top1,
     output pix_t                              o_corner1,
-    output pix_t         [              15:0] o_filt_left1,
-    output pix_t         [              15:0] o_filt_top1,
-    output pix_t                              o_filt_corner1,
     output pix_t                              o_dc1
 );
 
@@ -401,9 +395,6 @@ module gve_intra_presel_load
       .o_left             (o_left0),
       .o_top              (o_top0),
       .o_corner           (o_corner0),
-      .o_filt_left        (o_filt_left0),
-      .o_filt_top         (o_filt_top0),
-      .o_filt_corner      (o_filt_corner0),
       .o_dc               (o_dc0)
   );
 
@@ -433,9 +424,6 @@ module gve_intra_presel_load
       .o_left             (o_left1),
       .o_top              (o_top1),
       .o_corner           (o_corner1),
-      .o_filt_left        (o_filt_left1),
-      .o_filt_top         (o_filt_top1),
-      .o_filt_corner      (o_filt_corner1),
       .o_dc               (o_dc1)
   );
 

@@ -14,16 +14,10 @@ module gve_intra_presel_pred
     input  pix_t         [SIDE_MAX-1:0] i_left0,
     input  pix_t         [SIDE_MAX-1:0] i_top0,
     input  pix_t                        i_corner0,
-    input  pix_t         [SIDE_MAX-1:0] i_filt_left0,
-    input  pix_t         [SIDE_MAX-1:0] i_filt_top0,
-    input  pix_t                        i_filt_corner0,
     input  pix_t                        i_dc0,
     input  pix_t         [        15:0] i_left1,
     input  pix_t         [        15:0] i_top1,
     input  pix_t                        i_corner1,
-    input  pix_t         [        15:0] i_filt_left1,
-    input  pix_t         [        15:0] i_filt_top1,
-    input  pix_t                        i_filt_corner1,
     input  pix_t                        i_dc1,
     output logic                        o_pred_valid,
     output presel_beat_t                o_pred_beat,
@@ -39,8 +33,21 @@ module gve_intra_presel_pred
   localparam int unsigned STEP_W = 13;
   localparam int unsigned STAGES = 4;
 
+  // Main line around index 0: projected cross side below it, the corner at it
+  // and the main side above it. The lanes of a subsampled 32x32 beat are two
+  // samples apart, so a window of 18 samples serves every lane of a beat with
+  // one sample on each side for the smoothing filter.
+  localparam int unsigned PROJECTED = 32;
+  localparam int unsigned WINDOW = 2 * LANES + 2;
+  localparam int unsigned OFFSET_W = 4;
+  localparam int unsigned MAIN_LINE = PROJECTED + 1 + SIDE_MAX + WINDOW;
+  localparam int unsigned SHIFT_W = 7;
+  localparam int unsigned SIDE_USED = 32;
+
   typedef logic [COORD_W-1:0] coord_t;
   typedef logic [FACT_W-1:0] fact_t;
+  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic signed [REF_INDEX_W:0] main_index_t;
 
   typedef enum logic [1:0] {
     KIND_PLANAR,
@@ -50,25 +57,21 @@ module gve_intra_presel_pred
 
   // Per-beat fields carried down the pipeline
   typedef struct packed {
-    logic                          valid;
-    presel_beat_t                  beat;
-    kind_e                         kind;
-    logic                          smooth;
-    logic                          vertical;
-    logic [2:0]                    log2_size;
-    logic signed [INV_ANGLE_W-1:0] inverse;
+    logic                       valid;
+    presel_beat_t               beat;
+    kind_e                      kind;
+    logic                       smooth;
+    logic                       vertical;
+    logic [2:0]                 log2_size;
+    logic [INVERSE_CLASS_W-1:0] inverse;
   } stage_t;
 
   stage_t [STAGES-1:0] stage_r;
   ref_index_t [LANES-1:0] index1_r;
   fact_t [LANES-1:0] fact1_r;
-  coord_t [LANES-1:0] x1_r;
-  coord_t [LANES-1:0] y1_r;
-  ref_sel_t [LANES-1:0] select_a2_r;
-  ref_sel_t [LANES-1:0] select_b2_r;
+  ref_index_t base2_r;
+  offset_t [LANES-1:0] offset2_r;
   fact_t [LANES-1:0] fact2_r;
-  coord_t [LANES-1:0] x2_r;
-  coord_t [LANES-1:0] y2_r;
   pix_row_t sample_a3_r;
   pix_row_t sample_b3_r;
   pix_t top_n3_r;
@@ -76,8 +79,6 @@ module gve_intra_presel_pred
   pix_t dc3_r;
   pix_t dc4_r;
   fact_t [LANES-1:0] fact3_r;
-  coord_t [LANES-1:0] x3_r;
-  coord_t [LANES-1:0] y3_r;
   logic [LANES-1:0][3:0][PRODUCT_W-1:0] product4_r;
 
   stage_t issue_stage;
@@ -85,18 +86,46 @@ module gve_intra_presel_pred
   coord_t [LANES-1:0] lane_y;
   ref_index_t [LANES-1:0] lane_index;
   fact_t [LANES-1:0] lane_fact;
-  ref_sel_t [LANES-1:0] lane_select_a;
-  ref_sel_t [LANES-1:0] lane_select_b;
+  ref_index_t lane_base;
+  offset_t [LANES-1:0] lane_offset;
+  pix_t [SIDE_MAX-1:0] view_left;
+  pix_t [SIDE_MAX-1:0] view_top;
+  pix_t view_corner;
+  pix_t [SIDE_MAX-1:0] main_side;
+  pix_t [SIDE_USED+1:0] cross_side;
+  pix_t [SIDE_USED-1:0] cross_filtered;
+  pix_t [SIDE_USED-1:0] cross_used;
+  pix_t corner_filtered;
+  pix_t main_end;
+  pix_t [MAIN_LINE-1:0] main_line;
+  pix_t [WINDOW-1:0] window;
+  pix_t [WINDOW-1:0] window_used;
+  pix_t edge_top;
+  pix_t edge_left;
   pix_row_t lane_sample_a;
   pix_row_t lane_sample_b;
   logic [LANES-1:0][3:0][PRODUCT_W-1:0] lane_product;
   pix_row_t lane_value;
-  pix_t [SIDE_MAX-1:0] view_left;
-  pix_t [SIDE_MAX-1:0] view_top;
-  pix_t view_corner;
   logic [OUT_COUNT_W-1:0] out_count;
   logic [2:0] in_flight;
   logic unused_push_ready;
+
+  // Column and row of a lane in the CU; a 32x32 CU is subsampled by two
+  function automatic coord_t beat_x(input cu_size_e size, input logic half, input logic [2:0] lane);
+    case (size)
+      CU_8: return coord_t'(lane);
+      CU_16: return coord_t'({half, lane});
+      default: return {half, lane, 1'b0};
+    endcase
+  endfunction
+
+  function automatic coord_t beat_y(input cu_size_e size, input logic half, input logic [2:0] row);
+    case (size)
+      CU_8: return coord_t'(row);
+      CU_16: return coord_t'({half, row});
+      default: return {half, row, 1'b0};
+    endcase
+  endfunction
 
   // Credit: every beat in flight has room in the output queue
   always_comb begin
@@ -123,9 +152,9 @@ module gve_intra_presel_pred
     issue_stage.valid = 1'b1;
     issue_stage.beat = i_beat;
     issue_stage.log2_size = log2_size;
-    issue_stage.vertical = (i_beat.mode >= MODE_W'(18));
+    issue_stage.vertical = (i_beat.mode >= MODE_W'(18)) || (i_beat.mode == MODE_W'(MODE_PLANAR));
     issue_stage.smooth = smoothing_needed(i_beat.mode, log2_size);
-    issue_stage.inverse = mode_inverse_angle(i_beat.mode);
+    issue_stage.inverse = inverse_class(i_beat.mode);
     if (i_beat.mode == MODE_W'(MODE_PLANAR)) begin
       issue_stage.kind = KIND_PLANAR;
     end else if (i_beat.mode == MODE_W'(MODE_DC)) begin
@@ -139,62 +168,141 @@ module gve_intra_presel_pred
       coord_t across;
       logic signed [STEP_W-1:0] step;
 
-      case (i_beat.size)
-        CU_8: begin
-          lane_x[lane] = coord_t'(lane);
-          lane_y[lane] = coord_t'(i_beat.row);
-        end
-        CU_16: begin
-          lane_x[lane] = coord_t'({i_beat.block[0], 3'(lane)});
-          lane_y[lane] = coord_t'({i_beat.block[1], i_beat.row});
-        end
-        default: begin
-          lane_x[lane] = {i_beat.block[0], 3'(lane), 1'b0};
-          lane_y[lane] = {i_beat.block[1], i_beat.row, 1'b0};
-        end
-      endcase
-
+      lane_x[lane] = beat_x(i_beat.size, i_beat.block[0], 3'(lane));
+      lane_y[lane] = beat_y(i_beat.size, i_beat.block[1], i_beat.row);
       along = issue_stage.vertical ? {1'b0, lane_y[lane]} + 1'b1 : {1'b0, lane_x[lane]} + 1'b1;
       across = issue_stage.vertical ? lane_x[lane] : lane_y[lane];
       step = STEP_W'($signed({1'b0, along})) * STEP_W'(mode_angle(i_beat.mode));
       lane_fact[lane] = step[FACT_W-1:0];
       lane_index[lane] = ref_index_t'(step >>> 5) + ref_index_t'({1'b0, across}) + 1'b1;
-    end
-  end
-
-  // Stage 2: reference samples to read
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (stage_r[0].kind == KIND_PLANAR) begin
-        lane_select_a[lane].side  = SEL_LEFT;
-        lane_select_a[lane].index = SIDE_IDX_W'(y1_r[lane]);
-        lane_select_b[lane].side  = SEL_TOP;
-        lane_select_b[lane].index = SIDE_IDX_W'(x1_r[lane]);
-      end else begin
-        lane_select_a[lane] = ref_project(index1_r[lane], stage_r[0].vertical, stage_r[0].inverse,
-                                          stage_r[0].log2_size);
-        lane_select_b[lane] = ref_project(index1_r[lane] + 1'b1, stage_r[0].vertical,
-                                          stage_r[0].inverse, stage_r[0].log2_size);
+      if (issue_stage.kind == KIND_PLANAR) begin
+        lane_index[lane] = ref_index_t'({1'b0, lane_x[lane]});
       end
     end
   end
 
-  // Stage 3: pick the line of the beat's slot and read it
+  // Stage 2: place the window at the lowest index of the beat
   always_comb begin
-    if (!stage_r[1].beat.slot) begin
-      view_left   = stage_r[1].smooth ? i_filt_left0 : i_left0;
-      view_top    = stage_r[1].smooth ? i_filt_top0 : i_top0;
-      view_corner = stage_r[1].smooth ? i_filt_corner0 : i_corner0;
-    end else begin
-      view_left   = '0;
-      view_top    = '0;
-      view_left[15:0] = stage_r[1].smooth ? i_filt_left1 : i_left1;
-      view_top[15:0] = stage_r[1].smooth ? i_filt_top1 : i_top1;
-      view_corner = stage_r[1].smooth ? i_filt_corner1 : i_corner1;
+    lane_base = index1_r[0];
+    for (int lane = 1; lane < LANES; lane++) begin
+      if (index1_r[lane] < lane_base) begin
+        lane_base = index1_r[lane];
+      end
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_sample_a[lane] = ref_lookup(select_a2_r[lane], view_left, view_top, view_corner);
-      lane_sample_b[lane] = ref_lookup(select_b2_r[lane], view_left, view_top, view_corner);
+      lane_offset[lane] = OFFSET_W'(index1_r[lane] - lane_base);
+    end
+  end
+
+  // Stage 3: pick the line of the beat's slot and orient it by the mode
+  always_comb begin
+    if (!stage_r[1].beat.slot) begin
+      view_left   = i_left0;
+      view_top    = i_top0;
+      view_corner = i_corner0;
+    end else begin
+      view_left = '0;
+      view_top = '0;
+      view_left[15:0] = i_left1;
+      view_top[15:0] = i_top1;
+      view_corner = i_corner1;
+    end
+    main_side  = stage_r[1].vertical ? view_top : view_left;
+    cross_side = stage_r[1].vertical ? view_left[SIDE_USED+1:0] : view_top[SIDE_USED+1:0];
+
+    // Smooth the cross side, which the projection and planar read
+    for (int p = 0; p < SIDE_USED; p++) begin
+      cross_filtered[p] =
+          ref_smooth((p == 0) ? view_corner : cross_side[p-1], cross_side[p], cross_side[p+1]);
+    end
+    cross_used = stage_r[1].smooth ? cross_filtered : cross_side[SIDE_USED-1:0];
+    corner_filtered = ref_smooth(cross_side[0], view_corner, main_side[0]);
+
+    // Lay out the main line, its last sample and the projected side below index 0
+    main_line = '0;
+    for (int distance = 1; distance <= PROJECTED; distance++) begin
+      pix_t [INVERSE_CLASSES-1:0] choices;
+      for (int inverse = 0; inverse < INVERSE_CLASSES; inverse++) begin
+        choices[inverse] = cross_used[projected_sample(inverse, distance, SIDE_USED - 1)];
+      end
+      main_line[PROJECTED-distance] = choices[stage_r[1].inverse];
+    end
+    main_line[PROJECTED] = view_corner;
+    for (int m = 0; m < SIDE_MAX; m++) begin
+      main_line[PROJECTED+1+m] = main_side[m];
+    end
+    case (stage_r[1].log2_size)
+      3'd3: main_end = main_side[15];
+      3'd4: main_end = main_side[31];
+      default: main_end = main_side[63];
+    endcase
+
+    // Take the planar samples past the above row and the left column
+    case (stage_r[1].log2_size)
+      3'd3: begin
+        edge_top  = stage_r[1].smooth ? ref_smooth(main_side[7], main_side[8], main_side[9])
+            : main_side[8];
+        edge_left = stage_r[1].smooth ? ref_smooth(cross_side[7], cross_side[8], cross_side[9])
+            : cross_side[8];
+      end
+      3'd4: begin
+        edge_top  = stage_r[1].smooth ? ref_smooth(main_side[15], main_side[16], main_side[17])
+            : main_side[16];
+        edge_left = stage_r[1].smooth ? ref_smooth(cross_side[15], cross_side[16], cross_side[17])
+            : cross_side[16];
+      end
+      default: begin
+        edge_top  = stage_r[1].smooth ? ref_smooth(main_side[31], main_side[32], main_side[33])
+            : main_side[32];
+        edge_left = stage_r[1].smooth ? ref_smooth(cross_side[31], cross_side[32], cross_side[33])
+            : cross_side[32];
+      end
+    endcase
+  end
+
+  // Cut the window out of the main line, the largest shift first
+  always_comb begin
+    pix_t [MAIN_LINE-1:0] shifted;
+    logic [  SHIFT_W-1:0] shift;
+
+    shift   = SHIFT_W'(base2_r + ref_index_t'(PROJECTED - 1));
+    shifted = main_line;
+    for (int bit_index = SHIFT_W - 1; bit_index >= 0; bit_index--) begin
+      if (shift[bit_index]) begin
+        for (int i = 0; i < MAIN_LINE; i++) begin
+          shifted[i] = (i + (1 << bit_index) < MAIN_LINE) ? shifted[i+(1<<bit_index)] : '0;
+        end
+      end
+    end
+    window = shifted[WINDOW-1:0];
+  end
+
+  // Clip past the line end, smooth the main side inside the window and read each lane's pair
+  always_comb begin
+    window_used = window;
+    for (int j = 1; j < WINDOW - 1; j++) begin
+      main_index_t k;
+      main_index_t line_end;
+
+      k = main_index_t'(base2_r) + main_index_t'(j - 1);
+      line_end = main_index_t'(2) <<< stage_r[1].log2_size;
+      if (k > line_end) begin
+        window_used[j] = main_end;
+      end else if (stage_r[1].smooth && k == 0) begin
+        window_used[j] = corner_filtered;
+      end else if (stage_r[1].smooth && k > 0 && k < line_end) begin
+        window_used[j] = ref_smooth(window[j-1], window[j], window[j+1]);
+      end
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (stage_r[1].kind == KIND_PLANAR) begin
+        lane_sample_a[lane] =
+            cross_used[beat_y(stage_r[1].beat.size, stage_r[1].beat.block[1], stage_r[1].beat.row)];
+      end else begin
+        lane_sample_a[lane] = window_used[int'(offset2_r[lane])+1];
+      end
+      lane_sample_b[lane] = window_used[int'(offset2_r[lane])+2];
     end
   end
 
@@ -204,11 +312,16 @@ module gve_intra_presel_pred
 
     last_coord = coord_t'((1 << stage_r[2].log2_size) - 1);
     for (int lane = 0; lane < LANES; lane++) begin
+      coord_t x;
+      coord_t y;
+
+      x = beat_x(stage_r[2].beat.size, stage_r[2].beat.block[0], 3'(lane));
+      y = beat_y(stage_r[2].beat.size, stage_r[2].beat.block[1], stage_r[2].beat.row);
       if (stage_r[2].kind == KIND_PLANAR) begin
-        lane_product[lane][0] = PRODUCT_W'(last_coord - x3_r[lane]) * PRODUCT_W'(sample_a3_r[lane]);
-        lane_product[lane][1] = PRODUCT_W'({1'b0, x3_r[lane]} + 1'b1) * PRODUCT_W'(top_n3_r);
-        lane_product[lane][2] = PRODUCT_W'(last_coord - y3_r[lane]) * PRODUCT_W'(sample_b3_r[lane]);
-        lane_product[lane][3] = PRODUCT_W'({1'b0, y3_r[lane]} + 1'b1) * PRODUCT_W'(left_n3_r);
+        lane_product[lane][0] = PRODUCT_W'(last_coord - x) * PRODUCT_W'(sample_a3_r[lane]);
+        lane_product[lane][1] = PRODUCT_W'({1'b0, x} + 1'b1) * PRODUCT_W'(top_n3_r);
+        lane_product[lane][2] = PRODUCT_W'(last_coord - y) * PRODUCT_W'(sample_b3_r[lane]);
+        lane_product[lane][3] = PRODUCT_W'({1'b0, y} + 1'b1) * PRODUCT_W'(left_n3_r);
       end else begin
         lane_product[lane][0] = PRODUCT_W'(6'd32 - {1'b0, fact3_r[lane]})
             * PRODUCT_W'(sample_a3_r[lane]);
@@ -255,21 +368,15 @@ module gve_intra_presel_pred
   always_ff @(posedge i_clk) begin
     index1_r <= lane_index;
     fact1_r <= lane_fact;
-    x1_r <= lane_x;
-    y1_r <= lane_y;
-    select_a2_r <= lane_select_a;
-    select_b2_r <= lane_select_b;
+    base2_r <= lane_base;
+    offset2_r <= lane_offset;
     fact2_r <= fact1_r;
-    x2_r <= x1_r;
-    y2_r <= y1_r;
     sample_a3_r <= lane_sample_a;
     sample_b3_r <= lane_sample_b;
-    top_n3_r <= view_top[SIDE_IDX_W'(1)<<stage_r[1].log2_size];
-    left_n3_r <= view_left[SIDE_IDX_W'(1)<<stage_r[1].log2_size];
+    top_n3_r <= edge_top;
+    left_n3_r <= edge_left;
     dc3_r <= stage_r[1].beat.slot ? i_dc1 : i_dc0;
     fact3_r <= fact2_r;
-    x3_r <= x2_r;
-    y3_r <= y2_r;
     product4_r <= lane_product;
     dc4_r <= dc3_r;
   end
@@ -300,6 +407,20 @@ module gve_intra_presel_pred
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_issue |-> i_beat.mode <= MODE_W'(34) && (i_beat.size != CU_8 || i_beat.block == '0))
   else $error("gve_intra_presel_pred: beat outside the mode range or block grid");
+
+  logic window_fits;
+
+  always_comb begin
+    window_fits = (lane_base >= -ref_index_t'(PROJECTED - 1));
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_offset[lane] > OFFSET_W'(WINDOW - 4)) begin
+        window_fits = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r[0].valid |-> window_fits)
+  else $error("gve_intra_presel_pred: beat reaches outside its window");
 `endif
 
 endmodule
