@@ -488,6 +488,27 @@ appends the chroma level groups, so the binarizer reads the usual record. The re
 run, and its level groups then pass from the level broadcast straight into the FIFO. The FIFO is
 large enough for the largest possible CTU, so decision can complete a CTU even when the coder has stopped.
 
+Each beat takes one 192-bit word of the FIFO's register-file macros, holding either the 16 levels of a
+group or a CU header. The fields that all groups of a block share (coded size, last position and the
+index of the block's first group) are stored once, in the header word next to the header. The read side
+rebuilds every other group field from the order of the record, so the writes must keep that order:
+
+* A record is its header, followed by the groups of its coded blocks in the order luma, Cb, Cr.
+* A block runs from the group that holds its last position down to group 0. Only its first group has
+  ``first`` set, only group 0 has ``last`` set, and no group is empty.
+* A mark, rollback or commit falls between records, never inside a block and never between the two parts
+  of an 8x8 record.
+
+``gve_dec_sfifo`` asserts this order on every write. The header of the record being written stays in
+flip-flops, because the first group of each block adds that block's fields to it. It is written to its
+word when the next record opens or a region operation arrives. Neither cycle writes a group, so the one
+write port is free for it. A chroma part of an 8x8 CU therefore rewrites the held header and not the RAM.
+On the read side, the block fields of the record being read are kept in flip-flops and the group index is
+counted down, so a read still takes one cycle and the binarizer receives the same beats.
+
+The replay copy of the writes is a two-beat FIFO in front of the rate estimator's lanes. It carries a
+header in the bits of the group fields and leaves out the job tag, which no lane reads.
+
 Per cycle, ``gve_bin`` emits either one context-coded bin or as many as four bypass bins, each with its
 context index. It holds no neighbor state, because decision stores every neighbor-dependent value in the
 record. It takes the next syntax beat in the cycle that emits the last bin of the current one, skips
@@ -817,6 +838,15 @@ the next CTU in the queue until that CTU starts. It keeps the count and both mot
 in a table of 21 places found by size and ``zidx``, where a count of 3 marks an entry that has not arrived.
 In a P slice a CU is decided only once its entry is in, so every entry of a CTU is taken before the CTU
 ends.
+
+The table holds all 21 entries (672 flip-flops of motion vectors, 42 of counts) for the whole CTU, although
+a decision reads at most four of them: the 8x8 CU in decision, the next 8x8 CU whose inter candidates go
+ahead, the quadrant's 16x16 CU and the 32x32 CU. It is kept at full size because a smaller table would
+have to refuse entries that arrive ahead of their CUs. The entry queue of ``gve_fetch`` holds two entries,
+so a refused entry soon stops the candidate stream, and with it the luma of the following records on
+their way into the candidate buffer. A window of five places (two 8x8 CUs, the 16x16 CUs of this and the
+next quadrant, and the 32x32 CU) would save about 500 flip-flops. Its effect on the cycles per
+CTU of inter frames (``make test-top_cycles_inter``) has not been measured, so it has not been adopted.
 
 ``gve_dec`` sends the frees as follows.
 

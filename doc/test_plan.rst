@@ -1302,9 +1302,11 @@ whether a test has landed.
      - landed, passes
    * - ``unit_dec_sfifo``
      - A small testbench of the syntax FIFO of ``gve_dec`` that carries the concurrent form of
-       ``gve_dec_sfifo_check`` (section Formal proofs). It writes random beats under CTU and quadrant
-       marks, rolls back to either mark, commits, flushes and resets, with random stalls on both
-       outputs, and compares every committed beat and every replay beat with its own model.
+       ``gve_dec_sfifo_check`` (section Formal proofs). It writes random records in the FIFO's record order
+       (whole records, and 8x8 records as a luma part and a chroma header rewrite), each block from a random
+       top group down to group 0, under CTU and quadrant marks. It rolls back to either mark, commits,
+       flushes and resets, with random stalls on both outputs, and compares every committed beat and every
+       replay beat with its own model.
      - landed, passes
    * - ``formal``
      - Every proof of the section Formal proofs except the candidate buffer check.
@@ -1434,6 +1436,10 @@ proofs of the test ``formal`` took 282 s in all: 1 to 16 s each, except ``pack:a
 35), and its cover run ``cand:buf_cover``, which finds the first block allocation at step 16, took 79 s
 with its trace file turned off. The two known failures fail at step 1 in 2 s each.
 
+Since the syntax FIFO rebuilds the group fields from the record order, the checker of ``sfifo:regions``
+assumes that order, and the proof takes longer. Run alone with ``dv/formal/run_formal.sh`` at a load
+average of about 55, it passed to depth 12 in 689 s.
+
 The proofs assume these rules of their inputs:
 
 .. list-table::
@@ -1484,9 +1490,11 @@ The proofs assume these rules of their inputs:
      - Interface specification, section Abort
    * - ``sfifo:regions``
      - A rollback never returns behind the committed beats, to a mark set before the last commit or to
-       a quadrant mark left behind by a CTU rollback.
+       a quadrant mark left behind by a CTU rollback. The writes keep the record order, and a region
+       operation falls between records, never inside a block or between the two parts of an 8x8 record.
      - Microarchitecture document, section Syntax FIFO and coding back end (a rewind returns to the mark
-       of its node, set after the last commit), also an assertion in ``gve_dec_sfifo``
+       of its node, set after the last commit, and the record order), also assertions in
+       ``gve_dec_sfifo``
    * - ``cand:buf_blocks``
      - None beyond the first reset cycle. The stream, the job table, the jobs, frees, winners and
        releases are free.

@@ -94,6 +94,62 @@ module gve_dec_sfifo_check
     end
   end
 
+  // Follow the record order of the writes
+  // The FIFO keeps the fields that a block's groups share once per block and
+  // rebuilds the others from this order, so the order is an input rule.
+  logic                   record_open_r;
+  logic                   block_open_r;
+  comp_e                  block_comp_r;
+  logic [GROUP_IDX_W-1:0] block_group_r;
+  tb_size_e               block_size_r;
+  logic [3:0]             block_last_x_r;
+  logic [3:0]             block_last_y_r;
+  logic [2:0]             comps_r;
+  logic                   group_fields_ok;
+  logic                   write_in_order;
+  logic                   region_in_order;
+
+  always_comb begin
+    group_fields_ok = !i_write.group.empty && (i_write.group.last == (i_write.group.group == '0));
+    if (!i_write.is_group) begin
+      write_in_order = !block_open_r;
+    end else if (block_open_r) begin
+      write_in_order = group_fields_ok && !i_write.group.first
+          && i_write.group.comp == block_comp_r && i_write.group.group == block_group_r - 1'b1
+          && i_write.group.coded_size == block_size_r && i_write.group.last_x == block_last_x_r
+          && i_write.group.last_y == block_last_y_r;
+    end else begin
+      write_in_order = group_fields_ok && record_open_r && i_write.group.first
+          && i_write.group.comp != 2'd3 && (comps_r >> i_write.group.comp) == '0;
+    end
+  end
+
+  // A region operation falls between records, never between the two parts of an 8x8 record
+  assign region_in_order = !block_open_r && !header_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_region_valid) begin
+      record_open_r <= 1'b0;
+      block_open_r <= 1'b0;
+    end else if (write_fire && !i_write.is_group && !patch) begin
+      record_open_r <= 1'b1;
+      comps_r <= '0;
+    end else if (write_fire && i_write.is_group) begin
+      block_open_r <= !i_write.group.last;
+      comps_r[i_write.group.comp] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_fire && i_write.is_group) begin
+      block_comp_r <= i_write.group.comp;
+      block_group_r <= i_write.group.group;
+      block_size_r <= i_write.group.coded_size;
+      block_last_x_r <= i_write.group.last_x;
+      block_last_y_r <= i_write.group.last_y;
+    end
+  end
+
   // Choose the tracked beat
   // The solver picks any write. In simulation a local LFSR picks about one write in four.
 `ifdef FORMAL
@@ -172,6 +228,9 @@ module gve_dec_sfifo_check
       assume (!rollback || (rollback_target - commit_r <= write_r - commit_r));
       // A chroma header follows the uncommitted luma header of its CU
       assume (!(i_write_valid && patch) || patch_allowed);
+      // Records keep their order
+      assume (!i_write_valid || write_in_order);
+      assume (!i_region_valid || region_in_order);
       assert (!read_fire || read_r != commit_r);
       assert (!track_read || beat_matches);
       assert (i_uncommitted == (write_r != commit_r));
@@ -188,6 +247,11 @@ module gve_dec_sfifo_check
   a_patch_after_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) patch_fire |-> patch_allowed)
   else $error("gve_dec_sfifo_check: chroma header without an uncommitted luma header");
+
+  a_record_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (write_fire |-> write_in_order) and (i_region_valid |-> region_in_order))
+  else $error("gve_dec_sfifo_check: write out of record order");
 
   a_committed_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) read_fire |-> read_r != commit_r)

@@ -84,6 +84,44 @@ module tb_gve_dec_sfifo #(
     return syntax_beat_t'(bits);
   endfunction
 
+  // Beats of the next record or record part, in write order
+  syntax_beat_t plan_beats[$];
+  record_part_e plan_parts[$];
+
+  // Queue the groups of one coded block, from a random top group down to group 0
+  task automatic plan_block(input comp_e comp, input record_part_e part);
+    syntax_beat_t beat;
+    logic [GROUP_IDX_W-1:0] top = GROUP_IDX_W'($urandom_range(15));
+    tb_size_e coded_size = tb_size_e'($urandom_range(3));
+    logic [3:0] last_x = 4'($urandom_range(15));
+    logic [3:0] last_y = 4'($urandom_range(15));
+    for (int group = int'(top); group >= 0; group--) begin
+      beat = random_beat();
+      beat.is_group = 1'b1;
+      beat.group.comp = comp;
+      beat.group.coded_size = coded_size;
+      beat.group.empty = 1'b0;
+      beat.group.first = (group == int'(top));
+      beat.group.last = (group == 0);
+      beat.group.group = GROUP_IDX_W'(group);
+      beat.group.last_x = last_x;
+      beat.group.last_y = last_y;
+      plan_beats.push_back(beat);
+      plan_parts.push_back(part);
+    end
+  endtask
+
+  // Queue a header and the blocks of the given components that are coded
+  task automatic plan_record(input record_part_e part, input logic [2:0] comps);
+    syntax_beat_t beat = random_beat();
+    beat.is_group = 1'b0;
+    plan_beats.push_back(beat);
+    plan_parts.push_back(part);
+    for (int comp = 0; comp < 3; comp++) begin
+      if (comps[comp] && $urandom_range(1) == 1) plan_block(comp_e'(comp), part);
+    end
+  endtask
+
   // Compare the fields that a beat's kind carries, without the job tag of a level group
   function automatic logic same_beat(input syntax_beat_t actual, input syntax_beat_t wanted);
     level_group_t actual_group;
@@ -163,20 +201,26 @@ module tb_gve_dec_sfifo #(
       // Drive the next beat or region operation, and the stalls
       flush = rst_n && (cycle % 7919 == 7918);
       if (!write_valid) begin
-        if ($urandom_range(99) < 15 && header_index < 0) begin
+        if (plan_beats.size() == 0 && header_index >= 0) begin
+          plan_record(PART_CHROMA, 3'b110);
+        end else if (plan_beats.size() == 0 && pending.size() > 72) begin
+          region_valid = 1'b1;
+          region_op = REGION_COMMIT;
+        end else if (plan_beats.size() == 0 && $urandom_range(99) < 40) begin
           region_valid = 1'b1;
           region_op = choose_op();
-        end else if ($urandom_range(99) < 60) begin
+        end else if (plan_beats.size() == 0) begin
           // Split some records into a luma part and a chroma header rewrite, as an 8x8 CU is written
+          if ($urandom_range(1) == 0) plan_record(PART_WHOLE, 3'b111);
+          else plan_record(PART_LUMA, 3'b001);
+        end
+        if (!region_valid && plan_beats.size() != 0 && $urandom_range(99) < 60) begin
           write_valid = 1'b1;
-          write_beat  = random_beat();
-          if (header_index >= 0) begin
-            write_part = write_beat.is_group ? PART_LUMA : PART_CHROMA;
-          end else begin
-            write_part = ($urandom_range(1) == 0) ? PART_WHOLE : PART_LUMA;
-          end
+          write_beat  = plan_beats.pop_front();
+          write_part  = plan_parts.pop_front();
         end
       end
+
       syntax_ready = ($urandom_range(99) < 70);
       replay_ready = ($urandom_range(99) < 80);
 
@@ -217,6 +261,8 @@ module tb_gve_dec_sfifo #(
         ctu_open = 1'b0;
         quad_open = 1'b0;
         write_valid = 1'b0;
+        plan_beats.delete();
+        plan_parts.delete();
       end else begin
         if (write_taken) begin
           if (!write_beat.is_group && write_part == PART_CHROMA) begin

@@ -10,27 +10,26 @@ package gve_dec_pkg;
   localparam int unsigned SLOT_CB = 4;
   localparam int unsigned SLOT_CR = 5;
 
-  // Syntax FIFO storage: levels or a packed CU header in the data word, the
-  // group fields in a side word
+  // Syntax FIFO storage: levels or a packed CU header in the data word. The
+  // fields that every group of a coded block shares are kept once per block,
+  // next to the header, and the per-group fields follow from the order.
   localparam int unsigned SFIFO_DEPTH = 128;
   localparam int unsigned SFIFO_PTR_W = 7;
   localparam int unsigned SFIFO_DATA_W = GROUP_SIZE * LEVEL_W;
+  localparam int unsigned SFIFO_BLOCKS = 3;
 
   typedef logic [SFIFO_PTR_W:0] sfifo_ptr_t;
 
   typedef struct packed {
-    logic                   is_group;
-    comp_e                  comp;
+    logic                   coded;
     tb_size_e               coded_size;
-    logic                   empty;
-    logic                   first;
-    logic                   last;
-    logic [GROUP_IDX_W-1:0] group;
+    logic [GROUP_IDX_W-1:0] top;
     logic [3:0]             last_x;
     logic [3:0]             last_y;
-  } sfifo_side_t;
+  } sfifo_block_t;
 
-  localparam int unsigned SFIFO_SIDE_W = $bits(sfifo_side_t);
+  // Indexed by component
+  typedef sfifo_block_t [SFIFO_BLOCKS-1:0] sfifo_blocks_t;
 
   // Syntax FIFO region control
   typedef enum logic [2:0] {
