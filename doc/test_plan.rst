@@ -1438,7 +1438,8 @@ with its trace file turned off. The two known failures fail at step 1 in 2 s eac
 
 Since the syntax FIFO rebuilds the group fields from the record order, the checker of ``sfifo:regions``
 assumes that order, and the proof takes longer. Run alone with ``dv/formal/run_formal.sh`` at a load
-average of about 55, it passed to depth 12 in 689 s.
+average of about 55, it passed to depth 12 in 689 s, and in a later ``make test-formal`` at a load average
+of about 60 in 447 s.
 
 The proofs assume these rules of their inputs:
 
