@@ -64,6 +64,7 @@ TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inte
 	top_reset_mid_packet top_malformed_packet
 TOP_TESTS += top_two_instances_inter top_ring_full_inter
 TOP_TESTS += top_presel_slow_two top_abort_repeat_two
+TOP_TESTS += top_intra32_modes top_carry_chain_mid top_abort_owed_beats top_abort_owed_response
 MUTANT_TESTS := mutants_units
 FORMAL_TESTS := formal formal_known
 # Start the mutant step first, so that its builds overlap the other tests

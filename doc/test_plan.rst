@@ -1024,6 +1024,18 @@ whether a test has landed.
        coder must resolve a run of at least 16 pending 0xFF bytes with a carry in this slice, and the
        block's bytes must equal the model's and decode to the recon. The test prints the longest run.
      - landed, passes
+   * - ``top_carry_chain_mid``
+     - As ``top_carry_chain`` on the ``carry_mid`` input, which the same search finds by zeroing 24 bytes
+       of a coded slice instead of 34. The model's longest carry-resolved run of pending 0xFF bytes must be
+       16 to 31 bytes.
+     - landed
+   * - ``top_intra32_modes``
+     - The nine frames of the ``stripes`` clip at 96x64 and QP 37, one slice each. Frame n carries
+       sinusoidal stripes with a period of 12 samples along the angle of intra mode 8, 12, 16, 17, 18, 19,
+       24, 28 or 29 (format specification, section Angular), so that the model codes 32x32 CUs of that
+       mode from their top and left neighbours. The test fails if the model's trace shows no 32x32 CU of
+       the frame's mode. The bytes equal the model's and decode to the recon.
+     - landed
    * - ``top_ring_full``
      - A small ring whose read pointer the host holds. The pipeline stalls back to the stream, nothing is
        lost after release, and the reference frame in memory matches the decoder.
@@ -1156,6 +1168,20 @@ whether a test has landed.
        are those of a single abort, and a following job matches the model. Instance 1 keeps encoding
        throughout, and its slices match the model.
      - landed, passes
+   * - ``top_abort_owed_beats``
+     - Three intra jobs, the first the noise clip at 200x120 and QP 22. After its first 40 write bursts the
+       memory stops taking W beats, and once an AW has been accepted the host clears ``CTRL.ENABLE`` and
+       aborts. The memory holds the beats for 400 more cycles, in which ``STATUS.ABORTING`` must stay 1,
+       and then takes them at full speed. From the abort's access edge no new AR or AW may be presented,
+       ``STATUS.ABORTING`` must read 0 within 16 cycles of the last owed transfer (the 10 cycles of
+       ``regs:abort_bound``, two for the idle reports and four for the polling read), and the records, the
+       registers and the job after the abort are checked as in ``top_abort_mid_frame``.
+     - landed
+   * - ``top_abort_owed_response``
+     - As ``top_abort_owed_beats``, with the memory holding back B responses and taking no AW, so that at
+       the abort every W beat of the accepted bursts has been taken and only their responses are owed,
+       and a presented AW waits for its handshake through the abort.
+     - landed
    * - ``top_queued_packet_held``
      - With ``CTRL.ENABLE`` at 0 an intra job and a P job are queued, and the P job's first beat must
        wait 3,000 cycles untaken. Then the jobs run, and a second round queues a P job behind a running

@@ -262,6 +262,18 @@ class gve_tb_axi_port;
     return reads.size() > 0 && reads[0].beat > 0;
   endfunction
 
+  // W beats of accepted AWs not yet taken
+  function int unsigned write_beats_owed();
+    int unsigned beats = 0;
+    foreach (writes[i]) beats += writes[i].len + 1 - writes[i].beat;
+    return beats;
+  endfunction
+
+  // B responses owed for accepted AWs, whether or not their W beats are all taken
+  function int unsigned responses_owed();
+    return writes.size() + responses.size();
+  endfunction
+
   // Stop after beat index beat of a read or write burst that has more beats,
   // on write ID id or on any ID when id is negative, passing over the first
   // skip such bursts

@@ -148,13 +148,16 @@ task automatic test_coder_rate();
                       ));
 endtask
 
-// Input from the case search whose slice has a long pending 0xFF run resolved by a carry
-task automatic test_carry_chain();
+localparam int CARRY_RUN_UNBOUNDED = 32'h7FFF_FFFF;
+
+// Input from the case search whose slice has a pending 0xFF run of run_min
+// to run_max bytes resolved by a carry
+task automatic run_carry_case(string case_name, int run_min, int run_max);
   gve_tb_env env = envs[0];
   gve_tb_picture picture;
   gve_tb_job job;
   string mode = (env.decision == DECISION_FULL) ? "full" : "restricted";
-  string path = $sformatf("%s/carry_64x64.txt", case_dir);
+  string path = $sformatf("%s/%s_64x64.txt", case_dir, case_name);
   string line;
   string name;
   int fd;
@@ -190,7 +193,7 @@ task automatic test_carry_chain();
 
   // Encode in the model, measuring its longest resolved run
   env.configure();
-  picture = env.new_picture("carry", 64, 64, frame, FRAME_I);
+  picture = env.new_picture(case_name, 64, 64, frame, FRAME_I);
   gve_carry_run_clear();
   env.push(picture, 0, picture.ctu_total(), qp, job);
   run = gve_carry_run_longest();
@@ -203,13 +206,28 @@ task automatic test_carry_chain();
   $display(
       "carry chain: longest carry-resolved 0xFF run %0d bytes, longest 0x00 run in the slice %0d bytes",
       run, longest_zeros);
-  if (run < 16)
-    gve_tb_log::error($sformatf("longest carry-resolved 0xFF run is %0d bytes, goal 16", run));
+  if (run < run_min || run > run_max)
+    gve_tb_log::error($sformatf(
+                      "longest carry-resolved 0xFF run is %0d bytes, wanted %0d to %0d (%0d meaning no limit)",
+                      run,
+                      run_min,
+                      run_max,
+                      CARRY_RUN_UNBOUNDED
+                      ));
   if (longest_zeros < run)
     gve_tb_log::error($sformatf("slice holds no 0x00 run of %0d bytes for the resolved run", run));
 
   env.drain();
   env.check_idle();
+endtask
+
+// The case of 32 bytes or more, and one of 16 to 31 bytes
+task automatic test_carry_chain();
+  run_carry_case("carry", 16, CARRY_RUN_UNBOUNDED);
+endtask
+
+task automatic test_carry_chain_mid();
+  run_carry_case("carry_mid", 16, 31);
 endtask
 
 // Reset the instance right after a chosen beat of a multi-beat burst, check

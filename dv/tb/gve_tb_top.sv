@@ -789,6 +789,7 @@ module gve_tb_top;
   `include "gve_tb_tests_full.svh"
   `include "gve_tb_tests_inter.svh"
   `include "gve_tb_tests_review.svh"
+  `include "gve_tb_tests_cover.svh"
   `include "gve_tb_profile.svh"
   `include "gve_tb_cover.svh"
 
@@ -868,6 +869,10 @@ module gve_tb_top;
       "top_ring_full_inter": test_ring_full_inter();
       "top_presel_slow_two": test_presel_slow_two();
       "top_abort_repeat_two": test_abort_repeat_two();
+      "top_intra32_modes": test_intra32_modes();
+      "top_carry_chain_mid": test_carry_chain_mid();
+      "top_abort_owed_beats": test_abort_owed_beats();
+      "top_abort_owed_response": test_abort_owed_response();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -36,6 +36,7 @@ TB_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inter
 	top_reset_mid_packet top_malformed_packet
 TB_TESTS += top_two_instances_inter top_ring_full_inter
 TB_TESTS += top_presel_slow_two top_abort_repeat_two
+TB_TESTS += top_intra32_modes top_carry_chain_mid top_abort_owed_beats top_abort_owed_response
 TB_TARGETS := $(subst _,-,$(TB_TESTS))
 
 .PHONY: tb-build tb-cases $(TB_TARGETS)
@@ -58,6 +59,13 @@ $(TB_CASES)/carry_64x64.txt: $(TB_CARRY_SEARCH)
 	@$(TB_CARRY_SEARCH) $(TB_CASES)
 
 top-carry-chain: $(TB_CASES)/carry_64x64.txt
+
+# The same search for a run of 16 to 31 bytes, from 24 zeroed bytes
+$(TB_CASES)/carry_mid_64x64.txt: $(TB_CARRY_SEARCH)
+	@mkdir -p $(TB_CASES)
+	@$(TB_CARRY_SEARCH) $(TB_CASES) carry_mid 24 16 31
+
+top-carry-chain-mid: $(TB_CASES)/carry_mid_64x64.txt
 
 tb-build: $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim
 

@@ -44,23 +44,24 @@ make_clip() {
   local name=$1
   local size=$2
   local graph=$3
+  local count=${4:-$frames}
   local file="$out_dir/${name}_${size}.yuv"
   if ! ffmpeg -hide_banner -loglevel error -nostdin -y \
-    -f lavfi -i "$graph" -frames:v "$frames" \
+    -f lavfi -i "$graph" -frames:v "$count" \
     -pix_fmt yuv420p -f rawvideo "$file"; then
     echo "gen_cases: ffmpeg failed for $name at $size" >&2
     exit 1
   fi
   local width=${size%x*}
   local height=${size#*x}
-  local expected=$((width * height * 3 / 2 * frames))
+  local expected=$((width * height * 3 / 2 * count))
   local actual
   actual=$(stat -c %s "$file")
   if [ "$actual" -ne "$expected" ]; then
     echo "gen_cases: $file has $actual bytes, expected $expected" >&2
     exit 1
   fi
-  echo "gen_cases: $file ($frames frames, $actual bytes)"
+  echo "gen_cases: $file ($count frames, $actual bytes)"
 }
 
 for size in $sizes; do
@@ -87,5 +88,13 @@ for size in $sizes; do
 
   make_clip flat "$size" "color=c=0x5A7090:size=$size:rate=$rate"
 done
+
+# Stripes along the angle of one intra mode per frame: modes 8, 12, 16 and 17
+# run along 32 * Y + A * X, modes 18, 19, 24, 28 and 29 along 32 * X + A * Y,
+# with the angles A of the format specification and a period of 12 samples
+angles="if(eq(N,0),5,if(eq(N,1),-5,if(eq(N,2),-21,if(eq(N,3),-26,if(eq(N,4),-32,if(eq(N,5),-26,if(eq(N,6),-5,if(eq(N,7),5,9))))))))"
+make_clip stripes 96x64 \
+  "nullsrc=size=96x64:rate=$rate,format=gray,geq=lum='st(0,$angles);st(1,gte(N,4));128+90*sin(2*PI*(ld(1)*(32*X+ld(0)*Y)+(1-ld(1))*(32*Y+ld(0)*X))/384)',format=yuv420p" \
+  9
 
 echo "gen_cases: done"

@@ -1,5 +1,6 @@
 /* Carry chain input search */
 
+#include <limits.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -9,9 +10,13 @@
 
 #define WIDTH 64
 #define HEIGHT 64
-#define ZERO_BYTES 34
-#define TARGET 32
 #define TRIALS 400
+
+/* Default case: a run of 32 or more from 34 zeroed bytes */
+static const char *case_name = "carry";
+static int zero_bytes = 34;
+static int run_min = 32;
+static int run_max = INT_MAX;
 
 static const int qps[] = {22, 27, 32, 37};
 static const char *mode_names[] = {"restricted", "full"};
@@ -102,7 +107,7 @@ static int trial(int qp, int decision, int index, gve_frame *candidate) {
   make_noise(&base, 20 + (int)(next_random() % 80));
   if (encode(&base, &recon, qp, decision, &out)) goto done;
   payload = out.length - GVE_HEADER_BYTES;
-  if (payload < 4 * ZERO_BYTES) goto done;
+  if (payload < 4 * (size_t)zero_bytes) goto done;
 
   /* Zero a run of bytes. An encoder that writes these bytes holds its low
      register just under the carry into the byte before them, so it keeps them
@@ -110,7 +115,7 @@ static int trial(int qp, int decision, int index, gve_frame *candidate) {
   position = GVE_HEADER_BYTES + payload / 5 + next_random() % (payload / 2);
   edited = (uint8_t *)malloc(out.length);
   memcpy(edited, out.data, out.length);
-  memset(edited + position, 0, ZERO_BYTES);
+  memset(edited + position, 0, (size_t)zero_bytes);
 
   /* Decode what it can; blocks it never reached keep the noise */
   memcpy(decoded.plane[0], base.plane[0], WIDTH * HEIGHT);
@@ -143,15 +148,23 @@ done:
   return run;
 }
 
+static int in_range(int run) { return run >= run_min && run <= run_max; }
+
+/* A run inside the range beats one outside it, and otherwise the longer wins */
+static int better(int run, int best) {
+  if (in_range(run) != in_range(best)) return in_range(run);
+  return run > best;
+}
+
 static void search(int decision, result *best) {
   gve_frame candidate;
   gve_frame_alloc(&candidate, WIDTH, HEIGHT);
   gve_frame_alloc(&best->source, WIDTH, HEIGHT);
   best->run = -1;
-  for (int t = 0; t < TRIALS && best->run < TARGET; t++) {
-    for (size_t q = 0; q < sizeof(qps) / sizeof(qps[0]) && best->run < TARGET; q++) {
+  for (int t = 0; t < TRIALS && !in_range(best->run); t++) {
+    for (size_t q = 0; q < sizeof(qps) / sizeof(qps[0]) && !in_range(best->run); q++) {
       int run = trial(qps[q], decision, t, &candidate);
-      if (run <= best->run) continue;
+      if (!better(run, best->run)) continue;
       best->run = run;
       best->qp = qps[q];
       best->trial = t;
@@ -172,9 +185,21 @@ int main(int argc, char **argv) {
   result results[2];
   uint8_t data[WIDTH * HEIGHT * 3 / 2];
 
-  if (argc != 2) {
-    fprintf(stderr, "usage: %s OUTPUT_DIR\n", argv[0]);
+  if (argc != 2 && argc != 6) {
+    fprintf(stderr, "usage: %s OUTPUT_DIR [NAME ZERO_BYTES RUN_MIN RUN_MAX]\n", argv[0]);
     return 2;
+  }
+
+  /* Take another case: its name, the zeroed bytes and the run range wanted */
+  if (argc == 6) {
+    case_name = argv[2];
+    zero_bytes = atoi(argv[3]);
+    run_min = atoi(argv[4]);
+    run_max = atoi(argv[5]);
+    if (zero_bytes < 2 || run_min < 1 || run_max < run_min) {
+      fprintf(stderr, "carry_search: bad case %s %s %s %s\n", argv[2], argv[3], argv[4], argv[5]);
+      return 2;
+    }
   }
 
   /* Search with each decision mode */
@@ -182,9 +207,9 @@ int main(int argc, char **argv) {
   search(GVE_DECIDE_FULL, &results[1]);
 
   /* Write one frame per decision mode and their parameters */
-  snprintf(path, sizeof(path), "%s/carry_%dx%d.yuv", argv[1], WIDTH, HEIGHT);
+  snprintf(path, sizeof(path), "%s/%s_%dx%d.yuv", argv[1], case_name, WIDTH, HEIGHT);
   frames = fopen(path, "wb");
-  snprintf(path, sizeof(path), "%s/carry_%dx%d.txt", argv[1], WIDTH, HEIGHT);
+  snprintf(path, sizeof(path), "%s/%s_%dx%d.txt", argv[1], case_name, WIDTH, HEIGHT);
   params = fopen(path, "w");
   if (!frames || !params) {
     fprintf(stderr, "carry_search: cannot write to %s\n", argv[1]);
@@ -194,8 +219,8 @@ int main(int argc, char **argv) {
     gve_frame_write(&results[m].source, data);
     fwrite(data, 1, sizeof(data), frames);
     fprintf(params, "%s %d %d\n", mode_names[m], results[m].qp, results[m].run);
-    printf("carry_search: %s decision: QP %d, longest run %d bytes (search target %d)\n", mode_names[m], results[m].qp,
-           results[m].run, TARGET);
+    printf("carry_search: %s, %s decision: QP %d, longest run %d bytes (wanted %d to %d)\n", case_name, mode_names[m],
+           results[m].qp, results[m].run, run_min, run_max);
     gve_frame_free(&results[m].source);
   }
   fclose(frames);
