@@ -62,9 +62,12 @@ int unsigned owed_new_requests;
 // handshake, and any request raised later is a new one.
 always @(posedge clk) begin
   if (owed_watch) begin
-    virtual gve_tb_apb_if apb = apb_vifs[0];
-    virtual gve_tb_axi_if axi = axi_vifs[0];
-    int unsigned cycle = gve_tb_cycle();
+    virtual gve_tb_apb_if apb;
+    virtual gve_tb_axi_if axi;
+    int unsigned cycle;
+    apb = apb_vifs[0];
+    axi = axi_vifs[0];
+    cycle = gve_tb_cycle();
     if (!owed_started) begin
       if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b1 &&
           apb.paddr == REG_CTRL && apb.pwdata[CTRL_ABORT_BIT] === 1'b1) begin
@@ -156,10 +159,10 @@ task automatic abort_with_owed_writes(bit beats);
   owed_watch = 1;
   gve_tb_log::info($sformatf("abort with STATUS 0x%08h", status));
   env.apb.write(REG_CTRL, 32'h1 << CTRL_ABORT_BIT);
-  if (!owed_started) gve_tb_log::error("the abort write was not seen at the APB port");
 
   // The abort must wait as long as the memory holds
   repeat (OWED_HOLD_CYCLES) @(posedge clk);
+  if (!owed_started) gve_tb_log::error("the abort write was not seen at the APB port");
   env.apb.read(REG_STATUS, status);
   if (!status[STATUS_ABORTING_BIT])
     gve_tb_log::error($sformatf(
