@@ -1284,7 +1284,9 @@ whether a test has landed.
        every reference beat and its availability, every neighbour answer (availability, prediction type,
        depth, intra mode and motion vector) and every written-out sample. Neighbour answers across the
        left and top CTU edges must include CUs of each depth and an inter CU with a motion vector on each
-       edge. In the second 8x8 CU of quadrants 1 and 3 an inter candidate wins, its chroma needs no references
+       edge. The seed picks one of the two regenerations on the bottom edge of the first CTU row (the
+       16x16 one of CTU 0 and the 32x32 one of CTU 1), which then decides an inter CU with a motion vector,
+       so that every seed meets the top edge check and either regeneration can still be intra. In the second 8x8 CU of quadrants 1 and 3 an inter candidate wins, its chroma needs no references
        either, and the next CU's inter candidate reuses its slot at once with its recon ready, so the
        recon reaches the store while the luma copy out of that slot runs. A monitor fails the test if a
        job pushed after a slot commit writes the words that the commit copies before the copy has ended,

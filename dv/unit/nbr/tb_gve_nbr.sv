@@ -156,6 +156,7 @@ module tb_gve_nbr #(
   bit recon_steady;
   longint last_progress;
   bit script_done;
+  int top_edge_inter;
 
   // Report a mismatch
   function automatic void fail(input string message);
@@ -593,8 +594,10 @@ module tb_gve_nbr #(
   endtask
 
   // Regenerate a 16x16 or 32x32 winner; its commit goes out right after the
-  // forward requests, before the reconstruction core asks for its references
-  task automatic regenerate(input ctu_tag_t ctu, input cu_size_e size, input int z);
+  // forward requests, before the reconstruction core asks for its references.
+  // With inter set the winner is an inter CU with a motion vector.
+  task automatic regenerate(input ctu_tag_t ctu, input cu_size_e size, input int z,
+                            input bit inter);
     rdo_job_t luma;
     rdo_job_t chroma;
     block_info_t decided;
@@ -613,6 +616,10 @@ module tb_gve_nbr #(
     request_ref(PORT_FWD, ctu, COMP_CR, size, z, chroma.tag, 1'b0);
 
     decided = random_info(size);
+    if (inter) begin
+      decided.intra = 1'b0;
+      if (decided.mv == '0) decided.mv.x = 1;
+    end
     send_commit(make_commit(ctu, chroma.tag, size, z, 1'b0, 0, decided, COMMIT_PART_BOTH));
 
     request_ref(PORT_REC, ctu, COMP_Y, size, z, luma.tag, 1'b1);
@@ -623,9 +630,11 @@ module tb_gve_nbr #(
     apply_cu(ctu, size, z, 1'b0, 0, decided);
   endtask
 
-  // One CTU of the decided tree
+  // One CTU of the decided tree. With bottom_inter set, its regenerations
+  // that reach the bottom CTU edge decide inter CUs.
   task automatic code_ctu(input int job_index, input int addr, input bit first, input bit last,
-                          input bit [3:0] regen_16, input bit regen_32);
+                          input bit [3:0] regen_16, input bit regen_32,
+                          input bit bottom_inter = 1'b0);
     ctu_tag_t ctu;
     commit_t final_commit;
     int x0;
@@ -661,9 +670,10 @@ module tb_gve_nbr #(
         if (x0 + zorder_x(z) * 8 < WIDTH && y0 + zorder_y(z) * 8 < HEIGHT)
           code_cu8(ctu, z, (k == 1) && (quadrant % 2 == 1));
       end
-      if (quadrant_whole && regen_16[quadrant]) regenerate(ctu, CU_16, 4 * quadrant);
+      if (quadrant_whole && regen_16[quadrant])
+        regenerate(ctu, CU_16, 4 * quadrant, bottom_inter && quadrant >= 2);
     end
-    if (whole && regen_32) regenerate(ctu, CU_32, 0);
+    if (whole && regen_32) regenerate(ctu, CU_32, 0, bottom_inter);
 
     final_commit = '0;
     final_commit.kind = COMMIT_CTU_FINAL;
@@ -965,8 +975,14 @@ module tb_gve_nbr #(
     rst_n = 1'b1;
     progress();
 
-    code_ctu(0, 0, 1'b1, 1'b0, 4'b0100, 1'b0);
-    code_ctu(0, 1, 1'b0, 1'b0, 4'b1001, 1'b1);
+    // CTUs 3 and 4 see the bottom edges of CTUs 0 and 1 across their top
+    // edge. Pick one of the two regenerations there to decide inter, so that
+    // every seed checks an inter neighbour with a motion vector across that
+    // edge and either one can still be intra.
+    top_edge_inter = $urandom_range(0, 1);
+    $display("tb_gve_nbr: the bottom regeneration of CTU %0d decides inter", top_edge_inter);
+    code_ctu(0, 0, 1'b1, 1'b0, 4'b0100, 1'b0, top_edge_inter == 0);
+    code_ctu(0, 1, 1'b0, 1'b0, 4'b1001, 1'b1, top_edge_inter == 1);
     code_ctu(0, 2, 1'b0, 1'b0, 4'b0001, 1'b0);
     code_ctu(0, 3, 1'b0, 1'b0, 4'b0011, 1'b0);
     code_ctu(0, 4, 1'b0, 1'b1, 4'b0010, 1'b0);
