@@ -1028,7 +1028,7 @@ whether a test has landed.
      - As ``top_carry_chain`` on the ``carry_mid`` input, which the same search finds by zeroing 24 bytes
        of a coded slice instead of 34. The model's longest carry-resolved run of pending 0xFF bytes must be
        16 to 31 bytes.
-     - landed, not yet run to its end
+     - landed, passes
    * - ``top_intra32_modes``
      - The nine frames of the ``stripes`` clip at 96x64 and QP 37, one slice each. Frame n carries
        sinusoidal stripes with a period of 12 samples along the angle of intra mode 8, 12, 16, 17, 18, 19,
@@ -1176,12 +1176,12 @@ whether a test has landed.
        ``STATUS.ABORTING`` must read 0 within 16 cycles of the last owed transfer (the 10 cycles of
        ``regs:abort_bound``, two for the idle reports and four for the polling read), and the records, the
        registers and the job after the abort are checked as in ``top_abort_mid_frame``.
-     - landed, not yet run to its end
+     - landed, passes
    * - ``top_abort_owed_response``
      - As ``top_abort_owed_beats``, with the memory holding back B responses and taking no AW, so that at
        the abort every W beat of the accepted bursts has been taken and only their responses are owed,
        and a presented AW waits for its handshake through the abort.
-     - landed, not yet run to its end
+     - landed, passes
    * - ``top_queued_packet_held``
      - With ``CTRL.ENABLE`` at 0 an intra job and a P job are queued, and the P job's first beat must
        wait 3,000 cycles untaken. Then the jobs run, and a second round queues a P job behind a running
@@ -1910,9 +1910,8 @@ On the same data, 231 of the 243 points are hit, and 12 are waived because no te
 them. Nine are intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29) that no natural clip makes win,
 the carry bin of 16 to 31 bytes had no input because the carry case gives 33, and no abort landed while W
 beats of an accepted AW were owed, nor a host abort while a write response was owed. ``top_intra32_modes``,
-``top_carry_chain_mid``, ``top_abort_owed_beats`` and ``top_abort_owed_response`` aim at these points. The
-model's side of the first two was checked with ``gve_model`` and the case search, but no coverage run
-includes the four tests yet, so the waivers stay until one does.
+``top_carry_chain_mid``, ``top_abort_owed_beats`` and ``top_abort_owed_response`` aim at these points, and
+the last three pass, but no coverage run includes the four tests yet, so the waivers stay until one does.
 
 Mutants
 ~~~~~~~
