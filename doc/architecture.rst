@@ -144,15 +144,20 @@ order), and each result is compared with the best one so far as it comes back. T
 equal cost the lower rank. Inter candidates issued ahead of the CU's decision (section Split-path schedule)
 come back before its intra modes, so the first result of a CU is marked when it is issued.
 
-There are four level slots and as many recon slots, and each slot has a luma half and a chroma half. A luma
-store job takes the luma half of a free slot, and the chroma job of an 8x8 winner takes the chroma half of
-the slot that holds the winner's luma. ``gve_dec`` does not issue a luma store job until a luma half is free,
-nor a chroma job until its chroma half is free. A candidate returns its slot as soon as a later one of its
-CU has been costed and one of the two has lost. A winner returns its luma half once its luma commit has
-been accepted and the luma part of its record is written, and its chroma half once the same holds for the
-chroma commit and the chroma part. An 8x8 CU with two inter candidates has five luma store jobs for the
-four luma halves. When its inter candidates are issued ahead, its third intra mode waits until one of
-them has lost, which happens once the replay of the CU before it lets them be costed.
+There are five level slots and as many recon slots, and each slot has a luma half and a chroma half. The
+count is ``DEC_SLOTS`` in ``gve_pkg`` and need not be a power of two: ``SLOT_W`` (3 bits) only has to name
+every slot, and the recon plane holds the five recon slots above its split-path words (192 + 5 x 12 = 252
+of its 256 words). A luma store job takes the luma half of a free slot, in round-robin order, and the chroma
+job of an 8x8 winner takes the chroma half of the slot that holds the winner's luma. ``gve_dec`` does not
+issue a luma store job until a luma half is free, nor a chroma job until its chroma half is free. A
+candidate returns its slot as soon as a later one of its CU has been costed and one of the two has lost. A
+winner returns its luma half once its luma commit has been accepted and the luma part of its record is
+written, and its chroma half once the same holds for the chroma commit and the chroma part. An 8x8 CU with
+two inter candidates has five luma store jobs, one for each luma half, so the candidates of the CU in
+decision no longer wait for a slot when the CU before it still holds its winner: with four slots they
+waited about 470 cycles per CTU in P slices (verification plan, section Cycle profile). The inter
+candidates of the next CU, issued ahead, still wait until enough of the current CU's candidates have lost,
+but their cost waits for the current CU's decision in any case.
 
 Split-path schedule
 -------------------
@@ -482,7 +487,12 @@ group. While a CTU is in decision its records are tentative. ``gve_dec`` marks t
 start of the CTU and of each quadrant, and a regeneration rewinds the write side to the mark of its node. A
 final 32x32 decision commits the CTU, and only committed records are visible to ``gve_bin``. A quadrant is
 marked only after the last record of the quadrant before it has been written, so a rewind never reaches into
-it. The luma part of an 8x8 record is written at the decision with both chroma coded-block flags clear. Its
+it. The decision does not wait for that mark: the quadrant's first CU is issued and costed at once, the mark
+is made as soon as the record writer has no record left, and only the first 8x8 decision of the quadrant,
+which writes the quadrant's first record, waits for it. A regeneration and the end of the CTU wait for the
+mark as well. Before, the quadrant start waited for the last chroma part of the quadrant before it to be
+written and replayed, about 220 cycles per CTU in P slices. The luma part of an 8x8 record is written at
+the decision with both chroma coded-block flags clear. Its
 chroma part rewrites the header in place with the chroma flags, without moving the write pointer, and then
 appends the chroma level groups, so the binarizer reads the usual record. The record of a regenerated winner is written header first, with the coded block flags of its cost-only
 run, and its level groups then pass from the level broadcast straight into the FIFO. The FIFO is
@@ -734,7 +744,7 @@ order.
      - 0
 
 The main flip-flop storage is the four context banks (93 contexts of 17 bits each, about 6.3 Kbit in all), the
-level slots (about 4.7 Kbit, four slots of the 96 levels of an 8x8 CU's luma and chroma, with the fields
+level slots (about 5.9 Kbit, five slots of the 96 levels of an 8x8 CU's luma and chroma, with the fields
 shared by the groups of a block kept once per block), the quantizer's level block (3 Kbit, shared by
 ``gve_xfm`` and ``gve_inv``), the job queue and the reference lines of the two intra prediction cores (129
 samples each, about 1 Kbit per core).
@@ -1076,5 +1086,8 @@ P slice the next CU's inter candidates are costed as soon as that replay is done
 nor the inter candidates of the next CU add to the chain. The luma replay lane applies two context bins per
 cycle. With both, intra slices stay within the period at QP 22 to 37. In P slices the wait of the next CU's
 intra candidates for a free luma half and for room in the pipe behind the candidates issued ahead stays on
-the chain. The verification plan, section Cycle profile, gives the measured split. The remedies left are a
-fifth level and recon slot and early stop.
+the chain. The verification plan, section Cycle profile, gives the measured split. A fifth level and recon
+slot pair and the deferred quadrant mark take the slot wait and the mark wait off the 8x8 chain (about 130
+cycles per CTU), but the 16x16 costs of a quadrant and the last 32x32 candidate of a P slice then remain on
+it, so P slices still take up to 5,581 cycles per CTU. The remedies left are giving cost-only jobs room in
+the 8x8 chain and early stop.

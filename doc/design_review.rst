@@ -221,7 +221,8 @@ document contains both fixes.
      - medium
      - The luma part of the record is written at the luma decision, and a slot has separate luma and chroma
        halves, so the winner's luma half is free once its luma commit is accepted and its luma part written.
-       Slots are added only if the chain still waits on them.
+       Slots are added only if the chain still waits on them. The chain still waited about 470 cycles per
+       CTU, so a fifth slot pair was added, which takes that wait to zero.
      - ``top_cycles_inter`` with ``+cycle_profile``, which counts the slot waits of the CU's candidates, of
        the candidates issued ahead and of chroma jobs per CTU
    * - Cost-only job behind a look-ahead candidate

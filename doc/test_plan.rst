@@ -1178,8 +1178,9 @@ whether a test has landed.
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - landed, passes: on commit 8815f63 the worst figure is 4,907 (noise, QP 22). Section Cycle profile
-       gives the profiles of the changes that brought it below the limit
+     - landed, passes: on commit 8815f63 the worst figure is 4,907 (noise, QP 22), and 4,781 (noise, QP 22)
+       with five slot pairs and the deferred quadrant mark. Section Cycle profile gives the profiles of the
+       changes that brought it below the limit
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
@@ -1187,8 +1188,9 @@ whether a test has landed.
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - landed, fails: P slices match the model, but on commit 8815f63 they take 5,441 to 5,710 cycles per
-       CTU (worst scroll at QP 32), against 5,681 to 5,953 on commit 3882cc3
+     - landed, fails: P slices match the model, but with five slot pairs and the deferred quadrant mark
+       they take 5,302 to 5,581 cycles per CTU (worst scroll at QP 32), against 5,441 to 5,710 on commit
+       8815f63 and 5,681 to 5,953 on commit 3882cc3. Section Cycle profile gives where the cycles go
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.
@@ -1672,6 +1674,76 @@ CU's first candidate is issued 60 cycles after a decision, against 7 in intra sl
 state some unit of the pipe has no room for 1,762 (scroll) and 1,804 (testsrc2) cycles per CTU, against
 about 800 in intra slices. Which unit's descriptor or level queue fills behind the candidates issued
 ahead is not counted.
+
+Cycle profile of the fifth slot and the deferred quadrant mark
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the ``+cycle_profile`` output of ``make test-top_cycles_inter`` at QP 22 on commit 6420207
+(before: four slot pairs, the quadrant start waits for its mark) and with five slot pairs and the deferred
+quadrant mark (after, microarchitecture specification, sections Mode decision and Syntax FIFO and coding
+back end). Every figure is in cycles per CTU except the 8x8 CU chain, which is the mean per CU as in the
+table above. Both runs were bit-exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Cycles per CTU
+     - 8x8 CU: issue to decision / decision to next issue
+     - Slot waits: CU's candidates / candidates ahead
+     - Quadrant mark wait
+     - 8x8 issue state
+     - 8x8 wait state
+     - Quadrant wait state
+     - CTU wait state
+   * - scroll P, before
+     - 5,478
+     - 232 / 58
+     - 472 / 480
+     - 217
+     - 1,871
+     - 1,945
+     - 426
+     - 641
+   * - scroll P, after
+     - 5,349
+     - 182 / 53
+     - 0 / 525
+     - 3
+     - 1,524
+     - 1,389
+     - 1,295
+     - 645
+   * - testsrc2 P, before
+     - 5,516
+     - 234 / 60
+     - 468 / 475
+     - 211
+     - 1,899
+     - 1,957
+     - 401
+     - 637
+   * - testsrc2 P, after
+     - 5,387
+     - 182 / 54
+     - 0 / 532
+     - 3
+     - 1,530
+     - 1,411
+     - 1,294
+     - 642
+
+The fifth slot takes the slot wait of the CU's candidates to zero and the 8x8 chain from about 233 to 182
+cycles per CU, and the deferred mark takes the quadrant start's wait from about 215 cycles per CTU to 3. The
+whole gain is only about 130 cycles per CTU, because the quadrant now waits about 1,295 cycles per CTU
+instead of about 410 for its 16x16 costs. Cost-only jobs have the lowest priority and are not issued while
+inter candidates issued ahead have not returned their cost, and with the 8x8 jobs no longer waiting for
+slots that leaves them no gap before the quadrant's last 8x8 decision. The 32x32 tail (the CTU wait state,
+about 640 cycles per CTU) is unchanged: in a P slice the last 32x32 luma candidate is issued only once every
+quadrant is decided, and a lone 32x32 job takes about 470 cycles from issue to cost. Over QP 22 to 37 the
+P slices give 5,302 to 5,581 cycles per CTU (worst scroll at QP 32), against 5,441 to 5,710, and
+``top_cycles_qp_sweep`` gives a worst of 4,781 (noise, QP 22), against 4,907. The inter candidates issued
+ahead still wait about 530 cycles per CTU for a slot, while the CU in decision holds up to five.
 
 Cycle profile of the two-bin luma lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

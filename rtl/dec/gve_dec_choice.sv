@@ -23,6 +23,8 @@ module gve_dec_choice
     // an 8x8 CU or of a regeneration wait for these
     input  logic                                  i_record_room,
     input  logic                                  i_regen_room,
+    // An 8x8 decision also waits for the mark of its quadrant
+    input  logic                                  i_decide_room,
     // The last luma result of a CU waits for room to free its losers
     input  logic                                  i_free_room,
     // Quadrant and CTU starts
@@ -173,7 +175,7 @@ module gve_dec_choice
 
   assign cost_take = cost_valid && i_result_valid &&
       (i_result.kind != RESULT_CHROMA_8 || i_record_room) &&
-      (i_result.kind != RESULT_LUMA_8 || !i_result.last || i_record_room) &&
+      (i_result.kind != RESULT_LUMA_8 || !i_result.last || (i_record_room && i_decide_room)) &&
       (i_result.kind != RESULT_REGEN || i_regen_room) &&
       (!i_result.last || i_free_room);
   assign take_luma8 = cost_take && i_result.kind == RESULT_LUMA_8;

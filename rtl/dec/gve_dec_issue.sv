@@ -57,12 +57,18 @@ module gve_dec_issue
   logic [SLOT_W-1:0] free_slot;
   logic slot_free;
 
+  // The slot after s, wrapping at SLOTS, which need not be a power of two
+  function automatic logic [SLOT_W-1:0] slot_after(input logic [SLOT_W-1:0] s);
+    return (s == SLOT_W'(SLOTS - 1)) ? '0 : s + 1'b1;
+  endfunction
+
   always_comb begin
     logic [SLOT_W-1:0] candidate;
     free_slot = '0;
     slot_free = 1'b0;
     for (int i = SLOTS - 1; i >= 0; i--) begin
-      candidate = alloc_ptr_r + SLOT_W'(i);
+      candidate = (32'(alloc_ptr_r) + i >= SLOTS) ?
+          SLOT_W'(32'(alloc_ptr_r) + i - SLOTS) : SLOT_W'(32'(alloc_ptr_r) + i);
       if (!busy_r[candidate]) begin
         free_slot = candidate;
         slot_free = 1'b1;
@@ -173,7 +179,7 @@ module gve_dec_issue
       busy_r <= busy_r & ~i_slot_release;
       if (take && needs_slot) begin
         busy_r[free_slot] <= 1'b1;
-        alloc_ptr_r <= free_slot + 1'b1;
+        alloc_ptr_r <= slot_after(free_slot);
       end
       chroma_busy_r <= chroma_busy_r & ~i_chroma_release;
       if (take && chroma_store) chroma_busy_r[request.slot] <= 1'b1;

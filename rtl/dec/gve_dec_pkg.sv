@@ -5,7 +5,7 @@ package gve_dec_pkg;
   import gve_pkg::*;
 
   // Level slots
-  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned SLOTS = DEC_SLOTS;
   localparam int unsigned SLOT_GROUPS = 6;
   localparam int unsigned SLOT_CB = 4;
   localparam int unsigned SLOT_CR = 5;

@@ -165,6 +165,12 @@ module gve_dec_tree
     quad_cus = 3'($countones(in_picture_r[{quad_r, 2'b00}+:4]));
   end
 
+  // Syntax FIFO mark of the quadrant, made once the records before it are written
+  logic mark_pend_r;
+  logic mark_wait;
+
+  assign mark_wait = mark_pend_r && !i_record_idle;
+
   // Record counts that gate the rate estimator
   seq_t alloc_seq_r;
   seq_t ctu_seq_r;
@@ -568,8 +574,9 @@ module gve_dec_tree
       .o_result_pop  (result_pop),
       .i_record_room (i_record_ready && !regen_record),
       .i_regen_room  (!commit_valid),
+      .i_decide_room (!mark_wait),
       .i_free_room   (lose_room),
-      .i_quad_start  (state_r == ST_MARK_QUAD && i_record_idle),
+      .i_quad_start  (state_r == ST_MARK_QUAD),
       .i_ctu_start   (state_r == ST_MARK_CTU),
       .i_quad_coded  (coded16_r[quad_r]),
       .i_quad_cus    (quad_cus),
@@ -612,7 +619,7 @@ module gve_dec_tree
   // The commit of a regeneration goes out before its chroma cost, so the CTU
   // also waits for that cost before it releases its source. Frees name the
   // CTU in decision, so they leave before it changes.
-  assign drained = i_record_idle && !commit_due && !commit_valid && !chroma_valid &&
+  assign drained = i_record_idle && !mark_pend_r && !commit_due && !commit_valid && !chroma_valid &&
       !pend_valid && !regen_valid_r && !regen_out_r && free_idle;
 
   // Decisions of the 16x16 and 32x32 CUs, and frees of inter candidates
@@ -659,7 +666,7 @@ module gve_dec_tree
         if (free_idle) state_nxt = in_picture_r[{quad_r, 2'b00}] ? ST_SNAP_QUAD : ST_QUAD_NEXT;
       end
       ST_SNAP_QUAD: if (op_take) state_nxt = ST_MARK_QUAD;
-      ST_MARK_QUAD: if (i_record_idle) state_nxt = ST_CU_START;
+      ST_MARK_QUAD: state_nxt = ST_CU_START;
       ST_CU_START: if (mpm_ready && !commit_due) state_nxt = ST_CU_ISSUE;
       ST_CU_ISSUE: begin
         if ((req_take[REQ_CAND_8] && req[REQ_CAND_8].last) ||
@@ -704,7 +711,10 @@ module gve_dec_tree
       end
     endcase
     if (state_r == ST_QUAD_REGEN || state_r == ST_CTU_REGEN) o_region_valid = regen_start;
-    if (state_r == ST_MARK_QUAD) o_region_valid = i_record_idle;
+    if (state_r == ST_MARK_QUAD || mark_pend_r) begin
+      o_region_valid = i_record_idle;
+      o_region_op = REGION_MARK_QUAD;
+    end
   end
 
   // Records and commits
@@ -815,6 +825,7 @@ module gve_dec_tree
       parity_r <= 1'b0;
       mvp_valid_r <= 1'b0;
       mvp_start_r <= 1'b0;
+      mark_pend_r <= 1'b0;
       alloc_seq_r <= '0;
       ctu_seq_r <= '0;
       quad_seq_r <= '0;
@@ -847,7 +858,11 @@ module gve_dec_tree
         active32_r <= coded32_r;
         issued32_r <= '0;
       end
-      if (state_r == ST_MARK_QUAD && i_record_idle) begin
+      // The quadrant's mark waits for the records of the quadrant before it,
+      // while its first CU is issued and costed; only its decision waits
+      if (state_r == ST_MARK_QUAD && !i_record_idle) mark_pend_r <= 1'b1;
+      else if (i_record_idle) mark_pend_r <= 1'b0;
+      if (state_r == ST_MARK_QUAD) begin
         quad_seq_r <= alloc_seq_r;
         zidx_r <= {quad_r, 2'b00};
         active16_r <= coded16_r[quad_r];
@@ -962,6 +977,12 @@ module gve_dec_tree
 
   // Assertions
 `ifndef SYNTHESIS
+  a_mark_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      mark_pend_r |-> !(state_r inside {ST_MARK_CTU, ST_QUAD_REGEN, ST_CTU_REGEN, ST_COMMIT_REGION,
+      ST_MARK_QUAD}))
+  else $error("quadrant mark pending at another region operation");
+
   a_presel_ctu :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       state_r == ST_START |-> i_presel.ctu.addr == ctu_r.addr && i_presel.ctu.job == ctu_r.job)

@@ -40,7 +40,7 @@ package gve_nbr_pkg;
   localparam int unsigned SLOT_WORDS = 12;
   localparam int unsigned SLOT_CB_WORD = 8;
   localparam int unsigned SLOT_CR_WORD = 10;
-  localparam int unsigned NUM_SLOTS = 1 << SLOT_W;
+  localparam int unsigned NUM_SLOTS = DEC_SLOTS;
   localparam int unsigned SLOT_WORD_W = 4;
 
   typedef logic [PLANE_ADDR_W-1:0] plane_addr_t;

@@ -250,7 +250,10 @@ package gve_pkg;
     BANK_CTU  = 2'd2
   } bank_e;
 
-  localparam int unsigned SLOT_W = 2;
+  // Level and recon slot pairs of the 8x8 split path. The count need not be a
+  // power of two; SLOT_W only has to name every slot.
+  localparam int unsigned DEC_SLOTS = 5;
+  localparam int unsigned SLOT_W = 3;
 
   typedef struct packed {
     tag_t              tag;
