@@ -64,6 +64,34 @@ lines is divided into submodules.
      - ``gve_pack``
      - slice header, byte packing, AXI4 writes of the bitstream and the recon
 
+``gve_dec`` is divided as follows. The split-tree decision (``gve_dec_tree``) only connects its
+submodules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Owns
+   * - ``gve_dec_seq``
+     - sequencer state machine, position in the tree, record counts, bank and region operations,
+       regeneration descriptor, predictor hand-over
+   * - ``gve_dec_winner``
+     - slots and tags of the 8x8 candidates, 8x8 and regenerated winners, slot releases, candidate frees,
+       neighbour state of decided CUs
+   * - ``gve_dec_request``
+     - job requests of the split path in priority order
+   * - ``gve_dec_issue``
+     - job issue, slot allocation, result kinds in issue order
+   * - ``gve_dec_choice``, ``gve_dec_cost``
+     - cost of each result, winners, split comparison, chroma jobs of the winners
+   * - ``gve_dec_commit``, ``gve_dec_record``
+     - commits to the neighbor store, CU records and their writer
+   * - ``gve_dec_mpm``, ``gve_dec_cand``
+     - most probable modes and predictors, inter candidates and their frees
+   * - ``gve_dec_slots``, ``gve_dec_sfifo``
+     - level slots, syntax FIFO
+
 CTU pipeline
 ------------
 

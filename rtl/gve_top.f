@@ -62,6 +62,9 @@ rtl/dec/gve_dec_issue.sv
 rtl/dec/gve_dec_choice.sv
 rtl/dec/gve_dec_commit.sv
 rtl/dec/gve_dec_request.sv
+rtl/dec/gve_dec_seq_pkg.sv
+rtl/dec/gve_dec_seq.sv
+rtl/dec/gve_dec_winner.sv
 rtl/dec/gve_dec_tree.sv
 rtl/dec/gve_dec.sv
 rtl/regs/gve_regs_pkg.sv

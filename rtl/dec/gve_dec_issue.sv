@@ -5,7 +5,6 @@ module gve_dec_issue
   import gve_rate_pkg::*;
   import gve_dec_pkg::*;
 #(
-    parameter int unsigned REQUESTS = 5,
     parameter int unsigned RESULT_DEPTH = 16
 ) (
     input  logic                        i_clk,

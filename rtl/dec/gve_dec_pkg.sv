@@ -51,6 +51,17 @@ package gve_dec_pkg;
     gve_rate_pkg::record_part_e part;
   } record_cmd_t;
 
+  // Job requests, the lowest index first. REQ_INTER_8 carries the inter
+  // candidates of the current CU after its intra modes, or of the next CU
+  // while the current one waits for its decision.
+  localparam int unsigned REQUESTS = 6;
+  localparam int unsigned REQ_CHROMA = 0;
+  localparam int unsigned REQ_REGEN = 1;
+  localparam int unsigned REQ_CAND_8 = 2;
+  localparam int unsigned REQ_INTER_8 = 3;
+  localparam int unsigned REQ_CAND_16 = 4;
+  localparam int unsigned REQ_CAND_32 = 5;
+
   // Per-job bookkeeping, indexed by tag
   typedef struct packed {
     run_mode_e         run;

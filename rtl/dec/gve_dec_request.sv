@@ -4,9 +4,7 @@ module gve_dec_request
   import gve_pkg::*;
   import gve_rate_pkg::seq_t;
   import gve_dec_pkg::*;
-#(
-    parameter int unsigned REQUESTS = 6
-) (
+(
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
     input  logic                                     i_flush,
@@ -66,13 +64,6 @@ module gve_dec_request
     output logic         [ REQUESTS-1:0]             o_req_valid,
     output job_request_t                             o_req           [REQUESTS]
 );
-
-  localparam int unsigned REQ_CHROMA = 0;
-  localparam int unsigned REQ_REGEN = 1;
-  localparam int unsigned REQ_CAND_8 = 2;
-  localparam int unsigned REQ_INTER_8 = 3;
-  localparam int unsigned REQ_CAND_16 = 4;
-  localparam int unsigned REQ_CAND_32 = 5;
 
   logic [2:0] total16;
   logic [2:0] total32;
