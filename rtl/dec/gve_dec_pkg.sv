@@ -5,7 +5,7 @@ package gve_dec_pkg;
   import gve_pkg::*;
 
   // Level slots
-  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned SLOTS = DEC_SLOTS;
   localparam int unsigned SLOT_GROUPS = 6;
   localparam int unsigned SLOT_CB = 4;
   localparam int unsigned SLOT_CR = 5;
@@ -49,6 +49,17 @@ package gve_dec_pkg;
     logic [SLOT_W-1:0]          slot;
     gve_rate_pkg::record_part_e part;
   } record_cmd_t;
+
+  // Job requests, the lowest index first. REQ_INTER_8 carries the inter
+  // candidates of the current CU after its intra modes, or of the next CU
+  // while the current one waits for its decision.
+  localparam int unsigned REQUESTS = 6;
+  localparam int unsigned REQ_CHROMA = 0;
+  localparam int unsigned REQ_REGEN = 1;
+  localparam int unsigned REQ_CAND_8 = 2;
+  localparam int unsigned REQ_INTER_8 = 3;
+  localparam int unsigned REQ_CAND_16 = 4;
+  localparam int unsigned REQ_CAND_32 = 5;
 
   // Per-job bookkeeping, indexed by tag
   typedef struct packed {
