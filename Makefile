@@ -65,7 +65,7 @@ TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inte
 TOP_TESTS += top_two_instances_inter top_ring_full_inter
 TOP_TESTS += top_presel_slow_two top_abort_repeat_two
 MUTANT_TESTS := mutants_units
-FORMAL_TESTS := formal formal_known
+FORMAL_TESTS := formal
 # Start the mutant step first, so that its builds overlap the other tests
 TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMAL_TESTS) $(TOP_TESTS)
 
@@ -212,22 +212,17 @@ mutant-seq:
 
 # Formal proofs, each named by its SymbiYosys file and task
 FORMAL_PROOFS := common:fifo_d3 common:fifo_d4 common:skid cabac:range regs:queue regs:abort_bound \
-	fetch:axi_drain fetch:axi_bound pack:axi_drain sfifo:regions
+	fetch:axi_drain fetch:axi_bound fetch:axi_rready pack:axi_drain pack:axi_bready sfifo:regions
 # Bounded checks too long for CI
 FORMAL_LONG := cand:buf_blocks cand:buf_cover
-# Proofs that fail on a fault listed in the known issues
-FORMAL_KNOWN := fetch:axi_rready pack:axi_bready
 
-.PHONY: formal test-formal test-formal_known
+.PHONY: formal test-formal
 
 formal:
-	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS) $(FORMAL_LONG) $(FORMAL_KNOWN)
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS) $(FORMAL_LONG)
 
 test-formal:
 	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
-
-test-formal_known:
-	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_KNOWN)
 
 # Build what several tests share, so that the tests can run side by side
 test-prebuild:

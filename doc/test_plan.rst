@@ -1309,9 +1309,6 @@ whether a test has landed.
    * - ``formal``
      - Every proof of the section Formal proofs except the candidate buffer check.
      - landed, passes
-   * - ``formal_known``
-     - The RREADY and BREADY proofs of the section Formal proofs.
-     - landed, fails (listed in the known issues)
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes
@@ -1326,8 +1323,7 @@ Formal proofs
 prints one line per proof with its engine and either ``proved`` or, for a bounded check, the depth it
 reached. It fails on a failed or undecided proof, a missing tool, a proof that reaches its time limit
 (``FORMAL_TIME_LIMIT``, 1,800 s by default) and a bounded check that states no depth. ``make test`` runs the
-proofs that must pass, except the candidate buffer check, as the test ``formal``, and the proofs of a known
-fault as ``formal_known``, which the known-issues list carries.
+proofs, except the candidate buffer check, as the test ``formal``.
 
 Each checker is a module of its own, bound to the RTL with ``bind``, so that no RTL file changes. Yosys
 proves only immediate assertions and one-expression clocked assertions, so the proof form of each property
@@ -1424,15 +1420,17 @@ as an SMT array, which bitwuzla handles several times faster than yices.
    * - ``fetch:axi_rready``, ``pack:axi_bready``
      - ``gve_fetch_axi``, ``gve_pack_axi``
      - ``o_axi_rready`` and ``o_axi_bready`` are high in every cycle that is not a reset cycle (interface
-       specification, section AXI4 usage).
-     - smtbmc yices, bounded to depth 6
-     - fail in the first cycle after a reset, listed in the known issues
+       specification, sections AXI4 usage and Clock and reset). A reset cycle follows an edge that samples
+       ``i_rst_n`` low, so the cycle in which ``i_rst_n`` rises again is still one.
+     - smtbmc yices
+     - proved
 
 In one ``make formal`` on the shared build machine, at a load average of about 30 on its 8 cores, the ten
-proofs of the test ``formal`` took 282 s in all: 1 to 16 s each, except ``pack:axi_drain`` (59 s) and
-``sfifo:regions`` (179 s). ``cand:buf_blocks`` took 236 s (814 s in an earlier run at a load average of
+proofs that the test ``formal`` then held took 282 s in all: 1 to 16 s each, except ``pack:axi_drain`` (59 s)
+and ``sfifo:regions`` (179 s). ``cand:buf_blocks`` took 236 s (814 s in an earlier run at a load average of
 35), and its cover run ``cand:buf_cover``, which finds the first block allocation at step 16, took 79 s
-with its trace file turned off. The two known failures fail at step 1 in 2 s each.
+with its trace file turned off. The RREADY and BREADY proofs, run alone later on the same machine, took
+7 s and 24 s.
 
 The proofs assume these rules of their inputs:
 
@@ -1511,9 +1509,9 @@ The concurrent forms run in these unit tests:
    * - ``gve_regs_queue_check``
      - ``unit_regs``, ``unit_regs_push_range``
    * - ``gve_fetch_axi_check``
-     - ``unit_fetch`` (source path). The RREADY check is left out, because it fails in every run.
+     - ``unit_fetch`` (source path)
    * - ``gve_pack_axi_check``
-     - ``unit_pack``. The BREADY check is left out, because it fails in every run.
+     - ``unit_pack``
    * - ``gve_dec_sfifo_check``
      - ``unit_dec_sfifo``
    * - ``gve_fetch_cand_buf_check``

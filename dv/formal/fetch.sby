@@ -6,7 +6,7 @@ axi_rready
 [options]
 axi_drain: mode prove
 axi_bound: mode prove
-axi_rready: mode bmc
+axi_rready: mode prove
 depth 6
 
 [engines]

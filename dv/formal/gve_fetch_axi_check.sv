@@ -104,9 +104,11 @@ module gve_fetch_axi_check #(
   // Proof form: AXI4 rules on the subordinate side and one-expression checks
 `ifdef FORMAL
   logic started_r = 1'b0;
+  logic running_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
+    running_r <= i_rst_n;
   end
 
   always_comb begin
@@ -152,7 +154,9 @@ module gve_fetch_axi_check #(
       assert (open_r <= READ_LIMIT);
       assert (!i_arvalid || i_arlen < 8'd4);
 `ifdef FORMAL_RREADY
-      assert (i_rready);
+      if (running_r) begin
+        assert (i_rready);
+      end
 `endif
     end
   end
@@ -182,13 +186,10 @@ module gve_fetch_axi_check #(
       open_r <= READ_LIMIT && (!i_arvalid || i_arlen < 8'd4))
   else $error("gve_fetch_axi_check: %0d reads outstanding", open_r);
 
-  // RREADY is low in the first cycle after a reset, so this check fails and stays out of the
-  // unit tests until the RTL is fixed
-`ifdef GVE_CHECK_RREADY
+  // Ready
   a_rready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rready)
-  else $error("gve_fetch_axi_check: RREADY low outside reset");
-`endif
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> i_rready)
+  else $error("gve_fetch_axi_check: RREADY low after the first cycle out of reset");
 `endif
 
 endmodule

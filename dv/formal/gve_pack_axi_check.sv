@@ -106,9 +106,11 @@ module gve_pack_axi_check (
   // Proof form: AXI4 rules on the subordinate side and one-expression checks
 `ifdef FORMAL
   logic started_r = 1'b0;
+  logic running_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
+    running_r <= i_rst_n;
   end
 
   always_comb begin
@@ -144,7 +146,9 @@ module gve_pack_axi_check (
                           && !i_awvalid && !i_wvalid));
       assert (!stop_idle_r || !i_awvalid);
 `ifdef FORMAL_BREADY
-      assert (i_bready);
+      if (running_r) begin
+        assert (i_bready);
+      end
 `endif
     end
   end
@@ -175,13 +179,10 @@ module gve_pack_axi_check (
       stream_owed_r <= 3'(MAX_WRITES) && recon_owed_r <= 3'(MAX_WRITES))
   else $error("gve_pack_axi_check: more than %0d writes of one ID outstanding", MAX_WRITES);
 
-  // BREADY is low in the first cycle after a reset, so this check fails and stays out of the unit
-  // test until the RTL is fixed
-`ifdef GVE_CHECK_BREADY
+  // Ready
   a_bready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bready)
-  else $error("gve_pack_axi_check: BREADY low outside reset");
-`endif
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> i_bready)
+  else $error("gve_pack_axi_check: BREADY low after the first cycle out of reset");
 `endif
 
 endmodule

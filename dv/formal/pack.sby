@@ -4,7 +4,7 @@ axi_bready
 
 [options]
 axi_drain: mode prove
-axi_bready: mode bmc
+axi_bready: mode prove
 depth 6
 
 [engines]
