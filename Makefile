@@ -9,6 +9,18 @@ SEED ?= 1
 # Compile jobs of each Verilator build, 0 for one per processor
 BUILD_JOBS ?= 0
 
+# Cache the C++ compiles of the Verilator builds. The mutant copies inherit
+# the cache and its base folder, so a mutant recompiles only the files that
+# its fault changes.
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 RTL_LIST ?= rtl/gve_top.f
 MACRO_LIST := rtl/sim_macros.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -65,21 +77,27 @@ TOP_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inte
 TOP_TESTS += top_two_instances_inter top_ring_full_inter
 TOP_TESTS += top_presel_slow_two top_abort_repeat_two
 MUTANT_TESTS := mutants_units
+COVERAGE_UNIT_TESTS := $(UNIT_TESTS) $(HARD_UNIT_TESTS)
 FORMAL_TESTS := formal
 # Start the mutant step first, so that its builds overlap the other tests
 TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMAL_TESTS) $(TOP_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
-# Line, branch and user coverage in the simulation builds. It is off by default
-# because the instrumented top-level testbenches take several times as long to
-# build. make coverage turns it on, and make test COVERAGE=1 gathers the data
-# that make coverage then merges without a rerun.
+# Line, branch and user coverage. The unit testbenches are always built with
+# it, and make test checks their lines and branches (coverage_units). The
+# top-level testbenches get it only with COVERAGE=1, because they then build
+# several times as long; make coverage turns it on, and make test COVERAGE=1
+# gathers the data that make coverage then merges without a rerun.
 COVERAGE ?= 0
+UNIT_COVERAGE ?= 1
 COVERAGE_DATA := $(BUILD)/coverage/data
-COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/testbench.vlt)
+COVERAGE_BUILD_FLAGS := --coverage-line --coverage-user dv/coverage/testbench.vlt
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE) $(UNIT_COVERAGE)),$(COVERAGE_BUILD_FLAGS))
+TB_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_BUILD_FLAGS))
 coverage_file = $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
-ifeq ($(COVERAGE),1)
+tb_coverage_file = $(if $(TB_COVERAGE_FLAGS),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
+ifneq ($(COVERAGE_FLAGS),)
 $(shell mkdir -p $(COVERAGE_DATA))
 endif
 
@@ -116,8 +134,14 @@ $(addprefix elab-,$(LINT_TOPS)): elab-%:
 test:
 	@rm -rf $(COVERAGE_DATA) $(COVERAGE_STAMP)
 	@mkdir -p $(COVERAGE_DATA)
-	@BUILD=$(BUILD) MAKE="$(MAKE)" dv/scripts/run_tests.sh $(KNOWN_ISSUES) $(TESTS); status=$$?; \
-		$(if $(COVERAGE_FLAGS),touch $(COVERAGE_STAMP);) exit $$status
+	@BUILD=$(BUILD) MAKE="$(MAKE)" FINAL_TESTS="$(if $(COVERAGE_FLAGS),coverage_units)" \
+		dv/scripts/run_tests.sh $(KNOWN_ISSUES) $(TESTS); status=$$?; \
+		$(if $(TB_COVERAGE_FLAGS),touch $(COVERAGE_STAMP);) exit $$status
+
+# Check the lines and branches that the unit tests of this make test reached
+.PHONY: test-coverage_units
+test-coverage_units:
+	@BUILD=$(BUILD) COVERAGE_SCOPE=units dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_UNIT_TESTS)
 
 # Merge the coverage of the simulated tests, running them first if needed
 COVERAGE_STAMP := $(BUILD)/coverage/complete

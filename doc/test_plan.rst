@@ -1719,23 +1719,30 @@ luma replay, still waits for the CU's chroma cost.
 Later CI targets
 ----------------
 
-``make test`` runs the formal proofs and the mutants in CI. ``make coverage`` runs outside CI, because the
-top-level testbenches built with coverage take several times as long to build. It runs the simulated tests
-with coverage, or merges the data that ``make test COVERAGE=1`` left.
+``make test`` runs the formal proofs, the mutants and the line and branch coverage of the unit tests in CI.
+The coverage of the top-level tests and the cover points, which sit in the top-level testbench, stay
+outside CI in ``make coverage``, because a top-level testbench built with coverage takes several times as
+long to build (over 20 minutes each in a ``.ci/run`` on 8 processors), which the CI time cannot hold.
 
 Coverage
 ~~~~~~~~
 
-Every simulation build of ``make test`` is a coverage build (Verilator ``--coverage-line --coverage-user``),
-and each test writes its own data file to ``build/coverage/data``. A complete ``make test`` marks the data as
-belonging to the current sources, and ``make coverage`` then merges it with ``verilator_coverage``, exports it
-in lcov form and sums the line and branch points of the files under ``rtl/`` per unit folder, so CI gets
-coverage without a second run. When no complete data exists for the current sources, ``make coverage`` runs
-the simulated tests itself. ``COVERAGE=0`` builds without coverage, and the mutant runner uses it for its
-copies.
+The unit testbenches are always built with Verilator ``--coverage-line --coverage-user``, and each unit
+test writes its own data file to ``build/coverage/data``. At its end, ``make test`` runs the check
+``coverage_units`` over the data of the unit tests of the same run, with no second run. It merges the data
+with ``verilator_coverage``, exports it in lcov form, sums the line and branch points of the files under
+``rtl/`` that the unit testbenches compile, per unit folder, and fails below the target. It has no cover
+points to check. ``UNIT_COVERAGE=0`` builds the unit testbenches without coverage, and the mutant runner
+uses it for its copies.
+
+``make coverage`` covers the whole test set. With ``COVERAGE=1`` the top-level testbenches are coverage
+builds too, and a complete ``make test COVERAGE=1`` marks its data as belonging to the current sources, so
+that ``make coverage`` merges it without a rerun. When no complete data exists for the current sources,
+``make coverage`` runs the simulated tests itself. It checks the lines and branches of all RTL and every
+cover point.
 
 The target is the requirements' figure: 90 % of the lines and 90 % of the branches of the shipped RTL,
-summed over all units. The per-unit figures are printed but have no target of their own. Testbench files
+summed over all units. ``coverage_units`` applies it to the RTL that the unit tests compile. The per-unit figures are printed but have no target of their own. Testbench files
 carry no line or branch points (``dv/coverage/testbench.vlt``), because they are not shipped. The exclusions
 below are listed in ``dv/coverage/exclusions.txt``, each with its reason, and no other point is left out.
 
@@ -1905,8 +1912,10 @@ neither a kill nor a pass and fails the run until the row leaves the table. The 
 own testbenches that compile the mutated file, then ``top_partial_ctu``, and stops at the first kill. A
 kill is a test that fails, an assertion or the cycle watchdog once the simulator has started. A build
 error, a test that never starts and the wall-clock limit (``MUTANT_TIME_LIMIT``, 5,400 s by default) are
-not kills and fail the run. Mutant builds compile Verilator's C++ at ``-O0`` (``MUTANT_OPTIMIZE``) to
-shorten the builds, and share the clips and the reference model library. ``MUTANT_JOBS`` (2 by default)
+not kills and fail the run. Mutant builds use the C++ flags of ``make test`` and share its compiler cache
+(ccache, in ``build/ccache``), so that a mutant compiles only the C++ files that its fault changes, and
+they share the clips and the reference model library. ``MUTANT_OPTIMIZE`` sets another optimization level,
+which then misses the cache. ``MUTANT_JOBS`` (2 by default)
 sets how many rows run at once. Survivors and their reasons are listed in ``dv/mutants/survivors.txt``, and
 an unlisted survivor fails the run.
 

@@ -10,7 +10,9 @@ jobs=${MUTANT_JOBS:-2}
 units=${MUTANT_UNITS:-all}
 ids=${MUTANT_IDS:-all}
 time_limit=${MUTANT_TIME_LIMIT:-5400}
-optimize=${MUTANT_OPTIMIZE:--O0}
+# C++ optimization of the mutant builds; by default the flags of make test, so
+# that every file a fault leaves alone comes from the compiler cache
+optimize=${MUTANT_OPTIMIZE:-}
 
 # Own tests of each unit; units without a testbench of their own have none
 unit_tests() {
@@ -55,8 +57,10 @@ source_variable() {
 run_test() {
   local copy=$1 test=$2 log=$3
   local status
-  timeout "$time_limit" make -C "$copy" --no-print-directory "test-$test" BUILD=build COVERAGE=0 TB_CASES="$cases" \
-    OPT_FAST="$optimize" TB_OPTIMIZE="$optimize" $shared > "$log" 2>&1
+  local flags=()
+  [[ -n $optimize ]] && flags=(OPT_FAST="$optimize" TB_OPTIMIZE="$optimize")
+  timeout "$time_limit" make -C "$copy" --no-print-directory "test-$test" BUILD=build COVERAGE=0 UNIT_COVERAGE=0 TB_CASES="$cases" \
+    "${flags[@]}" $shared > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "TIMEOUT"
@@ -176,7 +180,7 @@ for unit in $(printf '%s\n' "$rows" | cut -f2 | sort -u); do
   done
 done
 
-echo "mutants: running $count rows of $table ($jobs at a time, C++ $optimize), units: $units, ids: $ids"
+echo "mutants: running $count rows of $table ($jobs at a time, C++ ${optimize:-as in make test}), units: $units, ids: $ids"
 start=$SECONDS
 results=$work/results.txt
 printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line class operator old new _; do

@@ -7,6 +7,13 @@ shift
 build=${BUILD:-build}
 data="$build/coverage/data"
 out="$build/coverage"
+# The units scope checks the data that the unit tests of make test left, without a rerun
+scope=${COVERAGE_SCOPE:-all}
+known_name=coverage
+if [[ $scope == units ]]; then
+  out="$build/coverage/units"
+  known_name=coverage_units
+fi
 stamp="$out/complete"
 exclusions=dv/coverage/exclusions.txt
 waivers=dv/coverage/cover_waivers.txt
@@ -25,18 +32,23 @@ done
 command -v verilator_coverage > /dev/null || { echo "FAIL coverage: verilator_coverage is not on PATH"; exit 1; }
 
 # Run the test set when the last make test left no data for these sources
-newer=""
-[[ -f $stamp ]] && newer=$(find rtl dv Makefile -type f -newer "$stamp" \( -name '*.sv' -o -name '*.svh' \
-  -o -name '*.c' -o -name '*.h' -o -name '*.f' -o -name '*.vlt' -o -name '*.mk' -o -name Makefile \) | head -1)
-if [[ ! -f $stamp || -n $newer ]]; then
-  echo "coverage: no complete data for these sources${newer:+ ($newer changed)}, running $# tests"
-  rm -rf "$data" "$stamp"
-  mkdir -p "$data"
-  BUILD=$build MAKE=${MAKE:-make} dv/scripts/run_tests.sh "$known_issues_file" "$@" \
-    || echo "coverage: some tests failed, their data is merged as it is"
-  touch "$stamp"
+mkdir -p "$out"
+if [[ $scope == units ]]; then
+  echo "coverage: lines and branches of the $# unit tests of this make test"
 else
-  echo "coverage: using the data of the last make test"
+  newer=""
+  [[ -f $stamp ]] && newer=$(find rtl dv Makefile -type f -newer "$stamp" \( -name '*.sv' -o -name '*.svh' \
+    -o -name '*.c' -o -name '*.h' -o -name '*.f' -o -name '*.vlt' -o -name '*.mk' -o -name Makefile \) | head -1)
+  if [[ ! -f $stamp || -n $newer ]]; then
+    echo "coverage: no complete data for these sources${newer:+ ($newer changed)}, running $# tests"
+    rm -rf "$data" "$stamp"
+    mkdir -p "$data"
+    BUILD=$build MAKE=${MAKE:-make} dv/scripts/run_tests.sh "$known_issues_file" "$@" \
+      || echo "coverage: some tests failed, their data is merged as it is"
+    touch "$stamp"
+  else
+    echo "coverage: using the data of the last make test"
+  fi
 fi
 
 # Every test must have left data, unless it is a known issue
@@ -49,8 +61,13 @@ for test in "$@"; do
     fi
   fi
 done
-files=("$data"/*.dat)
-[[ -f ${files[0]} ]] || { echo "FAIL coverage: no data in $data"; exit 1; }
+files=()
+for test in "$@"; do
+  for file in "$data/$test.dat" "$data/$test".*.dat; do
+    [[ -f $file ]] && files+=("$file")
+  done
+done
+[[ ${#files[@]} -gt 0 ]] || { echo "FAIL coverage: no data of these tests in $data"; exit 1; }
 
 # Merge with the standard tool
 echo "coverage: merging ${#files[@]} data files"
@@ -160,7 +177,7 @@ awk -v line_target="$line_target" -v branch_target="$branch_target" '
 case ${PIPESTATUS[0]} in
   0) ;;
   2)
-    if grep -q "^coverage " "$known_issues_file"; then
+    if grep -q "^$known_name " "$known_issues_file"; then
       echo "coverage: below target, a known issue"
     else
       fail "line or branch coverage below target"
@@ -169,7 +186,14 @@ case ${PIPESTATUS[0]} in
   *) fail "summary" ;;
 esac
 
-# Cover points: every covergroup bin and cover property must be hit, unless waived
+# Cover points: every covergroup bin and cover property must be hit, unless waived.
+# They sit in the top-level testbench, so the units scope has none.
+if [[ $scope == units ]]; then
+  echo "coverage: cover points are checked by make coverage, over the top-level tests"
+  [[ $status -eq 0 ]] && echo "PASS coverage of the unit tests" || echo "FAIL coverage of the unit tests, reports in $out"
+  exit $status
+fi
+
 awk -v waivers="$waivers" '
   BEGIN {
     while ((getline entry < waivers) > 0) {

@@ -6,7 +6,9 @@ known_issues_file=$1
 shift
 build=${BUILD:-build}
 log_dir="$build/tests"
-jobs=${TEST_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
+# Run half as many tests as processors, and at least two, so that a simulation
+# overlaps the builds of the mutant step on a machine of two
+jobs=${TEST_JOBS:-$(($(nproc) / 2 > 2 ? $(nproc) / 2 : 2))}
 mkdir -p "$log_dir"
 rm -f "$log_dir"/*.result
 
@@ -50,6 +52,12 @@ export log_dir MAKE
 
 echo "running $# tests, $jobs at a time"
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+
+# Run the checks over the results of the others last
+for test in ${FINAL_TESTS:-}; do
+  run_one "$test"
+  set -- "$@" "$test"
+done
 
 # Report every test in the registered order
 passed=0

@@ -9,7 +9,11 @@ TB_MODEL_LIB ?= $(BUILD)/model/libgvemodel.a
 TB_RTL ?= -f rtl/sim_macros.f -f rtl/gve_top.f
 TB_RTL_DEPS ?= $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 TB_VERILATOR ?= verilator
+# Optimize the per-cycle code only. The rest runs once, at -O0.
 TB_OPTIMIZE ?= -O2
+# Group the generated C++ into a fixed number of files, whatever the compile
+# jobs, so that a mutant's build finds the unchanged groups in the compiler cache
+TB_OUTPUT_GROUPS ?= 8
 
 TB_SOURCES := \
 	$(TB_DIR)/gve_tb_apb_if.sv \
@@ -21,9 +25,10 @@ TB_C_SOURCES := $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_full
 	$(CURDIR)/$(TB_DIR)/gve_tb_cover_dpi.c
 TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_C_SOURCES) dv/model/gve_model.h dv/coverage/testbench.vlt
 
-TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) $(COVERAGE_FLAGS) \
-	--timescale 1ns/1ps \
-	--top-module gve_tb_top -I$(TB_DIR) -CFLAGS "$(TB_OPTIMIZE) -I$(CURDIR)/dv/model"
+TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) $(TB_COVERAGE_FLAGS) \
+	--timescale 1ns/1ps --output-groups $(TB_OUTPUT_GROUPS) \
+	--top-module gve_tb_top -I$(TB_DIR) -CFLAGS "-I$(CURDIR)/dv/model" \
+	-MAKEFLAGS OPT_FAST=$(TB_OPTIMIZE) -MAKEFLAGS OPT_GLOBAL=$(TB_OPTIMIZE) -MAKEFLAGS OPT_SLOW=-O0
 
 # Tests, each printing PASS or FAIL; the top_two_instances tests run on the two-instance build
 TB_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
@@ -81,7 +86,7 @@ $(TB_TARGETS): top-%: $(TB_CASES)/done
 	log=$(TB_BUILD)/$$test.log; \
 	echo "$$test: running (seed $(TB_SEED), log $$log)"; \
 	( $$sim +test=$$test +cases=$(TB_CASES) +decision=$(TB_DECISION) \
-	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 $(call coverage_file,$$test); echo "simulator exit $$?" ) 2>&1 | tee $$log; \
+	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 $(call tb_coverage_file,$$test); echo "simulator exit $$?" ) 2>&1 | tee $$log; \
 	if grep -q "^PASS $$test$$" $$log && grep -q "^simulator exit 0$$" $$log; then exit 0; fi; \
 	grep -q "^FAIL $$test" $$log || echo "FAIL $$test: no result line"; \
 	exit 1
