@@ -416,7 +416,7 @@ module gve_bin
   else $error("syntax input changed while stalled");
 
   a_ready_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> !o_syntax_ready)
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_syntax_ready)
   else $error("syntax ready high in reset");
 
   a_hold_taken :

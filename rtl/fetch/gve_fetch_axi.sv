@@ -346,7 +346,7 @@ module gve_fetch_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> i_axi_rlast == info_pop)
   else $error("gve_fetch_axi: RLAST out of step with the burst length");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> !o_axi_rready)
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_axi_rready)
   else $error("gve_fetch_axi: RREADY high in reset");
 `endif
 
