@@ -70,5 +70,5 @@ $(RATE_LANE_BUILD)/sim: $(RATE_LANE_RTL) $(RATE_LANE_TB) $(RATE_LANE_DPI) $(RATE
 unit-rate-lane: $(RATE_LANE_BUILD)/sim
 	@echo "unit-rate-lane: running (seed $(RATE_SEED))"
 	@$(RATE_LANE_BUILD)/sim +seed=$(RATE_SEED) +verilator+seed+$(RATE_SEED) +verilator+rand+reset+2 \
-		| tee $(RATE_LANE_BUILD)/run.log
+		$(call coverage_file,unit_rate_lane) | tee $(RATE_LANE_BUILD)/run.log
 	@grep -q "^PASS tb_gve_rate_lane" $(RATE_LANE_BUILD)/run.log
