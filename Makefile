@@ -36,8 +36,8 @@ COMMON_SOURCES := \
 	rtl/common/gve_ram_1r1w.sv
 
 # Order checkers of the formal proofs, bound into the common buffers' tests
-FIFO_CHECK_SOURCES := dv/formal/gve_order_check.sv dv/formal/gve_fifo_bind.sv
-SKID_CHECK_SOURCES := dv/formal/gve_order_check.sv dv/formal/gve_skid_bind.sv
+FIFO_CHECK_SOURCES := dv/formal/gve_check_pick.sv dv/formal/gve_order_check.sv dv/formal/gve_fifo_bind.sv
+SKID_CHECK_SOURCES := dv/formal/gve_check_pick.sv dv/formal/gve_order_check.sv dv/formal/gve_skid_bind.sv
 
 # Unit tests: top module, sources and extra Verilator options of each
 common_fifo_d5_TOP := tb_gve_fifo

@@ -95,23 +95,13 @@ module gve_dec_sfifo_check
   end
 
   // Choose the tracked beat
-  // The solver picks any write. In simulation a local LFSR picks about one write in four.
-`ifdef FORMAL
-  (* anyseq *) logic pick_free;
-  assign pick = pick_free;
-`else
-  logic [15:0] lfsr_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lfsr_r <= 16'h5a3c;
-    end else begin
-      lfsr_r <= {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
-    end
-  end
-
-  assign pick = (lfsr_r[1:0] == 2'd0);
-`endif
+  gve_check_pick #(
+      .SEED(16'h5a3c)
+  ) u_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_pick (pick)
+  );
 
   assign arm = pick && append_fire && !tracking_r;
   assign track_read = tracking_r && read_fire && (read_r == track_r);

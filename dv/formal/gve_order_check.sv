@@ -38,24 +38,13 @@ module gve_order_check #(
   assign pop_fire  = i_pop_valid && i_pop_ready;
 
   // Choose the tracked item
-  // The solver picks any push. In simulation a local LFSR picks about one push in four, so the
-  // testbench's own random sequence is left untouched.
-`ifdef FORMAL
-  (* anyseq *) logic pick_free;
-  assign pick = pick_free;
-`else
-  logic [15:0] lfsr_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lfsr_r <= 16'hace1;
-    end else begin
-      lfsr_r <= {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
-    end
-  end
-
-  assign pick = (lfsr_r[1:0] == 2'd0);
-`endif
+  gve_check_pick #(
+      .SEED(16'hace1)
+  ) u_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_pick (pick)
+  );
 
   assign arm = pick && push_fire && !tracking_r && !i_flush;
   assign tracked_pop = pop_fire && tracking_r && (ahead_r == '0);

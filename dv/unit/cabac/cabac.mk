@@ -18,6 +18,7 @@ CABAC_SOURCES := \
 	rtl/cabac/gve_cabac_carry.sv \
 	rtl/cabac/gve_cabac_out.sv \
 	rtl/cabac/gve_cabac.sv \
+	dv/formal/gve_check_pick.sv \
 	dv/formal/gve_order_check.sv \
 	dv/formal/gve_fifo_bind.sv \
 	dv/formal/gve_cabac_range_check.sv \

@@ -18,6 +18,7 @@ FETCH_RTL := \
 	rtl/fetch/gve_fetch_src_buf.sv
 
 FETCH_CHECKS := \
+	dv/formal/gve_check_pick.sv \
 	dv/formal/gve_order_check.sv \
 	dv/formal/gve_fifo_bind.sv \
 	dv/formal/gve_fetch_axi_check.sv \

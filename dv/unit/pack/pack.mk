@@ -15,6 +15,7 @@ PACK_RTL := \
 	rtl/pack/gve_pack.sv
 
 PACK_CHECKS := \
+	dv/formal/gve_check_pick.sv \
 	dv/formal/gve_order_check.sv \
 	dv/formal/gve_fifo_bind.sv \
 	dv/formal/gve_pack_axi_check.sv \

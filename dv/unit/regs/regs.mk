@@ -14,6 +14,7 @@ REGS_RTL := \
 REGS_TB := dv/unit/regs/tb_gve_regs.sv
 
 REGS_CHECKS := \
+	dv/formal/gve_check_pick.sv \
 	dv/formal/gve_order_check.sv \
 	dv/formal/gve_fifo_bind.sv \
 	dv/formal/gve_regs_queue_check.sv \
