@@ -1309,6 +1309,11 @@ whether a test has landed.
    * - ``formal``
      - Every proof of the section Formal proofs except the candidate buffer check.
      - landed, passes
+   * - ``coverage_units``
+     - Lines and branches of the RTL that the unit tests compile, over the data that the unit tests of the
+       same ``make test`` wrote (section Coverage). The limit is 90 % of each. It runs after every other
+       test.
+     - landed
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes
@@ -1724,6 +1729,29 @@ The coverage of the top-level tests and the cover points, which sit in the top-l
 outside CI in ``make coverage``, because a top-level testbench built with coverage takes several times as
 long to build (over 20 minutes each in a ``.ci/run`` on 8 processors), which the CI time cannot hold.
 
+CI time
+~~~~~~~
+
+``.ci/run`` must finish within 90 minutes on a machine of two processors. It passes one compile job per
+processor to the Verilator builds, and ``make test`` runs half as many tests at a time as there are
+processors, but at least two. Most of its processor time goes to C++ compiles of the Verilator builds and
+to the simulations of the top-level tests. The builds are arranged so that work is done once:
+
+* Every Verilator build compiles through ccache, whose cache lives in ``build/ccache``. The mutant copies
+  use the same cache and the same C++ flags as ``make test``, so a mutant's unit testbench recompiles only
+  the files that its fault changes, and Verilator's run-time library is compiled once per set of flags.
+* The top-level testbenches compile the code that runs every cycle at ``TB_OPTIMIZE`` (``-O2``) and the
+  code that runs once (construction, initial state) at ``-O0``. Before, every file was compiled at
+  ``-O2``.
+* Their generated C++ is grouped into a fixed number of files (``TB_OUTPUT_GROUPS``, 8) whatever the
+  number of compile jobs, so that the build of a ``gve_dec`` mutant, which differs in a few files, finds
+  the other groups in the cache.
+* The unit testbenches collect their coverage in the builds and runs of ``make test`` itself.
+
+No test, mutant row or proof was shortened or left out for time. The one-instance top-level testbench
+took 537 s of processor time to build with these flags and a cold cache (``make build/tb/one/sim
+BUILD_JOBS=2`` on the shared machine, the sources of commit 6420207 with the flags of commit 791a965).
+
 Coverage
 ~~~~~~~~
 
@@ -1742,9 +1770,10 @@ that ``make coverage`` merges it without a rerun. When no complete data exists f
 cover point.
 
 The target is the requirements' figure: 90 % of the lines and 90 % of the branches of the shipped RTL,
-summed over all units. ``coverage_units`` applies it to the RTL that the unit tests compile. The per-unit figures are printed but have no target of their own. Testbench files
-carry no line or branch points (``dv/coverage/testbench.vlt``), because they are not shipped. The exclusions
-below are listed in ``dv/coverage/exclusions.txt``, each with its reason, and no other point is left out.
+summed over all units. ``coverage_units`` applies it to the RTL that the unit tests compile. The per-unit
+figures are printed but have no target of their own. Testbench files carry no line or branch points
+(``dv/coverage/testbench.vlt``), because they are not shipped. The exclusions below are listed in
+``dv/coverage/exclusions.txt``, each with its reason, and no other point is left out.
 
 .. list-table::
    :header-rows: 1
