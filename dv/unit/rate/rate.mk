@@ -19,10 +19,11 @@ RATE_RTL := \
 
 RATE_TB := dv/unit/rate/tb_gve_rate.sv
 RATE_DPI := dv/unit/rate/tb_gve_rate_dpi.c
+RATE_DPI_HEADER := dv/unit/rate/tb_gve_rate_groups.h
 
 .PHONY: unit-rate unit-rate-inter-ahead
 
-$(RATE_BUILD)/sim: $(RATE_RTL) $(RATE_TB) $(RATE_DPI) $(RATE_MODEL_LIB) $(MACRO_LIST)
+$(RATE_BUILD)/sim: $(RATE_RTL) $(RATE_TB) $(RATE_DPI) $(RATE_DPI_HEADER) $(RATE_MODEL_LIB) $(MACRO_LIST)
 	@mkdir -p $(RATE_BUILD)
 	@echo "unit-rate: building"
 	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(RATE_BUILD) -o sim --top-module tb_gve_rate \
@@ -59,7 +60,8 @@ RATE_LANE_DPI := dv/unit/rate/tb_gve_rate_lane_dpi.c
 
 .PHONY: unit-rate-lane
 
-$(RATE_LANE_BUILD)/sim: $(RATE_LANE_RTL) $(RATE_LANE_TB) $(RATE_LANE_DPI) $(RATE_MODEL_LIB) $(MACRO_LIST)
+$(RATE_LANE_BUILD)/sim: $(RATE_LANE_RTL) $(RATE_LANE_TB) $(RATE_LANE_DPI) $(RATE_DPI_HEADER) $(RATE_MODEL_LIB) \
+	$(MACRO_LIST)
 	@mkdir -p $(RATE_LANE_BUILD)
 	@echo "unit-rate-lane: building"
 	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(RATE_LANE_BUILD) -o sim --top-module tb_gve_rate_lane \

@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "gve_model.h"
+#include "tb_gve_rate_groups.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -67,10 +68,6 @@ enum {
 };
 
 #define EVENT_FIELDS 64
-#define GROUP_FIELDS 32
-
-/* Level group fields */
-enum { G_TAG = 0, G_COMP, G_CODED_SIZE, G_EMPTY, G_FIRST, G_LAST, G_GROUP, G_LAST_X, G_LAST_Y, G_LEVELS };
 
 /* Bank channel kinds and banks, as in the rate package */
 enum { OP_GATE = 0, OP_SNAP_QUAD = 1, OP_SNAP_CTU = 2, OP_RESTORE_QUAD = 3, OP_RESTORE_CTU = 4, OP_RESET = 5 };
@@ -133,10 +130,6 @@ typedef struct {
 } tb_event;
 
 typedef struct {
-  int f[GROUP_FIELDS];
-} tb_group;
-
-typedef struct {
   int log2size;
   int intra;
   int mode;
@@ -172,9 +165,6 @@ typedef struct {
 static tb_event *events;
 static int event_count;
 static int event_cap;
-static tb_group *groups;
-static int group_count;
-static int group_cap;
 static tb_pending pending[8];
 static int pending_count;
 static long coverage[COV_COUNT];
@@ -200,16 +190,6 @@ static int ctu_first;
 static int ctu_last;
 static int run_mode;
 static int inter_forced;
-static uint32_t rng = 1;
-
-static int draw(int range) {
-  rng ^= rng << 13;
-  rng ^= rng >> 17;
-  rng ^= rng << 5;
-  return (int)(((uint64_t)rng * (uint32_t)range) >> 32);
-}
-
-static int percent(int chance) { return draw(100) < chance; }
 
 static tb_event *new_event(int kind, int wait) {
   if (event_count == event_cap) {
@@ -221,16 +201,6 @@ static tb_event *new_event(int kind, int wait) {
   events[event_count].f[E_KIND] = kind;
   events[event_count].f[E_WAIT] = wait;
   return &events[event_count++];
-}
-
-static tb_group *new_group(void) {
-  if (group_count == group_cap) {
-    group_cap = group_cap ? 2 * group_cap : 16384;
-    groups = (tb_group *)realloc(groups, sizeof(tb_group) * (size_t)group_cap);
-    if (!groups) abort();
-  }
-  memset(&groups[group_count], 0, sizeof(tb_group));
-  return &groups[group_count++];
 }
 
 static void set_ctu(tb_event *event) {
@@ -414,42 +384,6 @@ static void expect_job(tb_event *event, const tb_cand *cand, int chroma, int sli
     }
   }
   event->f[E_RATE] = (int)sink.rate;
-}
-
-/* Level groups of one block, last group first; an empty block of a job is one beat */
-static void add_block(int job_tag, int comp, int coded_log2, const int *level, int for_job) {
-  int size = 1 << coded_log2;
-  int total = size * size;
-  const int *scan = gve_scan(coded_log2);
-  int last = -1;
-
-  for (int s = 0; s < total; s++) {
-    if (level[scan[s]] != 0) last = s;
-  }
-  if (last < 0) {
-    if (for_job) {
-      tb_group *group = new_group();
-      group->f[G_TAG] = job_tag;
-      group->f[G_COMP] = comp;
-      group->f[G_CODED_SIZE] = coded_log2 - 2;
-      group->f[G_EMPTY] = 1;
-      group->f[G_FIRST] = 1;
-      group->f[G_LAST] = 1;
-    }
-    return;
-  }
-  for (int g = last >> 4; g >= 0; g--) {
-    tb_group *group = new_group();
-    group->f[G_TAG] = job_tag;
-    group->f[G_COMP] = comp;
-    group->f[G_CODED_SIZE] = coded_log2 - 2;
-    group->f[G_FIRST] = g == (last >> 4);
-    group->f[G_LAST] = g == 0;
-    group->f[G_GROUP] = g;
-    group->f[G_LAST_X] = scan[last] % size;
-    group->f[G_LAST_Y] = scan[last] / size;
-    for (int n = 0; n < 16; n++) group->f[G_LEVELS + n] = level[scan[16 * g + n]];
-  }
 }
 
 /* Issue one RDO job with its gate; a working-bank job whose records are still to come is costed later */
@@ -851,8 +785,7 @@ static void gen_segment(int reset, int ctus, int cut) {
 
 /* Build the whole run; returns the number of events */
 int tb_rate_build(int seed, int mode) {
-  rng = (uint32_t)seed * 2654435761u + 0x9E3779B9u;
-  if (rng == 0) rng = 1;
+  seed_draws(seed);
   run_mode = mode;
   event_count = 0;
   group_count = 0;

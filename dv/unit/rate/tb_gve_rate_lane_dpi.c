@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "gve_model.h"
+#include "tb_gve_rate_groups.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -38,10 +39,6 @@ enum {
 };
 
 #define RECORD_FIELDS 32
-#define GROUP_FIELDS 32
-
-/* Level group fields, as in the rate testbench */
-enum { G_TAG = 0, G_COMP, G_CODED_SIZE, G_EMPTY, G_FIRST, G_LAST, G_GROUP, G_LAST_X, G_LAST_Y, G_LEVELS };
 
 /* Content styles; the testbench reports bins per cycle for each */
 enum { STYLE_DENSE = 0, STYLE_SPARSE, STYLE_LARGE, STYLE_RUNS, STYLE_MIXED, STYLE_COUNT };
@@ -54,10 +51,6 @@ typedef struct {
 } tb_record;
 
 typedef struct {
-  int f[GROUP_FIELDS];
-} tb_group;
-
-typedef struct {
   uint16_t p[GVE_NUM_CTX];
   uint8_t n[GVE_NUM_CTX];
 } tb_state;
@@ -66,36 +59,12 @@ static tb_record *records;
 static tb_state *states;
 static int record_count;
 static int record_cap;
-static tb_group *groups;
-static int group_count;
-static int group_cap;
 
 static gve_context bank_work[GVE_NUM_CTX];
 static gve_context bank_quad[GVE_NUM_CTX];
 static gve_context bank_ctu[GVE_NUM_CTX];
 static gve_pic_state pic;
 static int pic_ready;
-static uint32_t rng = 1;
-
-static int draw(int range) {
-  rng ^= rng << 13;
-  rng ^= rng >> 17;
-  rng ^= rng << 5;
-  return (int)(((uint64_t)rng * (uint32_t)range) >> 32);
-}
-
-static int percent(int chance) { return draw(100) < chance; }
-
-static tb_group *new_group(void) {
-  if (group_count == group_cap) {
-    group_cap = group_cap ? 2 * group_cap : 16384;
-    groups = (tb_group *)realloc(groups, sizeof(tb_group) * (size_t)group_cap);
-    if (!groups) abort();
-  }
-  memset(&groups[group_count], 0, sizeof(tb_group));
-  return &groups[group_count++];
-}
-
 static tb_record *new_record(void) {
   if (record_count == record_cap) {
     record_cap = record_cap ? 2 * record_cap : 1024;
@@ -162,30 +131,6 @@ static int draw_levels(int style, int coded_log2, int *level) {
     if (percent(50)) level[i] = -level[i];
   }
   return nonzero > 0;
-}
-
-/* Level groups of one block, last group first */
-static void add_block(int comp, int coded_log2, const int *level) {
-  int size = 1 << coded_log2;
-  int total = size * size;
-  const int *scan = gve_scan(coded_log2);
-  int last = -1;
-
-  for (int s = 0; s < total; s++) {
-    if (level[scan[s]] != 0) last = s;
-  }
-  for (int g = last >> 4; g >= 0; g--) {
-    tb_group *group = new_group();
-    group->f[G_TAG] = record_count & 15;
-    group->f[G_COMP] = comp;
-    group->f[G_CODED_SIZE] = coded_log2 - 2;
-    group->f[G_FIRST] = g == (last >> 4);
-    group->f[G_LAST] = g == 0;
-    group->f[G_GROUP] = g;
-    group->f[G_LAST_X] = scan[last] % size;
-    group->f[G_LAST_Y] = scan[last] / size;
-    for (int n = 0; n < 16; n++) group->f[G_LEVELS + n] = level[scan[16 * g + n]];
-  }
 }
 
 static void copy_bank(gve_context *to, const gve_context *from) { memcpy(to, from, sizeof(gve_context) * GVE_NUM_CTX); }
@@ -283,9 +228,9 @@ static void gen_record(int segment, int style, int slice_p, int with_ops, int st
   f[R_CBF_CR] = cu.cbf[2];
 
   f[R_GROUP_FIRST] = group_count;
-  if (cu.cbf[0]) add_block(0, gve_coded_log2(log2size), cu.level[0]);
-  if (cu.cbf[1]) add_block(1, log2size - 1, cu.level[1]);
-  if (cu.cbf[2]) add_block(2, log2size - 1, cu.level[2]);
+  if (cu.cbf[0]) add_block(record_count & 15, 0, gve_coded_log2(log2size), cu.level[0], 0);
+  if (cu.cbf[1]) add_block(record_count & 15, 1, log2size - 1, cu.level[1], 0);
+  if (cu.cbf[2]) add_block(record_count & 15, 2, log2size - 1, cu.level[2], 0);
   f[R_GROUP_COUNT] = group_count - f[R_GROUP_FIRST];
 
   /* Replay in the model */
@@ -308,8 +253,7 @@ static void gen_segment(int segment, int style, int count, int slice_p, int with
 
 /* Build the whole run; returns the number of records */
 int tb_lane_build(int seed) {
-  rng = (uint32_t)seed * 2654435761u + 0x9E3779B9u;
-  if (rng == 0) rng = 1;
+  seed_draws(seed);
   record_count = 0;
   group_count = 0;
   gve_init();
