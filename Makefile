@@ -9,6 +9,18 @@ SEED ?= 1
 # Compile jobs of each Verilator build, 0 for one per processor
 BUILD_JOBS ?= 0
 
+# Cache the C++ compiles of the Verilator builds. The mutant copies inherit
+# the cache and its base folder, so a mutant recompiles only the files that
+# its fault changes.
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 RTL_LIST ?= rtl/gve_top.f
 MACRO_LIST := rtl/sim_macros.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -24,8 +36,8 @@ COMMON_SOURCES := \
 	rtl/common/gve_ram_1r1w.sv
 
 # Order checkers of the formal proofs, bound into the common buffers' tests
-FIFO_CHECK_SOURCES := dv/formal/gve_order_check.sv dv/formal/gve_fifo_bind.sv
-SKID_CHECK_SOURCES := dv/formal/gve_order_check.sv dv/formal/gve_skid_bind.sv
+FIFO_CHECK_SOURCES := dv/formal/gve_check_pick.sv dv/formal/gve_order_check.sv dv/formal/gve_fifo_bind.sv
+SKID_CHECK_SOURCES := dv/formal/gve_check_pick.sv dv/formal/gve_order_check.sv dv/formal/gve_skid_bind.sv
 
 # Unit tests: top module, sources and extra Verilator options of each
 common_fifo_d5_TOP := tb_gve_fifo
@@ -66,21 +78,27 @@ TOP_TESTS += top_two_instances_inter top_ring_full_inter
 TOP_TESTS += top_presel_slow_two top_abort_repeat_two
 TOP_TESTS += top_intra32_modes top_carry_chain_mid top_abort_owed_beats top_abort_owed_response
 MUTANT_TESTS := mutants_units
-FORMAL_TESTS := formal formal_known
+COVERAGE_UNIT_TESTS := $(UNIT_TESTS) $(HARD_UNIT_TESTS)
+FORMAL_TESTS := formal
 # Start the mutant step first, so that its builds overlap the other tests
 TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMAL_TESTS) $(TOP_TESTS)
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
-# Line, branch and user coverage in the simulation builds. It is off by default
-# because the instrumented top-level testbenches take several times as long to
-# build. make coverage turns it on, and make test COVERAGE=1 gathers the data
-# that make coverage then merges without a rerun.
+# Line, branch and user coverage. The unit testbenches are always built with
+# it, and make test checks their lines and branches (coverage_units). The
+# top-level testbenches get it only with COVERAGE=1, because they then build
+# several times as long; make coverage turns it on, and make test COVERAGE=1
+# gathers the data that make coverage then merges without a rerun.
 COVERAGE ?= 0
+UNIT_COVERAGE ?= 1
 COVERAGE_DATA := $(BUILD)/coverage/data
-COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/testbench.vlt)
+COVERAGE_BUILD_FLAGS := --coverage-line --coverage-user dv/coverage/testbench.vlt
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE) $(UNIT_COVERAGE)),$(COVERAGE_BUILD_FLAGS))
+TB_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_BUILD_FLAGS))
 coverage_file = $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
-ifeq ($(COVERAGE),1)
+tb_coverage_file = $(if $(TB_COVERAGE_FLAGS),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
+ifneq ($(COVERAGE_FLAGS),)
 $(shell mkdir -p $(COVERAGE_DATA))
 endif
 
@@ -117,8 +135,14 @@ $(addprefix elab-,$(LINT_TOPS)): elab-%:
 test:
 	@rm -rf $(COVERAGE_DATA) $(COVERAGE_STAMP)
 	@mkdir -p $(COVERAGE_DATA)
-	@BUILD=$(BUILD) MAKE="$(MAKE)" dv/scripts/run_tests.sh $(KNOWN_ISSUES) $(TESTS); status=$$?; \
-		$(if $(COVERAGE_FLAGS),touch $(COVERAGE_STAMP);) exit $$status
+	@BUILD=$(BUILD) MAKE="$(MAKE)" FINAL_TESTS="$(if $(COVERAGE_FLAGS),coverage_units)" \
+		dv/scripts/run_tests.sh $(KNOWN_ISSUES) $(TESTS); status=$$?; \
+		$(if $(TB_COVERAGE_FLAGS),touch $(COVERAGE_STAMP);) exit $$status
+
+# Check the lines and branches that the unit tests of this make test reached
+.PHONY: test-coverage_units
+test-coverage_units:
+	@BUILD=$(BUILD) COVERAGE_SCOPE=units dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_UNIT_TESTS)
 
 # Merge the coverage of the simulated tests, running them first if needed
 COVERAGE_STAMP := $(BUILD)/coverage/complete
@@ -213,22 +237,17 @@ mutant-seq:
 
 # Formal proofs, each named by its SymbiYosys file and task
 FORMAL_PROOFS := common:fifo_d3 common:fifo_d4 common:skid cabac:range regs:queue regs:abort_bound \
-	fetch:axi_drain fetch:axi_bound pack:axi_drain sfifo:regions
+	fetch:axi_drain fetch:axi_bound fetch:axi_rready pack:axi_drain pack:axi_bready sfifo:regions
 # Bounded checks too long for CI
 FORMAL_LONG := cand:buf_blocks cand:buf_cover
-# Proofs that fail on a fault listed in the known issues
-FORMAL_KNOWN := fetch:axi_rready pack:axi_bready
 
-.PHONY: formal test-formal test-formal_known
+.PHONY: formal test-formal
 
 formal:
-	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS) $(FORMAL_LONG) $(FORMAL_KNOWN)
+	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS) $(FORMAL_LONG)
 
 test-formal:
 	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
-
-test-formal_known:
-	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_KNOWN)
 
 # Build what several tests share, so that the tests can run side by side
 test-prebuild:

@@ -1341,9 +1341,11 @@ whether a test has landed.
    * - ``formal``
      - Every proof of the section Formal proofs except the candidate buffer check.
      - landed, passes
-   * - ``formal_known``
-     - The RREADY and BREADY proofs of the section Formal proofs.
-     - landed, fails (listed in the known issues)
+   * - ``coverage_units``
+     - Lines and branches of the RTL that the unit tests compile, over the data that the unit tests of the
+       same ``make test`` wrote (section Coverage). The limit is 90 % of each. It runs after every other
+       test.
+     - landed
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
      - landed, passes
@@ -1358,8 +1360,7 @@ Formal proofs
 prints one line per proof with its engine and either ``proved`` or, for a bounded check, the depth it
 reached. It fails on a failed or undecided proof, a missing tool, a proof that reaches its time limit
 (``FORMAL_TIME_LIMIT``, 1,800 s by default) and a bounded check that states no depth. ``make test`` runs the
-proofs that must pass, except the candidate buffer check, as the test ``formal``, and the proofs of a known
-fault as ``formal_known``, which the known-issues list carries.
+proofs, except the candidate buffer check, as the test ``formal``.
 
 Each checker is a module of its own, bound to the RTL with ``bind``, so that no RTL file changes. Yosys
 proves only immediate assertions and one-expression clocked assertions, so the proof form of each property
@@ -1456,15 +1457,17 @@ as an SMT array, which bitwuzla handles several times faster than yices.
    * - ``fetch:axi_rready``, ``pack:axi_bready``
      - ``gve_fetch_axi``, ``gve_pack_axi``
      - ``o_axi_rready`` and ``o_axi_bready`` are high in every cycle that is not a reset cycle (interface
-       specification, section AXI4 usage).
-     - smtbmc yices, bounded to depth 6
-     - fail in the first cycle after a reset, listed in the known issues
+       specification, sections AXI4 usage and Clock and reset). A reset cycle follows an edge that samples
+       ``i_rst_n`` low, so the cycle in which ``i_rst_n`` rises again is still one.
+     - smtbmc yices
+     - proved
 
 In one ``make formal`` on the shared build machine, at a load average of about 30 on its 8 cores, the ten
-proofs of the test ``formal`` took 282 s in all: 1 to 16 s each, except ``pack:axi_drain`` (59 s) and
-``sfifo:regions`` (179 s). ``cand:buf_blocks`` took 236 s (814 s in an earlier run at a load average of
+proofs that the test ``formal`` then held took 282 s in all: 1 to 16 s each, except ``pack:axi_drain`` (59 s)
+and ``sfifo:regions`` (179 s). ``cand:buf_blocks`` took 236 s (814 s in an earlier run at a load average of
 35), and its cover run ``cand:buf_cover``, which finds the first block allocation at step 16, took 79 s
-with its trace file turned off. The two known failures fail at step 1 in 2 s each.
+with its trace file turned off. The RREADY and BREADY proofs, run alone later on the same machine, took
+7 s and 24 s.
 
 Since the syntax FIFO rebuilds the group fields from the record order, the checker of ``sfifo:regions``
 assumes that order, and the proof takes longer. Run alone with ``dv/formal/run_formal.sh`` at a load
@@ -1550,9 +1553,9 @@ The concurrent forms run in these unit tests:
    * - ``gve_regs_queue_check``
      - ``unit_regs``, ``unit_regs_push_range``
    * - ``gve_fetch_axi_check``
-     - ``unit_fetch`` (source path). The RREADY check is left out, because it fails in every run.
+     - ``unit_fetch`` (source path)
    * - ``gve_pack_axi_check``
-     - ``unit_pack``. The BREADY check is left out, because it fails in every run.
+     - ``unit_pack``
    * - ``gve_dec_sfifo_check``
      - ``unit_dec_sfifo``
    * - ``gve_fetch_cand_buf_check``
@@ -1830,25 +1833,56 @@ luma replay, still waits for the CU's chroma cost.
 Later CI targets
 ----------------
 
-``make test`` runs the formal proofs and the mutants in CI. ``make coverage`` runs outside CI, because the
-top-level testbenches built with coverage take several times as long to build. It runs the simulated tests
-with coverage, or merges the data that ``make test COVERAGE=1`` left.
+``make test`` runs the formal proofs, the mutants and the line and branch coverage of the unit tests in CI.
+The coverage of the top-level tests and the cover points, which sit in the top-level testbench, stay
+outside CI in ``make coverage``, because a top-level testbench built with coverage takes several times as
+long to build (over 20 minutes each in a ``.ci/run`` on 8 processors), which the CI time cannot hold.
+
+CI time
+~~~~~~~
+
+``.ci/run`` must finish within 90 minutes on a machine of two processors. It passes one compile job per
+processor to the Verilator builds, and ``make test`` runs half as many tests at a time as there are
+processors, but at least two. Most of its processor time goes to C++ compiles of the Verilator builds and
+to the simulations of the top-level tests. The builds are arranged so that work is done once:
+
+* Every Verilator build compiles through ccache, whose cache lives in ``build/ccache``. The mutant copies
+  use the same cache and the same C++ flags as ``make test``, so a mutant's unit testbench recompiles only
+  the files that its fault changes, and Verilator's run-time library is compiled once per set of flags.
+* The top-level testbenches compile the code that runs every cycle at ``TB_OPTIMIZE`` (``-O2``) and the
+  code that runs once (construction, initial state) at ``-O0``. Before, every file was compiled at
+  ``-O2``.
+* Their generated C++ is grouped into a fixed number of files (``TB_OUTPUT_GROUPS``, 8) whatever the
+  number of compile jobs, so that the build of a ``gve_dec`` mutant, which differs in a few files, finds
+  the other groups in the cache.
+* The unit testbenches collect their coverage in the builds and runs of ``make test`` itself.
+
+No test, mutant row or proof was shortened or left out for time. The one-instance top-level testbench
+took 537 s of processor time to build with these flags and a cold cache (``make build/tb/one/sim
+BUILD_JOBS=2`` on the shared machine, the sources of commit 6420207 with the flags of commit 791a965).
 
 Coverage
 ~~~~~~~~
 
-Every simulation build of ``make test`` is a coverage build (Verilator ``--coverage-line --coverage-user``),
-and each test writes its own data file to ``build/coverage/data``. A complete ``make test`` marks the data as
-belonging to the current sources, and ``make coverage`` then merges it with ``verilator_coverage``, exports it
-in lcov form and sums the line and branch points of the files under ``rtl/`` per unit folder, so CI gets
-coverage without a second run. When no complete data exists for the current sources, ``make coverage`` runs
-the simulated tests itself. ``COVERAGE=0`` builds without coverage, and the mutant runner uses it for its
-copies.
+The unit testbenches are always built with Verilator ``--coverage-line --coverage-user``, and each unit
+test writes its own data file to ``build/coverage/data``. At its end, ``make test`` runs the check
+``coverage_units`` over the data of the unit tests of the same run, with no second run. It merges the data
+with ``verilator_coverage``, exports it in lcov form, sums the line and branch points of the files under
+``rtl/`` that the unit testbenches compile, per unit folder, and fails below the target. It has no cover
+points to check. ``UNIT_COVERAGE=0`` builds the unit testbenches without coverage, and the mutant runner
+uses it for its copies.
+
+``make coverage`` covers the whole test set. With ``COVERAGE=1`` the top-level testbenches are coverage
+builds too, and a complete ``make test COVERAGE=1`` marks its data as belonging to the current sources, so
+that ``make coverage`` merges it without a rerun. When no complete data exists for the current sources,
+``make coverage`` runs the simulated tests itself. It checks the lines and branches of all RTL and every
+cover point.
 
 The target is the requirements' figure: 90 % of the lines and 90 % of the branches of the shipped RTL,
-summed over all units. The per-unit figures are printed but have no target of their own. Testbench files
-carry no line or branch points (``dv/coverage/testbench.vlt``), because they are not shipped. The exclusions
-below are listed in ``dv/coverage/exclusions.txt``, each with its reason, and no other point is left out.
+summed over all units. ``coverage_units`` applies it to the RTL that the unit tests compile. The per-unit
+figures are printed but have no target of their own. Testbench files carry no line or branch points
+(``dv/coverage/testbench.vlt``), because they are not shipped. The exclusions below are listed in
+``dv/coverage/exclusions.txt``, each with its reason, and no other point is left out.
 
 .. list-table::
    :header-rows: 1
@@ -2018,8 +2052,10 @@ neither a kill nor a pass and fails the run until the row leaves the table. The 
 own testbenches that compile the mutated file, then ``top_partial_ctu``, and stops at the first kill. A
 kill is a test that fails, an assertion or the cycle watchdog once the simulator has started. A build
 error, a test that never starts and the wall-clock limit (``MUTANT_TIME_LIMIT``, 5,400 s by default) are
-not kills and fail the run. Mutant builds compile Verilator's C++ at ``-O0`` (``MUTANT_OPTIMIZE``) to
-shorten the builds, and share the clips and the reference model library. ``MUTANT_JOBS`` (2 by default)
+not kills and fail the run. Mutant builds use the C++ flags of ``make test`` and share its compiler cache
+(ccache, in ``build/ccache``), so that a mutant compiles only the C++ files that its fault changes, and
+they share the clips and the reference model library. ``MUTANT_OPTIMIZE`` sets another optimization level,
+which then misses the cache. ``MUTANT_JOBS`` (2 by default)
 sets how many rows run at once. Survivors and their reasons are listed in ``dv/mutants/survivors.txt``, and
 an unlisted survivor fails the run.
 
