@@ -301,3 +301,6 @@ pnr:
 	@$(SYN_FLOW) finish > $(SYN_WORK)/$@.log 2>&1 \
 		|| { tail -40 $(SYN_WORK)/$@.log; echo "FAIL pnr $(SYN_TOP)"; exit 1; }
 	@$(PYTHON) syn/pnr_report.py $(SYN_TOP) $(SYN_LOGS)
+
+# Gate-level simulation of the gve_top netlist (outside CI)
+include dv/gls/gls.mk
