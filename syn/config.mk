@@ -88,3 +88,6 @@ export MACRO_PLACE_HALO = 2 2
 # again from placement on, once the placer has buffered the net.
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/reset_cut.tcl
 export POST_FLOORPLAN_TCL = $(SYN_DIR)/reset_restore.tcl
+
+# Slack of each corner after the final report
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl
