@@ -25,6 +25,7 @@ GLS_PACKAGES := rtl/pkg/gve_pkg.sv rtl/pkg/gve_job_pkg.sv
 
 GLS_VERILATOR_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(GLS_JOBS) \
 	--timescale 1ns/1ps --top-module gve_gls_top -I$(TB_DIR) -Irtl/pkg $(GLS_DIR)/gls_waivers.vlt \
+	--hierarchical $(GLS_DIR)/gls_hier.vlt \
 	-CFLAGS "$(GLS_OPTIMIZE) -I$(CURDIR)/dv/model" --output-split 20000 --output-split-cfuncs 2000
 
 .PHONY: gls gls-netlist gls-xcheck gls-top
@@ -34,7 +35,8 @@ gls: gls-xcheck gls-top
 gls-netlist:
 	@test -f $(GLS_NETLIST) || { echo "FAIL gls: no netlist at $(GLS_NETLIST)"; \
 		echo "  run make synth SYN_TOP=gve_top, or copy its 1_2_yosys.v there"; exit 1; }
-	@echo "gls: netlist $(GLS_NETLIST), $$(grep -c '_ASAP7_75t_R ' $(GLS_NETLIST)) cells"
+	@echo "gls: netlist $(GLS_NETLIST), $$(grep -c '_ASAP7_75t_R ' $(GLS_NETLIST)) cells," \
+		"$$(grep -c '^module \\gve_[a-z]*\$$gve_top\.u_[a-z]* ' $(GLS_NETLIST)) of 11 units kept as modules"
 
 # Leave reset from unknown state in Icarus
 gls-xcheck: gls-netlist
@@ -50,6 +52,7 @@ gls-xcheck: gls-netlist
 
 # One intra picture through the netlist in Verilator
 $(GLS_BUILD)/top/sim: $(GLS_NETLIST) $(GLS_TB_SOURCES) $(TB_DEPS) $(GLS_DIR)/gve_gls_cells.v $(GLS_DIR)/gls_waivers.vlt \
+		$(GLS_DIR)/gls_hier.vlt \
 		$(TB_MODEL_LIB)
 	@mkdir -p $(GLS_BUILD)/top
 	@echo "gls-top: building the netlist testbench in Verilator, log in $(GLS_BUILD)/top/build.log"
