@@ -139,16 +139,17 @@ module gve_gls_top;
     env.reset(4);
     set_random_profile(env.port);
     env.configure();
-    start = gve_tb_cycle();
+    start   = gve_tb_cycle();
     picture = env.new_picture(clip, width, height, 0, FRAME_I);
     env.push_picture(picture, qp);
     env.drain();
     env.check_idle();
-    gve_tb_log::info($sformatf("%0d CTUs checked in %0d cycles", env.scoreboard.ctus_done,
-                               gve_tb_cycle() - start));
+    gve_tb_log::info(
+        $sformatf("%0d CTUs checked in %0d cycles", env.scoreboard.ctus_done, gve_tb_cycle() - start
+        ));
     if (env.scoreboard.ctus_done != picture.ctu_total())
-      gve_tb_log::error($sformatf("%0d of %0d CTUs completed", env.scoreboard.ctus_done,
-                                  picture.ctu_total()));
+      gve_tb_log::error(
+          $sformatf("%0d of %0d CTUs completed", env.scoreboard.ctus_done, picture.ctu_total()));
 
     gve_tb_update_cycles('{env});
     gve_tb_log::finish();

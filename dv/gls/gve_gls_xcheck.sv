@@ -148,8 +148,9 @@ module gve_gls_xcheck;
       if (value !== 1'b0 && value !== 1'b1) begin
         failures = failures + 1;
         if (failures <= 40)
-          $display("[%0d] ERROR %0s is %b, %0s", cycle, name, value,
-                   rst_n ? "after reset" : "in reset");
+          $display(
+              "[%0d] ERROR %0s is %b, %0s", cycle, name, value, rst_n ? "after reset" : "in reset"
+          );
       end
     end
   endtask
@@ -182,8 +183,9 @@ module gve_gls_xcheck;
     cand_tdata = 'x;
     cand_tuser = 1'bx;
     cand_tlast = 1'bx;
-    $display("gls_xcheck: reset for %0d cycles, outputs known from reset cycle %0d, then %0d idle cycles",
-             RESET_CYCLES, KNOWN_AFTER + 1, IDLE_CYCLES);
+    $display(
+        "gls_xcheck: reset for %0d cycles, outputs known from reset cycle %0d, then %0d idle cycles",
+        RESET_CYCLES, KNOWN_AFTER + 1, IDLE_CYCLES);
 
     // Check just before each rising edge
     repeat (RESET_CYCLES + IDLE_CYCLES) begin
