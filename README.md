@@ -79,7 +79,7 @@ memory. The bitstream format is the project's own and is given in the format spe
 
 You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with yices,
 bitwuzla and yosys-abc, Verible, gcc, Python 3 with NumPy and SciPy, and ffmpeg with the DejaVu fonts.
-`.ci/run` installs ffmpeg and the fonts from Debian's packages and SciPy from PyPI, then runs the test
+`.ci/run` installs ffmpeg, the DejaVu fonts and ccache from Debian's packages and SciPy from PyPI, then runs the test
 command:
 
 ```
@@ -95,8 +95,8 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on `gve_top`, waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys `read_slang` of `gve_top`, fails on latches, combinational loops, undriven or multiply driven nets |
-| `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests, the formal proofs (`formal`, and the proofs of a known fault as `formal_known`) and all 30 mutant rows |
-| `make coverage` | outside CI: runs the simulated tests with line, branch and user coverage (or merges the data of a `make test COVERAGE=1`), and checks 90% of the RTL's lines and branches and the cover points of the verification plan |
+| `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests, the formal proofs (`formal`), all 30 mutant rows and the line and branch coverage of the unit tests (`coverage_units`, at least 90% each) |
+| `make coverage` | outside CI: top-level coverage and the cover points. It runs the simulated tests with line, branch and user coverage (or merges the data of a `make test COVERAGE=1`), and checks 90% of the RTL's lines and branches and the cover points of the verification plan |
 | `make formal` | every SymbiYosys proof and bounded check in `dv/formal/`, one line each with its engine and `proved` or the depth it reached, including the candidate buffer check that `make test` leaves out |
 | `make test-<name>` | one test, for example `make test-top_full_decision` |
 | `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants, a hold-out size or `--intra-only` |
@@ -105,6 +105,7 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make mutant-eqy MUTANT_ID=<id>` | the eqy equivalence check of one mutant row |
 | `make mutant-seq MUTANT_ID=<id>` | the sequential equivalence check of one mutant row from equal initial states, for a changed reset value |
 | `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
+| `make gls` | outside CI: the netlist of `make synth SYN_TOP=gve_top` started from X in Icarus (`gls-xcheck`) and one intra picture on the netlist in Verilator (`gls-top`), see `syn/README.rst` |
 
 The reference model's command-line tool (`build/model/gve_model`, built by `make model`) encodes and decodes
 YUV files, so you can reproduce a test result outside the simulator.
@@ -116,7 +117,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 4,907 (noise, QP 22), met on every clip and QP. At QP 22, 27, 32 and 37: testsrc2 4,061, 4,059, 4,058, 4,070; gradient 4,715, 4,543, 4,474, 4,442; noise 4,907, 4,903, 4,802, 4,656; scroll 3,933, 3,932, 3,927, 3,942 (commit 8815f63) | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, whole slice, same runs | none | testsrc2 4,153 to 4,162, gradient 4,813 to 4,534, noise 5,039 to 4,759, scroll 4,003 to 4,012 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,144 (commit 8815f63) | `make test-top_intra_dc8` |
-| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: at QP 22, 27, 32 and 37 scroll 5,478, 5,609, 5,710, 5,693; testsrc2 5,516, 5,447, 5,471, 5,441 (commit 8815f63) | `make test-top_cycles_inter` |
+| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: 5,302 to 5,581, worst scroll at QP 32; at QP 22 scroll 5,349 and testsrc2 5,387 (commit b3374ee) | `make test-top_cycles_inter` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.372, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
@@ -129,7 +130,8 @@ YUV files, so you can reproduce a test result outside the simulator.
 | SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 5352ec5 | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 123,091.0 um2 (115,016.7 without macros), 966,239 cells, 82,661 flip-flops, commit 5352ec5 | `make synth` |
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 367.1 ps, no failing endpoint, commit 5352ec5 | `make synth-timing` |
-| Formal proofs at small sizes | none | 9 proved, the syntax FIFO checked to depth 12 and the candidate buffer to depth 24 with no failure; 2 fail on a known fault | `make formal` |
+| Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test`, and the candidate buffer checked to depth 24 with no failure in `make formal` (commit a7f9df8) | `make formal` |
+| Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` | `make test-coverage_units` |
 | Line and branch coverage of the RTL, all tests | at least 90% each | 99.2% of lines and 98.8% of branches, 231 of 243 cover points hit and 12 waived with their reasons, commit 515ed3d with tests run one by one | `make coverage` |
 
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
@@ -139,20 +141,30 @@ full decision wherever the two are bit-exact, which `make test-top_full_decision
 script, which takes about 70 minutes on a loaded machine of 8 processors (a flat run had not finished
 technology mapping after 2 hours). The synthesis figures come from commit 5352ec5, which registers the
 syntax ready of `gve_bin` and the error reports of `gve_fetch`. They do not include the changes merged
-after it: the split 8x8 record, the look-ahead and the two-bin lane of `gve_dec` and `gve_rate`, the
-prediction cores without smoothed copies, the neighbor store's columns in RAM and the shorter reorder buffer
-of `gve_inv`, whose unit figures are in `syn/README.rst` with the per-unit table of the whole design.
+after it, whose unit figures, where they were measured, are in `syn/README.rst` with the per-unit table of
+the whole design. Among them, the syntax FIFO of `gve_dec` lost its side words (`make synth SYN_TOP=gve_dec`,
+12,641 to 9,975 flip-flops and 11,386.3 to 9,391.9 um2, commit aff71a9, no macro added), the pre-selection
+core lost the smoothed copies of its lines and reads them through one window per beat (`make synth
+SYN_TOP=gve_intra_presel`, 7,206 to 5,782 flip-flops and 15,087.2 to 10,502.1 um2, 954.3 ps of slack, commit
+468793d), and the transform and inverse transform datapaths add their products in one stage (`make synth
+SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The fifth slot pair of
+`gve_dec` adds about 1,250 flip-flops, which no synthesis of the committed RTL has measured.
 
 ## Known issues
 
-- The cycle target is missed on P frames (`make test-top_cycles_inter`, 5,441 to 5,710 cycles per CTU with
-  two candidates on every CU). Intra frames meet it on every clip and QP since an 8x8 CU's luma part is
-  written and replayed at its luma decision and the luma lane applies two context bins per cycle. The next CU's inter candidates are issued ahead and the predictor hand-over is live, but the
-  current CU's candidates and those issued ahead wait about 470 cycles per CTU each for a free luma half of
-  the four level and recon slots, and the next CU's first candidate is issued about 60 cycles after a
-  decision. A fifth slot (the recon plane has room for it) and early stop are the remedies left. In a P slice
-  the last 32x32 luma candidate is issued only once every quadrant is decided, so that the frees of the
-  quadrants reach `gve_fetch` before the 32x32 chroma hold ends.
+- The cycle target is missed on P frames (`make test-top_cycles_inter`, 5,302 to 5,581 cycles per CTU with
+  two candidates on every CU, worst scroll at QP 32, commit b3374ee). Intra frames meet it on every clip and
+  QP. A fifth level and recon slot pair took the slot wait of the CU's candidates from about 470 cycles per
+  CTU to zero, and the quadrant mark no longer holds up a quadrant's first CU (about 215 cycles per CTU). The
+  quadrant now waits about 1,295 cycles per CTU for its 16x16 costs instead, because cost-only jobs find no
+  gap in the 8x8 chain while the next CU's inter candidates are out, and the CTU waits about 640 cycles for
+  the last 32x32 luma candidate, which a P slice issues only once every quadrant is decided, so that the
+  frees of the quadrants reach `gve_fetch` before the 32x32 chroma hold ends. Giving cost-only jobs room in
+  the 8x8 chain and early stop are the remedies left. Neither was built.
+- The fifth slot pair costs about 1,250 flip-flops in `gve_dec` (an estimate from the slot levels of a
+  synthesized variant, not a synthesis of the committed RTL). The level FIFO in front of the slots (about
+  850 flip-flops) can be removed, because only regeneration groups can stall, but the variant without it
+  was not simulated, so it stays.
 - The rate-distortion target is missed on intra frames of the reference model itself (`make rd-check`, mean
   1.0713, worst gradient at QP 37 with 1.248). Oracle variants of the model put most of the excess on the
   choice between the two kept 32x32 modes: with the two of lowest real luma J the mean would be 1.0454, and
@@ -163,19 +175,30 @@ of `gve_inv`, whose unit figures are in `syn/README.rst` with the per-unit table
   adds chroma estimates, gives 1.0464, but 1.0641 at 200x120 against 1.0596 for the default, so it was not
   built. The variants that reach 1.04 keep 3 candidates at 32x32 and cost the chroma of every 32x32
   candidate. The figures are in the verification plan, section Rate-distortion check.
-- Area. Storage beyond the microarchitecture's list remains in `gve_dec` (2,580 flip-flops of syntax FIFO
-  side words, an 876-flip-flop level FIFO in front of the slots and the motion vectors of all 21 candidate
-  entries, 672), in `gve_nbr` (the right and left CTU columns, 1,024 flip-flops) and in the pre-selection
-  core (smoothed copies of its two reference lines). The reorder buffer of `gve_inv` keeps 14 beats (1,048
-  flip-flops), the least that keeps 192 cycles per 32x32 block, because it also covers the seven cycles
-  between a row's reservation and its write. In `gve_fetch` the source prefetch rings of the transform and
-  inverse ports keep five 256-bit words each, which a 32-wide strip needs at full rate, and that of the
-  pre-selection port three. `gve_intra` as a whole has not been synthesized since its prediction cores lost
-  their smoothed copies (`make synth SYN_TOP=gve_intra_core`: 2,796 to 1,712 flip-flops per core).
+- Synthesis of the current RTL. The whole-design synthesis of this commit's sources had not finished when
+  this README was written, and the one started on commit 6420207 was stopped by the kernel when the machine
+  ran out of memory. The figures of `gve_top` in the results table therefore come from commit 5352ec5. The
+  datapath changes of `gve_xfm` and `gve_inv` (one-stage product sums) and the new quantizer and dequantizer
+  arithmetic have no unit synthesis. `make synth SYN_TOP=gve_xfm_mac` gives 846 flip-flops and 7,318.5 um2
+  (2,789 and 8,296.6 um2 before), and `make synth-timing SYN_TOP=gve_xfm_mac` a worst setup slack of
+  -223.9 ps on paths from the input port `i_row_meta`, which carries the 937.5 ps input delay of the
+  constraints when the module is synthesized alone. Whether the path passes inside `gve_xfm` was not
+  measured.
+- Area. Storage beyond the microarchitecture's list remains in `gve_dec` (the motion vectors of all 21
+  candidate entries, 672 flip-flops, kept so that early entries never stall the candidate stream, and the
+  level FIFO above) and in `gve_nbr` (the right and left CTU columns, 1,024 flip-flops). The reorder buffer
+  of `gve_inv` keeps 14 beats (1,048 flip-flops), the least that keeps 192 cycles per 32x32 block, because it
+  also covers the seven cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
+  rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide strip needs at full
+  rate, and that of the pre-selection port three. `gve_intra` has not been synthesized as a whole since its
+  cores and its pre-selection lost their smoothed copies, so its area by submodule is not known.
+- The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
+  word and rebuilds the others from the record order, so it relies on the order in which `gve_dec` writes
+  records. Its assertions check that order on every write in simulation, and its formal check assumes it.
+  The proof of its regions (`sfifo:regions`) now takes about three times as long as before.
 - The neighbor store's columns in RAM and the shorter reorder buffer of `gve_inv` came with 1 to 4 more
   cycles per CTU in `top_cycles_qp_sweep` and `top_full_decision`. Which of the two costs them was not
-  found. `make test-unit_nbr` passes on its CI seed, but on seeds 2 and 3 it fails its own check that an
-  inter neighbour with a motion vector was tested across the top CTU edge (no sample differs there).
+  found.
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
   about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 63.96 and
   192.07 cycles, and `gve_inv` loses cycles when its recon output stalls.
@@ -186,9 +209,6 @@ of `gve_inv`, whose unit figures are in `syn/README.rst` with the per-unit table
 - `o_cand_tready` of the candidate parser stays one gate after its register (`ready_r && !i_stop`), because
   TREADY must be low from the first cycle of an abort, and `o_run_ready` of `gve_pack` is combinational.
   Both pass the whole-design timing of commit 5352ec5.
-- `o_axi_rready` and `o_axi_bready` are low in the first cycle after a reset, while the interface
-  specification, section AXI4 usage, has them high in every cycle that is not a reset cycle
-  (`formal_known`). Nothing can be owed to the block in that cycle, so no beat or response is lost.
 - The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
 - `gve_pack` relies on `i_stop` staying high through the flush of an abort, as `gve_regs` drives it. With
   the stop low in the flush cycle, the packer presents a stale 16-beat bitstream AW in the cycle after the
@@ -196,35 +216,45 @@ of `gve_inv`, whose unit figures are in `syn/README.rst` with the per-unit table
   keeps the stop up through the flush. It also allows one cycle from an AW handshake to the burst's first W
   beat, which the packer takes, although the interface specification says that W beats wait for nothing
   but `i_axi_wready`.
-- `gve_dec_tree.sv` (1,013 lines with the look-ahead) is past the size at which a module is split. Only its
-  split-path job requests have moved out (`gve_dec_request`). Regeneration costs are not compared with the
-  costs of the first run.
 - After a rollback of the whole CTU, the quadrant mark of the syntax FIFO points past the write position. A
   quadrant rollback without a new quadrant mark would bring rolled-back beats back. `gve_dec` never does
   this, but no assertion checks it.
+- Regeneration costs are not compared with the costs of the first run.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- Coverage is not part of CI. With coverage the two top-level testbenches took over 20 minutes to build in
-  a `.ci/run` on 8 processors, so `make coverage` runs outside it. The figure in the results table comes
-  from tests run one by one, not from one `make coverage`.
-- Coverage. 12 cover points are waived in `dv/coverage/cover_waivers.txt` because no test input reaches
-  them: nine intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29), a carry run of 16 to 31 bytes, an
-  abort while W beats of an accepted AW are owed and a host abort while a write response is owed.
-  `top_presel_slow_two` (noise and flat frames at QP 22 and 37, slow reads, two instances) has not run to
-  its end (known issues list).
+- Coverage. `make test` checks the line and branch coverage of the unit tests (`coverage_units`, 90% of
+  each). The top-level tests' coverage and the cover points stay in `make coverage`, because coverage
+  builds of the top-level testbenches took over 20 minutes each. The figure in the results table comes
+  from tests run one by one on commit 515ed3d, not from one `make coverage`. 12 cover points are waived in
+  `dv/coverage/cover_waivers.txt`: nine intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29), a
+  carry run of 16 to 31 bytes, an abort while W beats of an accepted AW are owed and a host abort while a
+  write response is owed. Tests aimed at each now exist (`top_intra32_modes`, `top_carry_chain_mid`,
+  `top_abort_owed_beats`, `top_abort_owed_response`), and the last three pass, but no coverage run has
+  included them, so the waivers stay. `top_intra32_modes` and `top_presel_slow_two` have not run to their
+  end (known issues list). The abort tests bound the return to idle at 16 cycles after the last owed
+  transfer, a figure of the test, not of the interface specification.
 - Formal. The candidate buffer check reaches only the first allocations within its depth of 24, so its
   frees, the 32x32 chroma hold and the cut sections are checked in simulation only, and it runs in
   `make formal` only. The syntax FIFO is checked to depth 12. Slot ownership and tag order in `gve_dec`
   have no proof, and the abort chain through `gve_top` is left to the top-level tests.
 - Mutants. All 30 rows run in `make test`: the rows of units with a testbench against it, and the two rows
-  of `gve_dec` against `top_partial_ctu` with their own -O0 build of the top-level testbench. M16
-  (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row is waived. The
-  mutant step took 1,560 s of the `.ci/run` below.
+  of `gve_dec` against `top_partial_ctu`. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are
+  proved equivalent, and no row is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where
+  its line moved when the decision tree was split.
 - CI time. `.ci/run` on a clean clone of commit 8815f63 with an empty HOME took 43 minutes on 8
-  processors, above the aim of about 30, and used 14,003 s of processor time, so two processors would need
-  about two hours. It has not been run on two processors. The mutant step (about 40 top-level and unit
-  builds) and the prebuild of the top-level testbenches take most of it.
-- No layout of the full decision has been run, and the synthesized netlist has not been simulated.
+  processors. Since then every Verilator build goes through ccache, top-level testbenches compile their
+  run-once code at -O0, and mutant copies share the flags and cache of `make test`. Confined to two
+  processors (`taskset -c 0,1`) on a clean clone of an earlier commit of these changes, `.ci/run` had not
+  finished after 150 minutes, on a machine whose other six processors were overloaded and whose memory was
+  nearly full: the prebuild took 62 minutes, 37 of them for the two-instance testbench. The two-processor
+  figure is not shown to be within the 90-minute aim.
+- Layout and netlist simulation. No layout has completed: the layout of `gve_bin` (commit 6420207) was
+  stopped in detailed routing with 2 violations left, after clock tree synthesis had given 1,062.8 ps of
+  setup and 24.6 ps of hold slack over both corners at 36.1% utilization, and the other units have not been
+  laid out (the larger ones must first be split into pieces of at most about 50,000
+  cells). `make gls` has not been run on a netlist of the whole design: `gls-top` passed with the RTL of
+  `gve_top` and the netlist of `gve_bin` in its place, and the Icarus X check of about a million cells
+  needs about 11 GB while it compiles. See `syn/README.rst`.
 
 ## Layout
 
@@ -234,6 +264,7 @@ of `gve_inv`, whose unit figures are in `syn/README.rst` with the per-unit table
 | `dv/model/` | C reference encoder and decoder, command-line tool, DPI wrapper |
 | `dv/tb/` | top-level testbench |
 | `dv/unit/` | unit testbenches |
+| `dv/gls/` | netlist simulation testbenches, cell models missing from the platform's file, Verilator configuration |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and the scripts that draw and run it |
 | `dv/tests/cases/` | the clip generator (clips are made at test time) |
 | `doc/` | format, interface and architecture specifications, design review, verification plan |
