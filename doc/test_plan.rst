@@ -1035,7 +1035,7 @@ whether a test has landed.
        24, 28 or 29 (format specification, section Angular), so that the model codes 32x32 CUs of that
        mode from their top and left neighbours. The test fails if the model's trace shows no 32x32 CU of
        the frame's mode. The bytes equal the model's and decode to the recon.
-     - landed, not yet run to its end
+     - landed, passes
    * - ``top_ring_full``
      - A small ring whose read pointer the host holds. The pipeline stalls back to the stream, nothing is
        lost after release, and the reference frame in memory matches the decoder.
@@ -2026,7 +2026,7 @@ them. Nine are intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29) that 
 the carry bin of 16 to 31 bytes had no input because the carry case gives 33, and no abort landed while W
 beats of an accepted AW were owed, nor a host abort while a write response was owed. ``top_intra32_modes``,
 ``top_carry_chain_mid``, ``top_abort_owed_beats`` and ``top_abort_owed_response`` aim at these points, and
-the last three pass, but no coverage run includes the four tests yet, so the waivers stay until one does.
+all four pass in ``make test``, but no coverage run includes them yet, so the waivers stay until one does.
 
 Mutants
 ~~~~~~~

@@ -229,9 +229,8 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   `dv/coverage/cover_waivers.txt`: nine intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29), a
   carry run of 16 to 31 bytes, an abort while W beats of an accepted AW are owed and a host abort while a
   write response is owed. Tests aimed at each now exist (`top_intra32_modes`, `top_carry_chain_mid`,
-  `top_abort_owed_beats`, `top_abort_owed_response`), and the last three pass, but no coverage run has
-  included them, so the waivers stay. `top_intra32_modes` and `top_presel_slow_two` have not run to their
-  end (known issues list). The abort tests bound the return to idle at 16 cycles after the last owed
+  `top_abort_owed_beats`, `top_abort_owed_response`), and all four pass in `make test`, but no coverage run has
+  included them, so the waivers stay. `top_presel_slow_two` has not run to its end (known issues list). The abort tests bound the return to idle at 16 cycles after the last owed
   transfer, a figure of the test, not of the interface specification.
 - Formal. The candidate buffer check reaches only the first allocations within its depth of 24, so its
   frees, the 32x32 chroma hold and the cut sections are checked in simulation only, and it runs in
