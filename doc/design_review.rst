@@ -273,7 +273,7 @@ that takes them up.
      - Pre-selection latches the left CTU's right column and the above-left sample of luma, Cb and Cr when
        it starts a CTU.
      - not built. ``top_presel_slow_two`` runs noise and flat intra frames at QP 22 and 37 with slow reads
-       on two instances against the model, for the luma latch that is built
+       on two instances against the model, for the luma latch that is built, and passes
    * - Chroma estimate against inter candidates
      - In a P slice an intra candidate ranked by luma J plus its chroma estimate loses to an inter candidate
        ranked by luma J alone although its real cost is lower.

@@ -1159,7 +1159,7 @@ whether a test has landed.
        n, on noise at QP 22 and on flat content at QP 37, so its latched left column and above-left
        samples of luma, Cb and Cr decide the kept modes. Both streams equal the model's and decode to the
        recon in memory.
-     - landed, not yet run to its end
+     - landed, passes
    * - ``top_abort_repeat_two``
      - Two instances on one memory with random timing. Instance 0 fills its queue, freezes it with
        ``CTRL.ENABLE`` at 0 once two jobs are in flight and aborts, then writes ``CTRL.ABORT`` again

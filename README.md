@@ -230,7 +230,7 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   carry run of 16 to 31 bytes, an abort while W beats of an accepted AW are owed and a host abort while a
   write response is owed. Tests aimed at each now exist (`top_intra32_modes`, `top_carry_chain_mid`,
   `top_abort_owed_beats`, `top_abort_owed_response`), and all four pass in `make test`, but no coverage run has
-  included them, so the waivers stay. `top_presel_slow_two` has not run to its end (known issues list). The abort tests bound the return to idle at 16 cycles after the last owed
+  included them, so the waivers stay. The abort tests bound the return to idle at 16 cycles after the last owed
   transfer, a figure of the test, not of the interface specification.
 - Formal. The candidate buffer check reaches only the first allocations within its depth of 24, so its
   frees, the 32x32 chroma hold and the cut sections are checked in simulation only, and it runs in
@@ -240,8 +240,9 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   of `gve_dec` against `top_partial_ctu`. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are
   proved equivalent, and no row is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where
   its line moved when the decision tree was split.
-- CI time. `.ci/run` on a clean clone of commit 8815f63 with an empty HOME took 43 minutes on 8
-  processors. Since then every Verilator build goes through ccache, top-level testbenches compile their
+- CI time. `.ci/run` on a clean clone of the merged sources of this README (before the two `gve_dec` mutant
+  rows were moved to the sequencer) with an empty HOME took 71 minutes and 12,607 s of processor time, on 8
+  processors shared with a whole-design synthesis (43 minutes and 14,003 s on commit 8815f63). Since 8815f63 every Verilator build goes through ccache, top-level testbenches compile their
   run-once code at -O0, and mutant copies share the flags and cache of `make test`. Confined to two
   processors (`taskset -c 0,1`) on a clean clone of an earlier commit of these changes, `.ci/run` had not
   finished after 150 minutes, on a machine whose other six processors were overloaded and whose memory was
