@@ -310,6 +310,8 @@ Smoothing is computed where the samples are read, so the core keeps no smoothed 
 window's samples of the main side are filtered from their neighbours in the window, the corner from the
 first sample of each side, and each of the first 32 cross-side samples, which projection and planar read,
 from its two neighbours on the line. The planar edge samples are filtered when the block is accepted.
+The main line, the window and its smoothing are built by ``gve_intra_window``, which the pre-selection
+core uses too.
 
 The request for the next block goes out while the current block is still being predicted, provided that
 the whole reply fits in the 6 beats held by the neighbor store's output queue and the core's skid buffer.
@@ -419,7 +421,8 @@ The core is built from these modules:
      - the two CU slots, their kept lists and refinement rounds, the mode lists of 16x16 and 32x32 CUs, and
        the issue of 8x8 blocks
    * - ``gve_intra_presel_pred``
-     - the prediction pipe and its queue
+     - the prediction pipe and its queue, with the reference window of the prediction cores
+       (``gve_intra_window``) at its 18-sample width
    * - ``gve_intra_presel_satd``
      - the Hadamard transform, SATD accumulators and mode cost
 

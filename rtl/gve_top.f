@@ -87,6 +87,7 @@ rtl/nbr/gve_nbr_commit.sv
 rtl/nbr/gve_nbr_wout.sv
 rtl/nbr/gve_nbr.sv
 rtl/intra/gve_intra_line.sv
+rtl/intra/gve_intra_window.sv
 rtl/intra/gve_intra_pred.sv
 rtl/intra/gve_intra_core.sv
 rtl/intra/gve_intra_presel_line.sv

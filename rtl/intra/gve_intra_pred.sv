@@ -32,10 +32,7 @@ module gve_intra_pred
   // Main line around index 0: projected side samples below it, the corner at
   // it and the main side above it. A window of 11 samples from it serves every
   // lane of a beat, with one sample on each side for the smoothing filter.
-  localparam int unsigned PROJECTED = 32;
   localparam int unsigned WINDOW = LANES + 3;
-  localparam int unsigned MAIN_LINE = PROJECTED + 1 + SIDE_MAX + WINDOW;
-  localparam int unsigned SHIFT_W = 7;
   localparam int unsigned SIDE_USED = 32;
 
   typedef enum logic [1:0] {
@@ -48,7 +45,6 @@ module gve_intra_pred
   typedef logic [FACT_W-1:0] fact_t;
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [BEAT_COUNT_W-1:0] beat_index_t;
-  typedef logic signed [REF_INDEX_W:0] main_index_t;
 
   // Per-beat fields carried down the pipeline. A planar beat carries the
   // samples past the above row and the left column, and a DC beat carries its
@@ -105,12 +101,7 @@ module gve_intra_pred
   fact_t [LANES-1:0] lane_fact;
   pix_t [SIDE_MAX-1:0] main_side;
   pix_t [SIDE_USED:0] cross_side;
-  pix_t [SIDE_USED-1:0] cross_filtered;
   pix_t [SIDE_USED-1:0] cross_used;
-  pix_t corner_filtered;
-  pix_t main_end;
-  pix_t [MAIN_LINE-1:0] main_line;
-  pix_t [WINDOW-1:0] window;
   pix_t [WINDOW-1:0] window_used;
   pix_row_t lane_sample_a;
   pix_row_t lane_sample_b;
@@ -251,75 +242,30 @@ module gve_intra_pred
     end
   end
 
-  // Stage 2: orient the line, smooth what the beat reads and pick each lane's pair
+  // Stage 2: orient the line
   always_comb begin
     main_side  = vertical1_r ? i_top : i_left;
     cross_side = vertical1_r ? i_left[SIDE_USED:0] : i_top[SIDE_USED:0];
 
-    // Smooth the cross side, which the projection and planar read
-    for (int p = 0; p < SIDE_USED; p++) begin
-      cross_filtered[p] =
-          ref_smooth((p == 0) ? i_corner : cross_side[p-1], cross_side[p], cross_side[p+1]);
-    end
-    cross_used = smooth1_r ? cross_filtered : cross_side[SIDE_USED-1:0];
-    corner_filtered = ref_smooth(cross_side[0], i_corner, main_side[0]);
-
-    // Lay out the main line, its last sample and the projected side below index 0
-    main_line = '0;
-    for (int distance = 1; distance <= PROJECTED; distance++) begin
-      pix_t [INVERSE_CLASSES-1:0] choices;
-      for (int inverse = 0; inverse < INVERSE_CLASSES; inverse++) begin
-        choices[inverse] = cross_used[projected_sample(inverse, distance, SIDE_USED - 1)];
-      end
-      main_line[PROJECTED-distance] = choices[inverse1_r];
-    end
-    main_line[PROJECTED] = i_corner;
-    for (int m = 0; m < SIDE_MAX; m++) begin
-      main_line[PROJECTED+1+m] = main_side[m];
-    end
-    case (stage1_r.log2_size)
-      3'd2: main_end = main_side[7];
-      3'd3: main_end = main_side[15];
-      3'd4: main_end = main_side[31];
-      default: main_end = main_side[63];
-    endcase
   end
 
-  // Cut the window out of the main line, the largest shift first
+  gve_intra_window #(
+      .WINDOW   (WINDOW),
+      .SIDE_USED(SIDE_USED)
+  ) u_window (
+      .i_main_side (main_side),
+      .i_cross_side(cross_side),
+      .i_corner    (i_corner),
+      .i_smooth    (smooth1_r),
+      .i_inverse   (inverse1_r),
+      .i_log2_size (stage1_r.log2_size),
+      .i_base      (base1_r),
+      .o_cross_used(cross_used),
+      .o_window    (window_used)
+  );
+
+  // Read each lane's pair
   always_comb begin
-    pix_t [MAIN_LINE-1:0] shifted;
-    logic [  SHIFT_W-1:0] shift;
-
-    shift   = SHIFT_W'(base1_r + ref_index_t'(PROJECTED - 1));
-    shifted = main_line;
-    for (int bit_index = SHIFT_W - 1; bit_index >= 0; bit_index--) begin
-      if (shift[bit_index]) begin
-        for (int i = 0; i < MAIN_LINE; i++) begin
-          shifted[i] = (i + (1 << bit_index) < MAIN_LINE) ? shifted[i+(1<<bit_index)] : '0;
-        end
-      end
-    end
-    window = shifted[WINDOW-1:0];
-  end
-
-  // Clip past the line end and smooth the main side inside the window
-  always_comb begin
-    window_used = window;
-    for (int j = 1; j < WINDOW - 1; j++) begin
-      main_index_t k;
-      main_index_t line_end;
-
-      k = main_index_t'(base1_r) + main_index_t'(j - 1);
-      line_end = main_index_t'(2) <<< stage1_r.log2_size;
-      if (k > line_end) begin
-        window_used[j] = main_end;
-      end else if (smooth1_r && k == 0) begin
-        window_used[j] = corner_filtered;
-      end else if (smooth1_r && k > 0 && k < line_end) begin
-        window_used[j] = ref_smooth(window[j-1], window[j], window[j+1]);
-      end
-    end
-
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (stage1_r.kind == KIND_PLANAR) begin
         lane_sample_a[lane] = cross_used[lane_y(stage1_r.log2_size, stage1_r.beat, lane)];

@@ -40,14 +40,11 @@ module gve_intra_presel_pred
   localparam int unsigned PROJECTED = 32;
   localparam int unsigned WINDOW = 2 * LANES + 2;
   localparam int unsigned OFFSET_W = 4;
-  localparam int unsigned MAIN_LINE = PROJECTED + 1 + SIDE_MAX + WINDOW;
-  localparam int unsigned SHIFT_W = 7;
   localparam int unsigned SIDE_USED = 32;
 
   typedef logic [COORD_W-1:0] coord_t;
   typedef logic [FACT_W-1:0] fact_t;
   typedef logic [OFFSET_W-1:0] offset_t;
-  typedef logic signed [REF_INDEX_W:0] main_index_t;
 
   typedef enum logic [1:0] {
     KIND_PLANAR,
@@ -93,12 +90,7 @@ module gve_intra_presel_pred
   pix_t view_corner;
   pix_t [SIDE_MAX-1:0] main_side;
   pix_t [SIDE_USED+1:0] cross_side;
-  pix_t [SIDE_USED-1:0] cross_filtered;
   pix_t [SIDE_USED-1:0] cross_used;
-  pix_t corner_filtered;
-  pix_t main_end;
-  pix_t [MAIN_LINE-1:0] main_line;
-  pix_t [WINDOW-1:0] window;
   pix_t [WINDOW-1:0] window_used;
   pix_t edge_top;
   pix_t edge_left;
@@ -210,33 +202,6 @@ module gve_intra_presel_pred
     main_side  = stage_r[1].vertical ? view_top : view_left;
     cross_side = stage_r[1].vertical ? view_left[SIDE_USED+1:0] : view_top[SIDE_USED+1:0];
 
-    // Smooth the cross side, which the projection and planar read
-    for (int p = 0; p < SIDE_USED; p++) begin
-      cross_filtered[p] =
-          ref_smooth((p == 0) ? view_corner : cross_side[p-1], cross_side[p], cross_side[p+1]);
-    end
-    cross_used = stage_r[1].smooth ? cross_filtered : cross_side[SIDE_USED-1:0];
-    corner_filtered = ref_smooth(cross_side[0], view_corner, main_side[0]);
-
-    // Lay out the main line, its last sample and the projected side below index 0
-    main_line = '0;
-    for (int distance = 1; distance <= PROJECTED; distance++) begin
-      pix_t [INVERSE_CLASSES-1:0] choices;
-      for (int inverse = 0; inverse < INVERSE_CLASSES; inverse++) begin
-        choices[inverse] = cross_used[projected_sample(inverse, distance, SIDE_USED - 1)];
-      end
-      main_line[PROJECTED-distance] = choices[stage_r[1].inverse];
-    end
-    main_line[PROJECTED] = view_corner;
-    for (int m = 0; m < SIDE_MAX; m++) begin
-      main_line[PROJECTED+1+m] = main_side[m];
-    end
-    case (stage_r[1].log2_size)
-      3'd3: main_end = main_side[15];
-      3'd4: main_end = main_side[31];
-      default: main_end = main_side[63];
-    endcase
-
     // Take the planar samples past the above row and the left column
     case (stage_r[1].log2_size)
       3'd3: begin
@@ -260,41 +225,23 @@ module gve_intra_presel_pred
     endcase
   end
 
-  // Cut the window out of the main line, the largest shift first
+  gve_intra_window #(
+      .WINDOW   (WINDOW),
+      .SIDE_USED(SIDE_USED)
+  ) u_window (
+      .i_main_side (main_side),
+      .i_cross_side(cross_side[SIDE_USED:0]),
+      .i_corner    (view_corner),
+      .i_smooth    (stage_r[1].smooth),
+      .i_inverse   (stage_r[1].inverse),
+      .i_log2_size (stage_r[1].log2_size),
+      .i_base      (base2_r),
+      .o_cross_used(cross_used),
+      .o_window    (window_used)
+  );
+
+  // Read each lane's pair
   always_comb begin
-    pix_t [MAIN_LINE-1:0] shifted;
-    logic [  SHIFT_W-1:0] shift;
-
-    shift   = SHIFT_W'(base2_r + ref_index_t'(PROJECTED - 1));
-    shifted = main_line;
-    for (int bit_index = SHIFT_W - 1; bit_index >= 0; bit_index--) begin
-      if (shift[bit_index]) begin
-        for (int i = 0; i < MAIN_LINE; i++) begin
-          shifted[i] = (i + (1 << bit_index) < MAIN_LINE) ? shifted[i+(1<<bit_index)] : '0;
-        end
-      end
-    end
-    window = shifted[WINDOW-1:0];
-  end
-
-  // Clip past the line end, smooth the main side inside the window and read each lane's pair
-  always_comb begin
-    window_used = window;
-    for (int j = 1; j < WINDOW - 1; j++) begin
-      main_index_t k;
-      main_index_t line_end;
-
-      k = main_index_t'(base2_r) + main_index_t'(j - 1);
-      line_end = main_index_t'(2) <<< stage_r[1].log2_size;
-      if (k > line_end) begin
-        window_used[j] = main_end;
-      end else if (stage_r[1].smooth && k == 0) begin
-        window_used[j] = corner_filtered;
-      end else if (stage_r[1].smooth && k > 0 && k < line_end) begin
-        window_used[j] = ref_smooth(window[j-1], window[j], window[j+1]);
-      end
-    end
-
     for (int lane = 0; lane < LANES; lane++) begin
       if (stage_r[1].kind == KIND_PLANAR) begin
         lane_sample_a[lane] =

@@ -11,6 +11,7 @@ INTRA_RTL := \
 	rtl/intra/gve_intra_pkg.sv \
 	rtl/common/gve_fifo.sv \
 	rtl/intra/gve_intra_line.sv \
+	rtl/intra/gve_intra_window.sv \
 	rtl/intra/gve_intra_pred.sv \
 	rtl/intra/gve_intra_core.sv
 

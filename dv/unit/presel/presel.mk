@@ -14,6 +14,7 @@ PRESEL_RTL := \
 	rtl/intra/gve_intra_pkg.sv \
 	rtl/intra/gve_intra_presel_pkg.sv \
 	rtl/intra/gve_intra_presel_line.sv \
+	rtl/intra/gve_intra_window.sv \
 	rtl/intra/gve_intra_presel_pred.sv \
 	rtl/intra/gve_intra_presel_satd.sv \
 	rtl/intra/gve_intra_presel_load.sv \
