@@ -274,7 +274,8 @@ clean:
 FLOW_HOME ?= /opt/orfs/flow
 SYN_TOP ?= gve_top
 SYN_CORES ?= 2
-SYN_WORK = $(abspath $(BUILD))/syn/$(SYN_TOP)
+SYN_KEEP_SIZE ?=
+SYN_WORK = $(abspath $(BUILD))/syn/$(SYN_TOP)$(if $(strip $(SYN_KEEP_SIZE)),-keep$(strip $(SYN_KEEP_SIZE)))
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
 SYN_LOGS = $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base

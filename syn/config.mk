@@ -55,6 +55,17 @@ ifeq ($(SYN_TOP),gve_top)
   export ABC_AREA = 1
 endif
 
+# Submodules kept on request
+# With SYN_KEEP_SIZE set, a unit keeps every submodule above that estimated
+# size in gate equivalents as a module of its own, so that the flip-flop report
+# can give each one's cell area. Its results go to a folder of their own.
+ifneq ($(strip $(SYN_KEEP_SIZE)),)
+  ifneq ($(SYN_TOP),gve_top)
+    export SYNTH_HIERARCHICAL = 1
+    export SYNTH_MINIMUM_KEEP_SIZE = $(SYN_KEEP_SIZE)
+  endif
+endif
+
 # SRAM macros instantiated by the RAM wrappers
 SYN_MACROS = \
 	fakeram_64x20 \
