@@ -127,9 +127,9 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
 | Context bins per busy cycle of the luma replay lane of `gve_rate` | 2 per cycle at most | 1.83 (sparse) to 1.96 (dense), 1.92 on runs of one context, commit ba10b5e | `make test-unit_rate_lane` |
 | Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | I frames 1.0713, missed (worst gradient at QP 37, 1.248); P frames with the model's motion search, both searches from the same reference and candidates, 1.0253, met (worst gradient at QP 37, 1.119). The best pre-selection variant within the requirements gives 1.0464 on I frames, but 1.0641 on the 200x120 hold-out against 1.0596 for the default; per clip, QP and variant in the verification plan | `make rd-check` |
-| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 5352ec5 | `make synth` |
-| Cell area of `gve_top` at the slow corner, macros included | none | 123,091.0 um2 (115,016.7 without macros), 966,239 cells, 82,661 flip-flops, commit 5352ec5 | `make synth` |
-| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 367.1 ps, no failing endpoint, commit 5352ec5 | `make synth-timing` |
+| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit cb4bf2f | `make synth` |
+| Cell area of `gve_top` at the slow corner, macros included | none | 100,229.6 um2 (92,155.4 without macros), 742,829 cells, 72,625 flip-flops, commit cb4bf2f | `make synth` |
+| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 189.6 ps, no failing endpoint, commit cb4bf2f | `make synth-timing` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test`, and the candidate buffer checked to depth 24 with no failure in `make formal` (commit a7f9df8) | `make formal` |
 | Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` | `make test-coverage_units` |
 | Line and branch coverage of the RTL, all tests | at least 90% each | 99.2% of lines and 98.8% of branches, 231 of 243 cover points hit and 12 waived with their reasons, commit 515ed3d with tests run one by one | `make coverage` |
@@ -138,17 +138,16 @@ The rate-distortion figure compares two runs of the reference model. The block's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
 `make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area
-script, which takes about 70 minutes on a loaded machine of 8 processors (a flat run had not finished
-technology mapping after 2 hours). The synthesis figures come from commit 5352ec5, which registers the
-syntax ready of `gve_bin` and the error reports of `gve_fetch`. They do not include the changes merged
-after it, whose unit figures, where they were measured, are in `syn/README.rst` with the per-unit table of
-the whole design. Among them, the syntax FIFO of `gve_dec` lost its side words (`make synth SYN_TOP=gve_dec`,
-12,641 to 9,975 flip-flops and 11,386.3 to 9,391.9 um2, commit aff71a9, no macro added), the pre-selection
-core lost the smoothed copies of its lines and reads them through one window per beat (`make synth
-SYN_TOP=gve_intra_presel`, 7,206 to 5,782 flip-flops and 15,087.2 to 10,502.1 um2, 954.3 ps of slack, commit
-468793d), and the transform and inverse transform datapaths add their products in one stage (`make synth
-SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The fifth slot pair of
-`gve_dec` adds about 1,250 flip-flops, which no synthesis of the committed RTL has measured.
+script. On commit cb4bf2f, `make synth`, `make synth-timing` and `make synth-flops` of `gve_top` took 65
+minutes on 8 processors shared with other builds (a flat run had not finished technology mapping after 2
+hours). The flip-flops and cell area of each unit in that netlist are in `syn/README.rst`, section Measured
+results. Since the previous whole-design run (commit 5352ec5, 123,091.0 um2 and 82,661 flip-flops), the
+syntax FIFO of `gve_dec` lost its side words (`make synth SYN_TOP=gve_dec`, 12,641 to 9,975 flip-flops,
+commit aff71a9), the pre-selection core lost the smoothed copies of its lines (`make synth
+SYN_TOP=gve_intra_presel`, 7,206 to 5,782 flip-flops and 15,087.2 to 10,502.1 um2, commit 468793d), and
+the transform and inverse transform datapaths add their products in one stage (`make synth
+SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2), while `gve_dec` gained its fifth
+slot pair. Commits after cb4bf2f that change RTL have no whole-design synthesis.
 
 ## Known issues
 
@@ -162,7 +161,8 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   frees of the quadrants reach `gve_fetch` before the 32x32 chroma hold ends. Giving cost-only jobs room in
   the 8x8 chain and early stop are the remedies left. Neither was built.
 - The fifth slot pair costs about 1,250 flip-flops in `gve_dec` (an estimate from the slot levels of a
-  synthesized variant, not a synthesis of the committed RTL). The level FIFO in front of the slots (about
+  synthesized variant). On commit cb4bf2f the level slots hold 6,915 flip-flops (`make synth-flops
+  SYN_TOP=gve_top SYN_DEPTH=2`). The level FIFO in front of the slots (about
   850 flip-flops) can be removed, because only regeneration groups can stall, but the variant without it
   was not simulated, so it stays.
 - The rate-distortion target is missed on intra frames of the reference model itself (`make rd-check`, mean
@@ -175,15 +175,10 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   adds chroma estimates, gives 1.0464, but 1.0641 at 200x120 against 1.0596 for the default, so it was not
   built. The variants that reach 1.04 keep 3 candidates at 32x32 and cost the chroma of every 32x32
   candidate. The figures are in the verification plan, section Rate-distortion check.
-- Synthesis of the current RTL. The whole-design synthesis of this commit's sources had not finished when
-  this README was written, and the one started on commit 6420207 was stopped by the kernel when the machine
-  ran out of memory. The figures of `gve_top` in the results table therefore come from commit 5352ec5. The
-  datapath changes of `gve_xfm` and `gve_inv` (one-stage product sums) and the new quantizer and dequantizer
-  arithmetic have no unit synthesis. `make synth SYN_TOP=gve_xfm_mac` gives 846 flip-flops and 7,318.5 um2
-  (2,789 and 8,296.6 um2 before), and `make synth-timing SYN_TOP=gve_xfm_mac` a worst setup slack of
-  -223.9 ps on paths from the input port `i_row_meta`, which carries the 937.5 ps input delay of the
-  constraints when the module is synthesized alone. Whether the path passes inside `gve_xfm` was not
-  measured.
+- Synthesis of the current RTL. The whole-design figures come from commit cb4bf2f. `make synth-timing
+  SYN_TOP=gve_xfm_mac` alone gives -223.9 ps on paths from its input port `i_row_meta`, which carries the
+  937.5 ps input delay of the constraints when the module stands alone. Inside `gve_top` on commit cb4bf2f
+  no path fails.
 - Area. Storage beyond the microarchitecture's list remains in `gve_dec` (the motion vectors of all 21
   candidate entries, 672 flip-flops, kept so that early entries never stall the candidate stream, and the
   level FIFO above) and in `gve_nbr` (the right and left CTU columns, 1,024 flip-flops). The reorder buffer
