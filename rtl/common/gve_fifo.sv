@@ -110,8 +110,11 @@ module gve_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_fire |-> count_r != '0)
   else $error("gve_fifo: pop while empty");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT)
-  else $error("gve_fifo: occupancy above depth");
+  // Check the occupancy bound only where the count can exceed it
+  if (DEPTH + 1 < 2 ** COUNT_WIDTH) begin : g_count_bound
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT)
+    else $error("gve_fifo: occupancy above depth");
+  end
 
   logic pop_stalled;
   logic push_stalled;
