@@ -956,12 +956,16 @@ of their own as well:
 Tests
 -----
 
-``make test`` runs the unit tests and the ten-minute top-level set on fixed seeds. The status column shows
-whether a test has landed.
+``make test`` runs every test of the Makefile's ``TESTS`` on fixed seeds and then ``coverage_units``. The
+status column gives each test's state on the sources of commit 648e6fb, which differ from those of commit
+a470cab only in the synthesis configuration. A test that ``make test`` runs and ``dv/known_issues.txt`` does
+not list passed in the landing CI (``.ci/run``) of commit a470cab, because ``make test`` fails on any other
+failing test. A listed test fails without failing ``make test``, and its row gives the reason. A test
+outside ``make test`` gives the result of its own run on commit 648e6fb, or says that it was not run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 60 12
+   :widths: 24 52 24
 
    * - Test
      - Checks
@@ -971,45 +975,46 @@ whether a test has landed.
        of jobs with changing QP and slice range, through coder and packer. The bytes equal the reference
        encoder's, and the C decoder decodes them. The name is kept from the first release, which coded
        every CU as 8x8 DC.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_intra_full``
      - Intra frames of every clip at QP 22, 27, 32 and 37 with the full decision.
-     - planned
+     - planned, not built, so outside ``make test`` and not run
    * - ``top_full_decision``
      - Intra frames of every clip at 8x8, 32x64, 64x96, 72x40, 200x120 and 256x144 with the full decision,
        cut into slices that start in the middle of a CTU row, as a queue of jobs with changing QP. The bytes
        equal the model's full decision, and the C decoder rebuilds the recon in memory from the block's
        bytes.
-     - landed
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_inter_basic``
      - An intra frame of scroll at 72x40 followed by two P frames, two candidates per CU, back-to-back
        stream. The bytes equal the model's and decode to the recon.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_inter_decision``
      - P frames of scroll and testsrc2 at 8x8, 32x64, 64x96, 72x40, 200x120 and 256x144, the second one
        cut into slices that start mid-row, mixed with intra jobs in one queue of changing QP. testsrc2 sends
        0 to 2 candidates per record, drawn from the seed. The stream timing is drawn from the seed. The bytes
        equal the model's and the C decoder rebuilds the recon in memory.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_partial_ctu``
      - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
        the picture, unavailable samples past the edge.
-     - landed for 72x40 and 200x120 intra frames, passes
+     - passes in ``make test`` (CI of commit a470cab). It runs intra frames at 72x40 and 200x120 only, and none
+       of 8x8, 40x24 or inter frames
    * - ``top_narrow_picture``
      - Sizes 32x64 and 64x96, where pre-selection waits for the CTU above or above-right.
-     - planned
+     - planned, not built, so outside ``make test`` and not run
    * - ``top_slice_start``
      - Several slices per frame, some starting mid-row. Contexts reset at every slice and no neighbor is
        used across a slice edge.
-     - planned
+     - planned, not built, so outside ``make test`` and not run
    * - ``top_back_to_back_jobs``
      - Consecutive jobs that differ in QP, frame type and slice range, with the queue kept full. Each slice
        header carries its own job's fields.
-     - planned
+     - planned, not built, so outside ``make test`` and not run
    * - ``top_push_refused``
      - A push to a full queue and pushes with invalid parameters are refused, with the sticky status bit
        and the error interrupt, and get no completion record.
-     - planned
+     - planned, not built, so outside ``make test`` and not run
    * - ``top_coder_rate``
      - The noise clip at 200x120 and QP 22 as one slice, with a ring that never fills and a memory that
        never stalls. From the first bin offered to ``gve_cabac`` to the last bin it takes, the test counts
@@ -1018,120 +1023,121 @@ whether a test has landed.
        fails if the coder holds a context bin when the packer has not held back its output in that cycle
        or the one before, or if ``gve_bin`` idles with syntax waiting in more than two cycles per refill
        of the syntax FIFO after it ran empty. The bytes must equal the model's and decode to the recon.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_carry_chain``
      - The ``carry`` input, with the QP that the search chose for the decision mode in use. The model's
        coder must resolve a run of at least 16 pending 0xFF bytes with a carry in this slice, and the
        block's bytes must equal the model's and decode to the recon. The test prints the longest run.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_carry_chain_mid``
      - As ``top_carry_chain`` on the ``carry_mid`` input, which the same search finds by zeroing 24 bytes
        of a coded slice instead of 34. The model's longest carry-resolved run of pending 0xFF bytes must be
        16 to 31 bytes.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_intra32_modes``
      - The nine frames of the ``stripes`` clip at 96x64 and QP 37, one slice each. Frame n carries
        sinusoidal stripes with a period of 12 samples along the angle of intra mode 8, 12, 16, 17, 18, 19,
        24, 28 or 29 (format specification, section Angular), so that the model codes 32x32 CUs of that
        mode from their top and left neighbours. The test fails if the model's trace shows no 32x32 CU of
        the frame's mode. The bytes equal the model's and decode to the recon.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_ring_full``
      - A small ring whose read pointer the host holds. The pipeline stalls back to the stream, nothing is
        lost after release, and the reference frame in memory matches the decoder.
-     - landed for intra frames, passes
+     - passes in ``make test`` (CI of commit a470cab), intra frames only
    * - ``top_ring_full_inter``
      - A 4 KB ring that the host holds for 120,000 cycles and then releases slowly, while a P job of noise
        at 200x120 and QP 22 runs. Its slice is about four times the ring. An intra job and a P job of
        scroll follow in the queue. The test fails unless the ring fills and a beat inside a packet waits
        while the ring is held. The bytes match the model, and the reference frames match the decoder.
-     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_two_instances``
      - Two instances on one memory model with heavy write backpressure. Both streams and both reference
        frames match.
-     - landed for intra frames, passes
+     - passes in ``make test`` (CI of commit a470cab), intra frames only
    * - ``top_two_instances_inter``
      - As ``top_two_instances``, with a queue of intra and P jobs on each instance: an intra frame, a P
        frame, an intra frame of another clip and a second P frame. Instance 0 codes scroll at 72x40 with a
        back-to-back stream and its last P frame in two slices, and instance 1 codes testsrc2 at 96x64 with
        random gaps in its stream. The candidates come from the model's motion search. Both streams match
        the model, and both reference frames match the decoder.
-     - landed, fails: P slices differ from the model, because ``gve_dec`` has no inter path
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_abort_mid_frame``
      - A host abort in mid-frame with a full queue of eight intra jobs, two of them in flight. In one round
        ``CTRL.ENABLE`` is cleared before the abort, so the queued jobs are known exactly, and in the other it
        stays 1. One record per push in push order with the ``OK``, ``ABORTED`` and ``DISCARDED`` codes, a
        push during the abort refused with ``PUSH_ABORT``, the status and interrupt bits, the block idle, and
        a clean job afterwards that matches the model and the decoder.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_axi_error_read``
      - SLVERR on a luma read and DECERR on a Cr read of the second of eight jobs. The failing job reports
        ``READ_ERROR``, the others ``OK``, ``ABORTED`` or ``DISCARDED``, with ``ERR_STATUS``, ``ERR_JOB``,
        ``ERR_ADDR`` (the failing burst's address from the memory model) and the error interrupt checked, and
        a clean job afterwards.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_axi_error_write``
      - As ``top_axi_error_read``, with SLVERR on a recon write and DECERR on a bitstream write inside the
        second job's slice.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_abort_during_hold``
      - An abort while the stream has waited 16 cycles at the first chroma beat of a 32x32 record, then a P
        job on flat content. The rest of the held packet stays on the stream and must be dropped.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_malformed_packet``
      - A packet with the tag of an I job and one with an unknown tag are dropped without an error. Then
        packet 1 of a P job carries each of the seven malformed causes in turn, and one round sends a packet
        after the job's last. Each round checks ``ERR_STATUS``, ``ERR_JOB`` with the cause, the
        ``MALFORMED`` record and the interrupts, and the model's parser must find the same cause in the
        corrupted packet. A good job follows, so the parser resynchronizes on the next first beat.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_reset_first_cycle``
      - Registers read in the first cycle after reset ends, after several resets, then a job encodes
        bit-exactly.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_reset_mid_traffic``
      - A reset with a job in flight, with the memory port reset with the block, then a new job encodes
        bit-exactly.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_reset_mid_packet``
      - A reset after the block has taken 30 beats of a packet. The rest of the packet is offered in the
        first cycle after the reset, when ``STATUS`` is read as well. An intra job and a P job follow and
        must match the model.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_reset_mid_apb``
      - A reset during an APB access and an APB access in the first cycle after reset.
-     - planned
+     - planned, not built, so outside ``make test`` and not run
    * - ``top_reset_mid_read``
      - A reset right after R beat 1, 2 or 3 of a four-beat source read of the noise clip at QP 22, under
        random memory timing. The memory port holds the rest of the burst until the reset and then drops
        it. In the first cycle after the reset an APB read returns the reset value of ``STATUS`` and a
        stream beat is offered. No AXI transaction is left open, and the next job's bytes equal the model's
        and decode to its recon, so no late beat of the old burst reached it.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_reset_mid_write``
      - As ``top_reset_mid_read``, with the reset after W beat 1, 2 and 8 of 16-beat bitstream bursts and
        after W beat 1 of a two-beat recon burst. The next job's writes are complete and correct.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_reset_one_of_two``
      - One of two instances is reset mid-traffic. The other instance's output is unchanged.
-     - planned
+     - planned, not built, so outside ``make test`` and not run
    * - ``top_reset_random``
      - Resets, aborts and error responses at random points under full traffic on fixed seeds, each followed
        by an access in the first cycle and a checked job.
-     - planned
+     - planned, not built, so outside ``make test`` and not run
    * - ``top_random_traffic``
      - Random clips, sizes, QPs, slices and memory and stream profiles on fixed seeds.
-     - planned
+     - planned, not built, so outside ``make test`` and not run
    * - ``top_inter_latency_sweep``
      - P frames of scroll at 64x64, where 16x16 wins in some quadrants, under each of the five stream
        timings and four memory profiles (zero stall, random, write heavy, slow reads), with the watchdog
        armed. The test fails if 16x16 never beats its split in the model.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_inter_stream_timing``
      - The same P job of testsrc2 at 200x120 with a back-to-back stream and zero-stall memory, then with a
        throttled stream and random memory. Both runs give the model's bytes. The test prints the cycles
        the block waited on the stream in each run.
-     - landed, passes (the throttled run waited 65,413 cycles on the stream, seed 1)
+     - passes in ``make test`` (CI of commit a470cab). The figure of the wait on the stream is not recorded
+       with its commit
    * - ``top_inter_regen_quadrant``
      - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
        quadrants 0 to 2. The test fails if the model shows no such node. A monitor counts the inter
@@ -1141,25 +1147,25 @@ whether a test has landed.
        the third count is zero. The fourth count is reported only, because the quadrant mark waits for the
        regenerated record, so the regeneration's chroma is always done before the next quadrant's first
        decision.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
-       model exports through DPI. It runs intra slices of three clips, some starting mid-row. Inter content
-       with 16x16 and 32x32 regenerations waits for inter in the RTL.
-     - landed for intra frames, passes
+       model exports through DPI. It runs intra slices of three clips, some starting mid-row. It runs no P
+       slice, so the banks around inter regenerations are not compared.
+     - passes in ``make test`` (CI of commit a470cab), intra slices only
    * - ``top_slow_fetch_preselect``
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
        never seen.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_presel_slow_two``
      - Noise and flat intra frames at 256x144 and 200x120, at QP 22 and 37, on two instances that share
        the memory model, each with the slow reads of ``top_slow_fetch_preselect``. Each instance codes the
        four pictures in its own order. Pre-selection of CTU n+1 then runs past the final decision of CTU
        n, on noise at QP 22 and on flat content at QP 37, so its latched left column and above-left
-       samples of luma, Cb and Cr decide the kept modes. Both streams equal the model's and decode to the
-       recon in memory.
-     - landed, passes
+       sample decide the kept modes. Pre-selection is luma only, so no chroma sample is latched. Both
+       streams equal the model's and decode to the recon in memory.
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_abort_repeat_two``
      - Two instances on one memory with random timing. Instance 0 fills its queue, freezes it with
        ``CTRL.ENABLE`` at 0 once two jobs are in flight and aborts, then writes ``CTRL.ABORT`` again
@@ -1167,7 +1173,7 @@ whether a test has landed.
        that step. Every push gets exactly one record with an allowed status, the registers after the abort
        are those of a single abort, and a following job matches the model. Instance 1 keeps encoding
        throughout, and its slices match the model.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_abort_owed_beats``
      - Three intra jobs, the first the noise clip at 200x120 and QP 22. After its first 40 write bursts the
        memory stops taking W beats, and once an AW has been accepted the host clears ``CTRL.ENABLE`` and
@@ -1176,26 +1182,26 @@ whether a test has landed.
        ``STATUS.ABORTING`` must read 0 within 16 cycles of the last owed transfer (the 10 cycles of
        ``regs:abort_bound``, two for the idle reports and four for the polling read), and the records, the
        registers and the job after the abort are checked as in ``top_abort_mid_frame``.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_abort_owed_response``
      - As ``top_abort_owed_beats``, with the memory holding back B responses and taking no AW, so that at
        the abort every W beat of the accepted bursts has been taken and only their responses are owed,
        and a presented AW waits for its handshake through the abort.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_queued_packet_held``
      - With ``CTRL.ENABLE`` at 0 an intra job and a P job are queued, and the P job's first beat must
        wait 3,000 cycles untaken. Then the jobs run, and a second round queues a P job behind a running
        intra job. No packet is lost, and the P jobs match the model.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_slice_start_reset``
      - Back-to-back slices of one to four CTUs on noise at QP 22, so that a slice's first CTU starts
        decision while replays of the previous slice still run. The bytes equal the model's, and the test
        fails if no replay is seen after the next slice's start.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``top_early_stop_cancel``
      - Early stop enabled on inter content with early wins of the unsplit node. No hang, no leaked candidate
        block, and the same bytes as with early stop off. It can run only once early stop is built.
-     - planned
+     - planned, not built, because early stop is not built, so outside ``make test`` and not run
    * - ``top_cycles_qp_sweep``
      - Cycles per CTU of every clip at 256x144, at QP 22, 27, 32 and 37 separately, with AXI ready in every
        cycle, reads at the memory model's minimum latency and a ring that never fills. The figure is the
@@ -1204,9 +1210,10 @@ whether a test has landed.
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - landed, passes: on commit 8815f63 the worst figure is 4,907 (noise, QP 22), and 4,781 (noise, QP 22)
-       with five slot pairs and the deferred quadrant mark. Section Cycle profile gives the profiles of the
-       changes that brought it below the limit
+     - passes in ``make test`` (CI of commit a470cab), so every clip and QP was within 5,200 there. The worst
+       figure was 4,907 (noise, QP 22) on commit 8815f63 and 4,781 (noise, QP 22) with the fifth slot pair and
+       the deferred quadrant mark of commit b3374ee. Section Cycle profile gives the profiles of the changes
+       that brought it below the limit
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
@@ -1214,51 +1221,59 @@ whether a test has landed.
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - landed, fails: P slices match the model, but with five slot pairs and the deferred quadrant mark
-       they take 5,302 to 5,581 cycles per CTU (worst scroll at QP 32), against 5,441 to 5,710 on commit
-       8815f63 and 5,681 to 5,953 on commit 3882cc3. Section Cycle profile gives where the cycles go
+     - fails, listed in ``dv/known_issues.txt``. P slices match the model, but they take 5,302 to 5,581 cycles
+       per CTU (worst scroll at QP 32) on commit b3374ee, against 5,441 to 5,710 on commit 8815f63 and 5,681 to
+       5,953 on commit 3882cc3. Section Cycle profile gives where the cycles go
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.
-     - landed, fails on I frames: the mean ratio on the model is 1.0713, above the limit. P frames give 1.0253
+     - outside ``make test``, listed in ``dv/known_issues.txt``. On commit 648e6fb ``make rd-check`` fails on I
+       frames with a mean ratio of 1.0713 (worst gradient at QP 37, 1.2481), and P frames give 1.0253
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_xfm_scan``
      - The level scan of ``gve_xfm`` alone. Two 16x16 blocks follow each other while the output is held on
        each group from 15 down to 2 in turn, and the second block writes every region of four columns by
        eight rows as soon as the scan opens it. Every group is compared with a diagonal scan written in the
        testbench, and no region may be open while one of its groups is unsent.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_inv``
      - The ``gve_inv`` testbench.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_cabac``
      - The ``gve_cabac`` testbench. It measures the sustained context bin rate and checks the range after
        every bin.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_cabac_ff_carry``
      - Bin sequences that leave runs of tens of thousands of pending 0xFF bytes before a carry, compared
        with the model's bytes.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_intra``
      - The forward and reconstruction core of ``gve_intra`` against the reference model's substitution and
        prediction. Random CU sizes, positions, modes, chroma jobs and inter jobs run under random stalls
        on every port, and a CU is revisited after a job of another CTU. A second phase without stalls
        checks that the three 8x8 candidates of a CU are 8 cycles apart.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
+   * - ``unit_presel``
+     - The pre-selection core ``gve_intra_presel`` against the reference model. It checks the SATD lambda of
+       every QP, then runs six pictures of random and structured content, with partial CTUs, a slice start and
+       random stalls, in which every mode cost, the modes evaluated and kept for each CU, and each reference
+       line with its DC value must equal the model's. It prints the cycles per CTU without stalls beside the
+       budget of 3,520, but does not fail above it.
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_bin``
      - The ``gve_bin`` testbench against the model's binarization, with its bins per cycle without
        backpressure. It fails if ``o_syntax_ready`` is high in a reset cycle.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_regs``
      - The ``gve_regs`` testbench against a model of the register map, the job queue and the abort
        sequence.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_regs_push_range``
      - Pushes with WIDTH or HEIGHT of 2056 and 4088, refused by their size check, must not also fail the
        RANGE check.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_fetch``
      - Two testbenches. The first drives the candidate path of ``gve_fetch`` (parser, buffer and read
        ports) against the testbench's own model of the packet layout. Cases: packets sent early in bursts,
@@ -1277,7 +1292,7 @@ whether a test has landed.
        against the picture rows and the 4 KB rule, each CTU offered to decision in order, every source
        word of each filled slot against memory, and that each error response is reported with its job and
        burst address in the cycle after its beat.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_nbr``
      - The ``gve_nbr`` testbench: a picture of three by two CTUs, partial at the right and bottom, in two
        slices, decided by a script of store, cost-only and regeneration jobs with 16x16 and 32x32
@@ -1293,7 +1308,7 @@ whether a test has landed.
        recon reaches the store while the luma copy out of that slot runs. A monitor fails the test if a
        job pushed after a slot commit writes the words that the commit copies before the copy has ended,
        and the test fails if no recon was held back that way.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_rate``
      - The ``gve_rate`` testbench, which plays the part of ``gve_dec``. It issues the candidates of random
        CTUs as decision does: 8x8, 16x16 and 32x32 luma jobs, intra and inter, with their chroma jobs, the
@@ -1307,13 +1322,13 @@ whether a test has landed.
        reference model's bins give on its copy of the banks. Runs start with a job in the first cycle after
        a reset or a flush, three of them are cut by the next flush or reset with jobs in flight, and one
        passes 256 records so the record count wraps.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_rate_inter_ahead``
      - As ``unit_rate``, with every slice a P slice, but the inter candidates of the next 8x8 CU are issued
        before the current CU's decision, as the scheduler's priority list allows. The next CU's jobs wait at
        the head of the in-order rate queue for the current CU's luma part and hand-over, both of which the
        stimulus sends at the decision, while the current CU's chroma job waits behind them.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_rate_lane``
      - The luma and chroma replay lanes of ``gve_rate`` with the context banks, without the cost engine.
        Records of dense, sparse and large-level content, and of runs in which consecutive context bins
@@ -1324,12 +1339,13 @@ whether a test has landed.
        random and apply snapshots, restores and resets of the banks between records, and every segment
        starts after a reset or a flush. The test fails if no cycle applies two bins of one context in a
        header and in a residual. It prints the context bins per busy cycle of each lane for each content.
-     - landed, passes; on commit ba10b5e the luma lane applies 1.962 bins per busy cycle on dense, 1.828
-       on sparse, 1.963 on large-level and 1.915 on same-context content, the chroma lane 0.96 to 0.99
+     - passes in ``make test`` (CI of commit a470cab). On commit ba10b5e the luma lane applied 1.962 bins per
+       busy cycle on dense, 1.828 on sparse, 1.963 on large-level and 1.915 on same-context content, and the
+       chroma lane 0.96 to 0.99
    * - ``unit_pack``
      - The ``gve_pack`` testbench against the slices, ring positions and recon bytes that it draws, with
        a ring stall, an abort and a reset described above.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_dec_sfifo``
      - A small testbench of the syntax FIFO of ``gve_dec`` that carries the concurrent form of
        ``gve_dec_sfifo_check`` (section Formal proofs). It writes random records in the FIFO's record order
@@ -1337,21 +1353,54 @@ whether a test has landed.
        top group down to group 0, under CTU and quadrant marks. It rolls back to either mark, commits,
        flushes and resets, with random stalls on both outputs, and compares every committed beat and every
        replay beat with its own model.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
+   * - ``common_fifo_d5``
+     - ``gve_fifo`` at depth 5 against a cycle model in the testbench, with ``gve_order_check`` bound in. A
+       push in the first cycle after reset, random traffic in phases that favour full and empty, and a reset in
+       mid-traffic followed by a push in the first cycle after it.
+     - passes in ``make test`` (CI of commit a470cab)
+   * - ``common_fifo_d8``
+     - As ``common_fifo_d5`` at depth 8 with seed 7.
+     - passes in ``make test`` (CI of commit a470cab)
+   * - ``common_skid``
+     - ``gve_skid`` against a cycle model, with ``gve_order_check`` bound in. A transfer in the first cycle
+       after reset, a stream at full rate, random traffic and a reset in mid-traffic.
+     - passes in ``make test`` (CI of commit a470cab)
+   * - ``common_ram_sp``
+     - ``gve_ram_sp``: every word written once, then random reads, writes and idle cycles, each read checked
+       one cycle later.
+     - passes in ``make test`` (CI of commit a470cab)
+   * - ``common_ram_1r1w``
+     - ``gve_ram_1r1w``: every word written once, then random reads and writes that never read the word being
+       written, each read checked after the addresses have moved on.
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``formal``
      - Every proof of the section Formal proofs except the candidate buffer check.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
+   * - ``mutants_units``
+     - Every row of the mutant table (``make test-mutants_units``, section Mutants), run against the
+       testbenches of its unit that compile the mutated file and then ``top_partial_ctu``. It fails on a
+       survivor that ``dv/mutants/survivors.txt`` does not list, on a row whose line is gone, and on a build
+       error, a test that never starts or a time-out.
+     - passes in ``make test`` (CI of commit a470cab), so each of the 27 unlisted rows was killed and the lines
+       of the listed survivors M16, M17 and M25 were found
    * - ``coverage_units``
      - Lines and branches of the RTL that the unit tests compile, over the data that the unit tests of the
        same ``make test`` wrote (section Coverage). The limit is 90 % of each. It runs after every other
        test.
-     - landed
+     - passes in ``make test`` (CI of commit a470cab)
+   * - ``model``
+     - The reference model's self-tests (``make test-model``, section Reference model): the encoder and decoder
+       tests, ``gve_inter_test``, a round trip through the command-line tool, a Python check of the intra
+       prediction against a second implementation, and a Verilator build that calls the DPI wrapper.
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
-     - landed, passes
+     - passes in ``make test`` (CI of commit a470cab)
    * - ``synth_sram_total``
      - ``make synth`` reports the macro bits per instance. The limit is the specification's 160 Kbit.
-     - planned
+     - planned, outside ``make test``. ``make synth SYN_TOP=gve_top`` fails above 160 Kbit, and on commit
+       5352ec5 it reported 154.25 Kbit in 31 macros. No whole-design synthesis was run on this commit
 
 Formal proofs
 -------------
