@@ -2075,7 +2075,8 @@ them. Nine are intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29) that 
 the carry bin of 16 to 31 bytes had no input because the carry case gives 33, and no abort landed while W
 beats of an accepted AW were owed, nor a host abort while a write response was owed. ``top_intra32_modes``,
 ``top_carry_chain_mid``, ``top_abort_owed_beats`` and ``top_abort_owed_response`` aim at these points, and
-all four pass in ``make test``, but no coverage run includes them yet, so the waivers stay until one does.
+all four pass in ``make test`` (CI of commit a470cab), but no coverage run includes them yet, so the 12
+waivers of ``dv/coverage/cover_waivers.txt`` stay until one does.
 
 Mutants
 ~~~~~~~
@@ -2138,7 +2139,14 @@ only from differing power-up contents.
 Results
 ^^^^^^^
 
-In a ``.ci/run`` of the whole suite on 8 cores, ``make test-mutants_units`` ran its 17 rows two at a time
+In the landing CI of commit a470cab, ``make test-mutants_units`` passed with all 30 rows. The runner fails
+on any unlisted survivor, lost line, build error or time-out, so the 27 rows that
+``dv/mutants/survivors.txt`` does not list were killed there, and the lines of M16, M17 and M25 were found
+and skipped. That run's log, which names the test that killed each row, is not quoted here. The table at
+the end of this section gives the test that killed each row in the runs described below, which came
+before that CI run.
+
+In an earlier ``.ci/run`` of the whole suite on 8 cores, ``make test-mutants_units`` ran its 17 rows two at a time
 in 529 s, 12 to 121 s a row. It killed 15 rows, skipped the listed survivor M16, and reported M13 as line
 gone, because the row still named a line that an edit had moved. With the row pointed at its line, a run
 of ``make test-mutants_units`` alone killed M13 with ``unit_nbr``. The results below come from three
@@ -2201,9 +2209,10 @@ loaded machine, with ``pdr`` after ``scorr``). Like M16 it is listed but not wai
 a difference for M21 in frame 9.
 
 M17 survives ``top_partial_ctu`` and is proved equivalent, so no row is waived. Its extra loop pass writes
-bit 4 of the four-bit ``coded16_r`` of ``gve_dec_tree``, past the vector, and Yosys drops that write on
-the mutant's side, so ``scorr`` merges every register pair of the miter and ``iprove`` proves the outputs
-equal (``make mutant-seq MUTANT_ID=M17``, 334 s). Its eqy check had proved 281 of 282 partitions and had
+bit 4 of the four-bit ``coded16_r``, past the vector, and Yosys drops that write on the mutant's side, so
+``scorr`` merges every register pair of the miter and ``iprove`` proves the outputs equal. The proof took
+334 s on ``gve_dec_tree`` (``make mutant-seq MUTANT_ID=M17``), and 11 s on ``gve_dec_seq``, where the line
+moved when the decision tree was split into its sequencer and its winner bookkeeping. Its eqy check had proved 281 of 282 partitions and had
 not finished the last one, the multiplier product register of the cost engine under ``u_choice``, within
 3,600 s.
 
@@ -2255,7 +2264,8 @@ with ``unit_pack`` in 27 s, and found the lines of the two listed survivors, in 
        ``make mutants-top``
    * - M07
      - killed
-     - ``top_partial_ctu`` (its cycle watchdog), ``make test-mutants_units`` in 447 s
+     - ``top_partial_ctu`` (its cycle watchdog), ``make test-mutants_units`` in 447 s, on the line's place in
+       ``gve_dec_tree`` before it moved to ``gve_dec_seq``
    * - M08, M18
      - killed
      - ``unit_nbr``, earlier run of the same rows
@@ -2264,8 +2274,8 @@ with ``unit_pack`` in 27 s, and found the lines of the two listed survivors, in 
      - ``unit_fetch``, run outside CI and then in ``make test-mutants_units``
    * - M17
      - survived, proved equivalent
-     - ``top_partial_ctu``, ``make mutants-top``; ``make mutant-seq MUTANT_ID=M17`` proves it equivalent in
-       334 s
+     - ``top_partial_ctu``, ``make mutants-top``; ``make mutant-seq MUTANT_ID=M17`` proves it equivalent,
+       in 11 s on ``gve_dec_seq``
    * - M21
      - killed
      - ``unit_pack``, ``make test-mutants_units``, and ``top_partial_ctu``, ``make mutants-top``
@@ -2294,4 +2304,7 @@ with ``unit_pack`` in 27 s, and found the lines of the two listed survivors, in 
    * - M30
      - killed
      - ``unit_cabac``, earlier CI runs
+   * - M34
+     - killed
+     - ``unit_intra`` (its cycle watchdog) in 24 s, in a run of the row alone before it joined CI
 
