@@ -4,8 +4,10 @@ Design review
 The plan of this block was reviewed before design work began, by reviewers who had not written it. They
 worked concrete cases through it step by step, recomputed its budgets, and reported only faults they could
 demonstrate with a failing case. The plan was then fixed, and the microarchitecture document describes the
-fixed design. The tables below keep the result. The test names are those of the verification plan, and the last
-column says which have landed.
+fixed design. The tables below keep the result. The test names are those of the verification plan. The last
+column gives the state of each case on the sources of commit 648e6fb: the unit that holds the fix and the
+tests that check it, or the README known issue that keeps the case open. A test said to pass is registered in
+``make test`` and not listed in ``dv/known_issues.txt``, so it passed in the landing CI of commit a470cab.
 
 Findings
 --------
@@ -18,7 +20,7 @@ Findings
      - Failing case
      - Severity
      - Fix
-     - Test or run
+     - State
    * - Inter issue order
      - CU 0 of quadrant 1 is waiting for quadrant 0's regenerated recon, so the scheduler issues the inter
        candidates of CU 0 and CU 1. The CU 1 candidate is held in ``gve_rate`` for CU 0's luma replay, and
@@ -26,8 +28,9 @@ Findings
      - high
      - Split-path luma enters the pipe in coding order. A quadrant or CTU boundary is crossed only after the
        node has been decided and its regeneration jobs issued.
-     - ``top_inter_latency_sweep`` passes. Its 20 rounds of stream and memory timing run under the cycle
-       watchdog and give the model's bytes
+     - Fixed in the sequencer of ``gve_dec`` (``gve_dec_seq``), which asserts that no inter candidate is issued
+       ahead past its quadrant. ``top_inter_latency_sweep`` passes in ``make test`` (CI of commit a470cab). Its
+       20 rounds of stream and memory timing run under the cycle watchdog and give the model's bytes
    * - Predictor of an early inter candidate
      - CU 2 is still in the pipe when the inter candidates of CU 3 arrive and are costed. Their MVD cost
        then rests on a predictor that depends on the outcome of CU 2, which is not known yet. Whether CU 3 picks
@@ -35,8 +38,10 @@ Findings
      - high
      - Each CU decision hands the following CU's neighbor-dependent fields from ``gve_dec`` to ``gve_rate``,
        which applies them to the candidates it is holding.
-     - ``top_inter_stream_timing`` passes. The fast and the throttled stream give the same slice, equal to
-       the model's
+     - Fixed in ``gve_dec`` and ``gve_rate`` (the predictor hand-over ``i_mvp_valid`` and ``i_mvp`` of
+       ``gve_rate``, with an assertion against a hand-over while a late job is costed).
+       ``top_inter_stream_timing`` and ``unit_rate`` pass in ``make test`` (CI of commit a470cab). The fast and
+       the throttled stream give the same slice, equal to the model's
    * - Look-ahead across a quadrant
      - The inter candidates that open quadrant 1 go into the pipe while quadrant 0's last CU is running. They
        are costed against the working bank, and a 16x16 regeneration of quadrant 0 restores that bank
@@ -45,7 +50,8 @@ Findings
      - high
      - The pipe never looks ahead across a quadrant or CTU boundary. Cost-only 16x16 and 32x32 jobs are the
        only filler while a boundary is pending.
-     - ``top_inter_regen_quadrant`` passes
+     - Fixed in ``gve_dec_seq``, whose assertion fails on an inter candidate issued ahead past the quadrant.
+       ``top_inter_regen_quadrant`` passes in ``make test`` (CI of commit a470cab)
    * - Job parameters across jobs
      - Job A (intra, QP 22) covers CTUs up to 59, job B (inter, QP 37) starts at 60, and job C follows. With
        CTU 59 in the coder, CTU 60 in decision and C in fetch, the packer takes the QP of B's header from C.
@@ -54,11 +60,10 @@ Findings
      - A job index travels with every CTU, and its queue entry is released only at completion. Each
        accepted push yields a single completion record, and errors and aborts terminate all jobs in
        flight.
-     - ``top_intra_dc8`` keeps the queue full with I jobs of changing QP and slice range, and
-       ``top_abort_mid_frame``, ``top_axi_error_read`` and ``top_axi_error_write`` check one record per
-       pushed job after an abort or an AXI error with two jobs in flight. All pass on I frames.
-       ``top_full_decision`` runs such a queue with the full decision, bit-exact, and
-       ``top_inter_decision`` mixes P frames into it. Both pass
+     - Fixed in ``gve_regs`` (``gve_regs_queue``) and in the job index that every CTU carries. The
+       ``regs:queue`` proof gives one record per accepted push, in push order. ``top_intra_dc8``,
+       ``top_full_decision``, ``top_inter_decision``, ``top_abort_mid_frame``, ``top_axi_error_read`` and
+       ``top_axi_error_write`` pass in ``make test`` (CI of commit a470cab)
    * - Recon plane overwritten
      - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
        its first quadrant lands in the single recon plane over data that was not yet written out. Memory
@@ -66,8 +71,10 @@ Findings
      - high
      - The recon leaves the plane one quadrant at a time, and the following CTU may reuse a quadrant once it
        has been read out. Ring space never gates a recon write.
-     - ``top_ring_full`` and ``top_two_instances`` on I frames, and ``top_ring_full_inter`` and
-       ``top_two_instances_inter`` with P jobs among the I jobs. All four pass
+     - Fixed in ``gve_nbr``, which asserts that no recon is written into a quadrant not yet written out, and in
+       ``gve_pack``, whose recon writes on ID 1 never wait for ring space. ``top_ring_full``,
+       ``top_two_instances``, ``top_ring_full_inter`` and ``top_two_instances_inter`` pass in ``make test`` (CI
+       of commit a470cab)
    * - Parser restart mid-packet
      - An abort during the 32x32 chroma hold, a reset or a malformed packet stops the parser mid-packet. It
        restarts expecting a first beat, reads a chroma beat as job tag and CTU address, and may match the
@@ -75,9 +82,10 @@ Findings
      - medium
      - The first beat of a packet carries ``i_cand_tuser``. A parser coming out of a flush, a reset or a bad
        packet skips beats up to the next marked one and checks its tag before accepting the packet.
-     - ``top_abort_during_hold``, ``top_reset_mid_packet`` and ``top_malformed_packet`` pass. The last sends
-       a packet of each of the seven causes and a packet after the job's last, and checks the cause that the
-       model's parser finds
+     - Fixed in the candidate parser of ``gve_fetch`` (``gve_fetch_cand_parse``). ``top_abort_during_hold``,
+       ``top_reset_mid_packet``, ``top_malformed_packet`` and ``unit_fetch`` pass in ``make test`` (CI of
+       commit a470cab). ``top_malformed_packet`` sends a packet of each of the seven causes and a packet after
+       the job's last, and checks the cause that the model's parser finds
    * - Chroma lost in a snapshot
      - The quadrant bank for quadrant 1 is copied while the chroma replay of quadrant 0's last CU is still
        pending. When a 16x16 regeneration in quadrant 1 later restores the working bank from that copy, those
@@ -85,7 +93,10 @@ Findings
      - medium
      - Banks are split into luma and chroma halves. A half is copied only after its own last replay, and a
        job is held until the half it needs is ready.
-     - ``top_bank_snapshot_check``, landed for intra frames, passes
+     - Fixed in ``gve_rate_banks``, which asserts that a replay updates only its own lane's half.
+       ``top_bank_snapshot_check`` and ``unit_rate`` pass in ``make test`` (CI of commit a470cab).
+       ``top_bank_snapshot_check`` runs intra slices only, and ``unit_rate`` compares every rate of its random
+       CTUs, with 16x16 and 32x32 regenerations, against the model
    * - Pre-selection references replaced
      - On noisy intra content at QP 22, pre-selection of CTU n+1 is still running when CTU n is decided. CTU
        n+2 is then fetched into CTU n's source slot, and CTU n's recon goes into the top line, so the left
@@ -93,15 +104,19 @@ Findings
      - medium
      - Pre-selection latched both when it started a CTU. That fix was itself too late and was replaced by
        the pre-selection case of the second reading.
-     - ``top_slow_fetch_preselect``, landed, passes
+     - Fixed by the fix of the second reading, in ``gve_intra_presel`` (microarchitecture document, section
+       Intra pre-selection). ``top_slow_fetch_preselect`` passes in ``make test`` (CI of commit a470cab)
    * - Candidate buffer freed in order
      - If candidates are kept in a ring that frees from its tail only, the 32x32 luma (2 KB) finds no room
        until quadrant 3 has been decided. Each CTU then ends with about 890 cycles of almost serial work.
      - medium
      - The candidate buffer is managed as 48 blocks of 64 bytes through a free list, and a candidate's
        blocks return to the list as soon as nothing can read them.
-     - ``top_cycles_inter`` is bit-exact with two candidates on every CU and reports no stall on the
-       candidate buffer. It misses the cycle target for other reasons (known issues)
+     - Fixed in ``gve_fetch_cand_buf``, with 48 blocks of 8 beats. ``unit_fetch`` passes in ``make test`` (CI
+       of commit a470cab), and it checks the frees and that every block is free after each CTU.
+       ``top_cycles_inter`` is bit-exact with two candidates on every CU, but no stall counter of the candidate
+       buffer is built, so the tail of each CTU is not measured on its own. The cycle target of P frames is
+       missed for other reasons (README, Known issues)
    * - Replay load
      - Dense residuals make a CTU replay as many as 6,771 context bins. A single lane at one bin per cycle,
        doing luma and then chroma, lengthens each 8x8 step until the worst chain is about 5,580 cycles, above
@@ -109,17 +124,21 @@ Findings
      - high
      - Separate luma and chroma replay lanes that skip bypass bins. The chain is in the cycle budget, with a
        two-bin luma lane and early stop as remedies.
-     - ``top_cycles_qp_sweep``, whose ``+cycle_profile`` option counts replay lane busy cycles and gate
-       waits. With the two-bin luma lane and the luma replay at the luma decision it stays within 5,200
-       cycles per CTU on every clip and QP (4,907 at worst, noise at QP 22)
+     - Fixed in ``gve_rate``: separate luma and chroma lanes (``gve_rate_lane``), the luma lane at two bins per
+       cycle. ``top_cycles_qp_sweep`` passes in ``make test`` (CI of commit a470cab), so every clip and QP
+       stays within 5,200 cycles per CTU there (worst 4,907 on commit 8815f63, noise at QP 22). Its
+       ``+cycle_profile`` option counts replay lane busy cycles and gate waits. Early stop is not built
    * - Transpose in one macro
      - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it
        writes and eight for the column it reads, while the macro gives one.
      - high
      - Each transpose uses eight skewed single-port 64x20 banks, and blocks up to 8x8 go through a
        ping-pong buffer of flip-flops. This brings the SRAM total to 156 Kbit.
-     - ``unit_xfm`` and ``unit_inv`` time back-to-back 8x8 blocks at 16 cycles each and pass. Not landed
-       yet: ``synth_sram_total``
+     - Fixed in ``gve_xfm_tpose``, with eight single-port banks of 64x20 and two flip-flop slots for blocks up
+       to 8x8. ``unit_xfm`` and ``unit_inv`` time back-to-back 8x8 blocks at 16 cycles each and pass in ``make
+       test`` (CI of commit a470cab). ``make synth SYN_TOP=gve_top``, which fails above 160 Kbit, gave 154.25
+       Kbit in 31 macros on commit 5352ec5, and no whole-design synthesis was run on this commit.
+       ``synth_sram_total`` is not built
    * - Pre-selection load
      - If a parent tries all modes its children kept, a 16x16 CU has up to 14 modes and a 32x32 CU up to 10.
        Together with the idle cycles of the 8x8 refinement rounds, pre-selection takes about 4,990 cycles
@@ -127,15 +146,20 @@ Findings
      - low
      - A parent tries planar, DC and its children's two best modes only (10 at most), and the core
        alternates between two CUs.
-     - ``unit_presel`` measures the core's cycles per CTU without stalls against its budget. A pre-selection
-       counter beside the decision's in ``top_cycles_qp_sweep`` is not built
+     - Fixed in ``gve_intra_presel`` (microarchitecture document, section Intra pre-selection). ``unit_presel``
+       passes in ``make test`` (CI of commit a470cab). It prints the core's cycles per CTU without stalls
+       beside its budget of 3,520, but does not fail above it. A pre-selection counter beside the decision's in
+       ``top_cycles_qp_sweep`` is not built
    * - Buffer read ports
      - Two readers take 8 samples per cycle each from the source buffer, and the candidate buffer has a
        writer and two readers. Neither rate fits a single-port macro that moves one 8-byte word per cycle.
      - medium
      - The RAM table states each buffer's peak accesses per cycle, and each buffer is organized to reach
        them.
-     - ``top_cycles_inter``, bit-exact. Stall counters per buffer port are not built
+     - Fixed in ``gve_fetch``. The candidate buffer is striped over three banks, whose assertions keep the
+       writer and each read port in its bank. How the source buffer reaches its rate was not read for this
+       table. ``top_cycles_inter`` is bit-exact with two candidates on every CU. Stall counters per buffer port
+       are not built, so the peak rates are not measured
 
 Second reading
 --------------
@@ -151,7 +175,7 @@ fixes.
      - Failing case
      - Severity
      - Fix
-     - Test or run
+     - State
    * - Packet of a queued job
      - An intra job runs while an inter job waits in the queue, and the motion-estimation engine sends the
        inter job's first packet early. Its tag belongs to no job in flight, so the parser discards it, and
@@ -159,7 +183,8 @@ fixes.
      - high
      - A first beat whose tag belongs to an allocated entry whose fetch has not started is held with
        ``o_cand_tready`` low. Only packets whose tag matches no allocated entry are discarded.
-     - ``top_queued_packet_held`` passes. The first beat is held while the job is queued
+     - Fixed in ``gve_fetch_cand_parse``. ``top_queued_packet_held`` and ``unit_fetch`` pass in ``make test``
+       (CI of commit a470cab). The first beat is held while the job is queued
    * - Reset during AXI traffic
      - A reset arrives during a source read. Beats of the old burst return after reset and are taken as the
        next job's source. A reset during a write burst leaves the burst without its last beats, and the
@@ -168,10 +193,11 @@ fixes.
      - The instance's interconnect port is reset with the block, and it completes or discards the
        instance's outstanding transactions before it accepts new ones. The block keeps no AXI state across
        its reset.
-     - ``top_reset_mid_traffic`` resets the block with a job in flight. ``top_reset_mid_read`` and
-       ``top_reset_mid_write`` reset it right after a chosen beat inside a source read burst and inside a
-       bitstream or recon write burst. Each then checks an access in the first cycle after the reset and a
-       new job against the model, and all three pass
+     - Fixed as a rule of the interconnect port (interface specification, section Reset). The block keeps no
+       AXI state across its reset, and the ``fetch:axi_rready`` and ``pack:axi_bready`` proofs show RREADY and
+       BREADY high outside reset cycles. ``top_reset_mid_traffic``, ``top_reset_mid_read`` and
+       ``top_reset_mid_write`` pass in ``make test`` (CI of commit a470cab). Each checks an access in the first
+       cycle after the reset and a new job against the model
    * - Pre-selection references under slow fetch
      - With slow reads, CTU n becomes final before CTU n+1 has been fetched. Its bottom row has already
        replaced the top-line sample above its right column, and the fetch of CTU n+2 can reuse its source
@@ -180,7 +206,9 @@ fixes.
      - medium
      - When pre-selection of CTU n ends, it saves CTU n's right source column and the top-line sample above
        it, and pre-selection of CTU n+1 reads only those.
-     - ``top_slow_fetch_preselect``, landed, passes
+     - Fixed in ``gve_intra_presel``, which copies the right source column and the top-line sample above it
+       (microarchitecture document, section Intra pre-selection). ``top_slow_fetch_preselect`` and
+       ``top_presel_slow_two`` pass in ``make test`` (CI of commit a470cab)
    * - Bank reset at a slice start
      - The previous slice's last chroma replay is still running when the new slice resets the banks. The
        replay then writes the old slice's chroma updates over the reset chroma half, and the new slice's
@@ -188,7 +216,8 @@ fixes.
      - medium
      - Each half is reset only after the previous slice's last replay into it has finished or been
        cancelled, and the new slice's jobs that read it wait for the reset.
-     - ``top_slice_start_reset``, landed, passes
+     - Fixed in ``gve_rate``. ``top_slice_start_reset`` passes in ``make test`` (CI of commit a470cab), and it
+       fails if no replay is seen after the next slice's start
    * - Early stop without a cancel
      - An abandoned split path leaves its jobs held in ``gve_rate`` for replays that never come, and the
        in-order pipe blocks behind them. The candidate blocks of the skipped CUs are never freed, and their
@@ -196,7 +225,9 @@ fixes.
      - high
      - A cancel releases the held jobs, whose results ``gve_dec`` drops by tag, and ``gve_fetch`` frees the
        skipped CUs' blocks and drops their later records. The first release leaves early stop off.
-     - not built yet: ``top_early_stop_cancel``
+     - Open. Early stop and the cancel are not built (microarchitecture document, section Early stop), and the
+       README lists early stop among the remedies not built for the missed cycle target of P frames (Known
+       issues). ``top_early_stop_cancel`` is planned
 
 Look-ahead of the split path
 ----------------------------
@@ -213,7 +244,7 @@ document contains both fixes.
      - Failing case
      - Severity
      - Fix
-     - Test or run
+     - State
    * - Slots held by look-ahead
      - With four slot pairs, the current CU's winner, its chroma job and two look-ahead inter candidates of
        the next CU hold every pair, so the next CU's intra candidates wait about 50 cycles per CU for slots
@@ -223,8 +254,10 @@ document contains both fixes.
        halves, so the winner's luma half is free once its luma commit is accepted and its luma part written.
        Slots are added only if the chain still waits on them. The chain still waited about 470 cycles per
        CTU, so a fifth slot pair was added, which takes that wait to zero.
-     - ``top_cycles_inter`` with ``+cycle_profile``, which counts the slot waits of the CU's candidates, of
-       the candidates issued ahead and of chroma jobs per CTU
+     - Fixed in ``gve_dec``, with five slot pairs (``DEC_SLOTS`` in ``gve_pkg``) and separate luma and chroma
+       halves. ``top_cycles_inter`` with ``+cycle_profile`` counted no slot wait of the CU's candidates on
+       commit b3374ee (verification plan, section Cycle profile). The test itself fails its cycle limit and is
+       a listed known issue
    * - Cost-only job behind a look-ahead candidate
      - Look-ahead inter candidates wait in the rate estimator for the current CU's luma replay, and a
        cost-only 16x16 job issued behind them holds the current CU's chroma job back by the length of the
@@ -233,10 +266,12 @@ document contains both fixes.
      - No cost-only job is issued while a look-ahead candidate has not returned its cost, the chroma job is
        issued as soon as the CU is decided, and the predictor hand-over is sent at the luma decision, so the
        waiting jobs depend on nothing behind them.
-     - ``top_inter_regen_quadrant``, under the cycle watchdog with a fast and a throttled stream. It counts
-       the candidates costed ahead while the current CU's chroma cost is outstanding, in a quadrant after a
-       16x16 regeneration, and fails if there are none. An assertion in ``gve_dec_tree`` fails on a cost-only
-       job issued behind a look-ahead candidate
+     - Fixed in ``gve_dec_seq`` and ``gve_dec_request``, whose assertions fail on a cost-only job issued or
+       requested behind an inter candidate issued ahead. ``top_inter_regen_quadrant`` passes in ``make test``
+       (CI of commit a470cab), and it fails if no candidate is costed ahead while the CU's chroma cost is
+       outstanding in a quadrant after a 16x16 regeneration. The rule leaves the quadrant's cost-only jobs
+       waiting about 1,295 cycles per CTU in P slices, which the README lists under the missed cycle target
+       (Known issues)
 
 Chroma-aware pre-selection
 --------------------------
@@ -255,7 +290,7 @@ that takes them up.
      - Failing case
      - Severity
      - Fix
-     - Test or run
+     - State
    * - Pre-selection load with the wider search
      - Taking every mode the children kept at 16x16 and 32x32 together with the coarse-to-fine 32x32 search
        and the chroma shortlist reaches 596 SATD blocks, about 4,770 cycles before stalls, so pre-selection
@@ -263,7 +298,8 @@ that takes them up.
      - high
      - At most 10 modes at 16x16 and 19 at 32x32, at most 516 blocks per CTU, and an average below the
        decision time of a CTU.
-     - not built. ``make rd-check`` reports the SATD blocks per CTU of every variant, mean and worst case
+     - Not built, because no variant within the requirements reaches the rate-distortion target (README, Known
+       issues). ``make rd-check`` reports the SATD blocks per CTU of every variant, mean and worst case
    * - Late chroma round of pre-selection
      - Pre-selection of the next CTU runs past the current CTU's final decision on flat content at QP 37.
        Its 32x32 chroma round then reads the above-left Cb and Cr samples and the left CTU's chroma source
@@ -272,13 +308,14 @@ that takes them up.
      - high
      - Pre-selection latches the left CTU's right column and the above-left sample of luma, Cb and Cr when
        it starts a CTU.
-     - not built. ``top_presel_slow_two`` runs noise and flat intra frames at QP 22 and 37 with slow reads
-       on two instances against the model, for the luma latch that is built, and passes
+     - Not built. Pre-selection is luma only, so the case cannot arise in the block, and its left column and
+       above-left luma sample are latched. ``top_presel_slow_two`` passes in ``make test`` (CI of commit
+       a470cab)
    * - Chroma estimate against inter candidates
      - In a P slice an intra candidate ranked by luma J plus its chroma estimate loses to an inter candidate
        ranked by luma J alone although its real cost is lower.
      - medium
      - Intra candidates are ranked among themselves with the estimate, and the best of them is compared
        with the inter candidates by luma J alone.
-     - not built. The model's variant ``estimate`` follows this rule, and the P-frame figures of
-       ``make rd-check`` include it
+     - Not built. The model's variant ``estimate`` follows this rule, and the P-frame figures of ``make
+       rd-check`` include it
