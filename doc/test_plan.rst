@@ -2146,18 +2146,18 @@ and skipped. That run's log, which names the test that killed each row, is not q
 the end of this section gives the test that killed each row in the runs described below, which came
 before that CI run.
 
-In an earlier ``.ci/run`` of the whole suite on 8 cores, ``make test-mutants_units`` ran its 17 rows two at a time
-in 529 s, 12 to 121 s a row. It killed 15 rows, skipped the listed survivor M16, and reported M13 as line
-gone, because the row still named a line that an edit had moved. With the row pointed at its line, a run
-of ``make test-mutants_units`` alone killed M13 with ``unit_nbr``. The results below come from three
-earlier runs on the shared build machine, whose load average stayed between 60 and 90 on its 8 cores. ``make mutants-top`` ran the rows of the six units without a testbench three at a
-time, and M31 ran alone after it was drawn. A row of these units took 15 to 23 minutes to build and kill
-when the test failed early. M11 took 66 minutes, and M09 and M12, whose test ran to its end, 83 and 65
-minutes. ``make test-mutants_units`` with ``gve_nbr`` and ``gve_intra`` added was stopped after three rows
-to leave the machine to the top-level rows. M03 took 186 s (``unit_xfm_scan``),
-M04 837 s (``unit_nbr``) and M01 1,425 s (``unit_presel``), two at a time. The other rows of ``gve_nbr``
-and ``gve_intra`` were killed by the same testbenches in the run that first covered them, and the rows of
-``gve_cabac``, ``gve_xfm`` and ``gve_inv`` in the earlier CI runs. These earlier results were not
+In an earlier ``.ci/run`` of the whole suite on 8 cores, ``make test-mutants_units`` ran its 17 rows two at a
+time in 529 s, 12 to 121 s a row. It killed 15 rows, skipped the listed survivor M16, and reported M13 as line
+gone, because the row still named a line that an edit had moved. With the row pointed at its line, a run of
+``make test-mutants_units`` alone killed M13 with ``unit_nbr``. The results below come from three earlier runs
+on the shared build machine, whose load average stayed between 60 and 90 on its 8 cores. ``make mutants-top``
+ran the rows of the six units without a testbench three at a time, and M31 ran alone after it was drawn. A row
+of these units took 15 to 23 minutes to build and kill when the test failed early. M11 took 66 minutes, and
+M09 and M12, whose test ran to its end, 83 and 65 minutes. ``make test-mutants_units`` with ``gve_nbr`` and
+``gve_intra`` added was stopped after three rows to leave the machine to the top-level rows. M03 took 186 s
+(``unit_xfm_scan``), M04 837 s (``unit_nbr``) and M01 1,425 s (``unit_presel``), two at a time. The other rows
+of ``gve_nbr`` and ``gve_intra`` were killed by the same testbenches in the run that first covered them, and
+the rows of ``gve_cabac``, ``gve_xfm`` and ``gve_inv`` in the earlier CI runs. These earlier results were not
 repeated.
 
 M03 survived before and is now killed by ``unit_xfm_scan``. In ``gve_xfm`` the multiplier writes the
@@ -2208,13 +2208,13 @@ survived ``unit_pack`` and ``top_partial_ctu`` (890 s). It resets ``pending_job_
 loaded machine, with ``pdr`` after ``scorr``). Like M16 it is listed but not waived. The same check finds
 a difference for M21 in frame 9.
 
-M17 survives ``top_partial_ctu`` and is proved equivalent, so no row is waived. Its extra loop pass writes
-bit 4 of the four-bit ``coded16_r``, past the vector, and Yosys drops that write on the mutant's side, so
-``scorr`` merges every register pair of the miter and ``iprove`` proves the outputs equal. The proof took
-334 s on ``gve_dec_tree`` (``make mutant-seq MUTANT_ID=M17``), and 11 s on ``gve_dec_seq``, where the line
-moved when the decision tree was split into its sequencer and its winner bookkeeping. Its eqy check had proved 281 of 282 partitions and had
-not finished the last one, the multiplier product register of the cost engine under ``u_choice``, within
-3,600 s.
+M17 survives ``top_partial_ctu`` and is proved equivalent, so no row is waived. Its extra loop pass writes bit
+4 of the four-bit ``coded16_r``, past the vector, and Yosys drops that write on the mutant's side, so
+``scorr`` merges every register pair of the miter and ``iprove`` proves the outputs equal. The proof took 334
+s on ``gve_dec_tree`` (``make mutant-seq MUTANT_ID=M17``), and 11 s on ``gve_dec_seq``, where the line moved
+when the decision tree was split into its sequencer and its winner bookkeeping. Its eqy check had proved 281
+of 282 partitions and had not finished the last one, the multiplier product register of the cost engine under
+``u_choice``, within 3,600 s.
 
 To find the top-level test for the rows of ``gve_dec``, M07 was built once at ``-O0`` (3 min 57 s with
 ``BUILD_JOBS=2`` on the shared machine) and run against the short top-level tests. ``top_partial_ctu``
