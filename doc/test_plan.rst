@@ -1136,8 +1136,9 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
      - The same P job of testsrc2 at 200x120 with a back-to-back stream and zero-stall memory, then with a
        throttled stream and random memory. Both runs give the model's bytes. The test prints the cycles
        the block waited on the stream in each run.
-     - passes in ``make test`` (CI of commit a470cab). The figure of the wait on the stream is not recorded
-       with its commit
+     - passes in ``make test`` (CI of commit a470cab). On commit 648e6fb
+       ``make test-top_inter_stream_timing`` (seed 1) passed, and its throttled run waited 65,403 cycles
+       on the stream
    * - ``top_inter_regen_quadrant``
      - As ``top_inter_stream_timing`` on scroll, where 16x16 beats its split after its four 8x8 decisions in
        quadrants 0 to 2. The test fails if the model shows no such node. A monitor counts the inter
