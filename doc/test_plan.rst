@@ -74,9 +74,12 @@ generates them, so you never need to fetch an input from elsewhere.
    * - ``flat``
      - a plain ``color`` source
      - short streams for stream, abort and reset tests
+   * - ``stripes``
+     - a ``nullsrc`` source through ``geq``, sinusoidal stripes along the angle of one intra mode per frame
+     - 32x32 intra modes that no natural clip makes win (``top_intra32_modes``)
 
-The script makes each clip at the sizes below, three frames each. Sizes that are not multiples of 32
-leave partial CTUs at the right or the bottom.
+The script makes each clip other than ``stripes`` at the sizes below, three frames each. ``stripes`` has
+nine frames at 96x64 only. Sizes that are not multiples of 32 leave partial CTUs at the right or the bottom.
 
 * 8x8, the smallest picture
 * 32x64 and 64x96, pictures one and two CTUs wide
