@@ -71,9 +71,9 @@ memory. The bitstream format is the project's own and is given in the format spe
 - A C reference encoder with the same decision and an exhaustive search over every intra mode and split,
   which is the baseline of the rate-distortion target, and decision variants for the rate-distortion study.
 - Verification: unit testbenches of the hardest units, top-level tests against the reference model over
-  DPI, formal proofs of the FIFOs, the job queue, the coder's range, the AXI drains and the syntax FIFO's
-  regions with the same properties as concurrent assertions in simulation, line, branch and cover-point
-  coverage, and 30 mutants.
+  DPI, formal proofs of the FIFOs, the job queue and its abort bound, the coder's range and the AXI drains,
+  bounded checks of the syntax FIFO's regions and the candidate buffer, with the same properties as
+  concurrent assertions in simulation, line, branch and cover-point coverage, and 30 mutants.
 
 ## Running the checks
 
