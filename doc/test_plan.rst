@@ -1225,9 +1225,10 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - fails, listed in ``dv/known_issues.txt``. P slices match the model, but they take 5,302 to 5,581 cycles
-       per CTU (worst scroll at QP 32) on commit b3374ee, against 5,441 to 5,710 on commit 8815f63 and 5,681 to
-       5,953 on commit 3882cc3. Section Cycle profile gives where the cycles go
+     - fails, listed in ``dv/known_issues.txt``. On commit 648e6fb ``make test-top_cycles_inter`` (seed 1) gave
+       P slices equal to the model's, but 5,261 to 5,540 cycles per CTU (worst scroll at QP 32, and 5,306 for
+       scroll and 5,350 for testsrc2 at QP 22). Commit b3374ee gave 5,302 to 5,581, commit 8815f63 5,441 to
+       5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile gives where the cycles go
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.
