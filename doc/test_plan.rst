@@ -258,7 +258,8 @@ name keep their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,child
 also prints, per CTU, the 8x8 SATD blocks of pre-selection (eight core cycles each), the luma and chroma
 cost jobs, and the forward transform cycles of those jobs without regenerations.
 
-The full decision of the format specification gives these ratios at 256x144 (``make rd-check``):
+The full decision of the format specification gives these ratios at 256x144 (``make rd-check``, commit
+648e6fb):
 
 .. list-table::
    :header-rows: 1
@@ -292,7 +293,7 @@ The full decision of the format specification gives these ratios at 256x144 (``m
 The mean is 1.0713, above the limit of 1.04, and most of the excess is on gradient. At 200x120, which is not
 the target's size, the mean is 1.0596 (``make rd-check RD_ARGS="--size 200x120 --hold-out"``).
 
-On P frames the same check gives these ratios (``make rd-check``):
+On P frames the same check gives these ratios (``make rd-check``, commit 648e6fb):
 
 .. list-table::
    :header-rows: 1
@@ -954,7 +955,7 @@ of their own as well:
 * stale read beats and an unfinished write burst around a reset in mid-traffic
 * pre-selection references under slow fetch
 * a slice start while the previous slice's chroma replay is still running
-* cancel after an early stop
+* cancel after an early stop, whose test waits until early stop is built
 
 Tests
 -----
