@@ -1517,12 +1517,12 @@ as an SMT array, which bitwuzla handles several times faster than yices.
      - smtbmc yices
      - proved
 
-In one ``make formal`` on the shared build machine, at a load average of about 30 on its 8 cores, the ten
-proofs that the test ``formal`` then held took 282 s in all: 1 to 16 s each, except ``pack:axi_drain`` (59 s)
-and ``sfifo:regions`` (179 s). ``cand:buf_blocks`` took 236 s (814 s in an earlier run at a load average of
-35), and its cover run ``cand:buf_cover``, which finds the first block allocation at step 16, took 79 s
-with its trace file turned off. The RREADY and BREADY proofs, run alone later on the same machine, took
-7 s and 24 s.
+On commit 648e6fb, ``make formal`` (``taskset -c 2-5`` on the shared machine, at a load average of about 17 on
+its 8 processors) gave the results in the table and reached the cover of ``cand:buf_cover``, in 644 s in all.
+The proofs took 1 to 13 s each, except ``pack:axi_drain`` (48 s) and ``pack:axi_bready`` (32 s).
+``sfifo:regions`` took 122 s, ``cand:buf_blocks`` 273 s and ``cand:buf_cover``, which finds the first block
+allocation at step 16, 118 s with its VCD trace turned off. ``make test-formal``, which runs the same proofs
+without the two candidate buffer tasks, passed in the landing CI of commit a470cab.
 
 Since the syntax FIFO rebuilds the group fields from the record order, the checker of ``sfifo:regions``
 assumes that order, and the proof takes longer. Run alone with ``dv/formal/run_formal.sh`` at a load
