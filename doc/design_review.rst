@@ -113,10 +113,11 @@ Findings
      - The candidate buffer is managed as 48 blocks of 64 bytes through a free list, and a candidate's
        blocks return to the list as soon as nothing can read them.
      - Fixed in ``gve_fetch_cand_buf``, with 48 blocks of 8 beats. ``unit_fetch`` passes in ``make test`` (CI
-       of commit a470cab), and it checks the frees and that every block is free after each CTU.
-       ``top_cycles_inter`` is bit-exact with two candidates on every CU, but no stall counter of the candidate
-       buffer is built, so the tail of each CTU is not measured on its own. The cycle target of P frames is
-       missed for other reasons (README, Known issues)
+       of commit a470cab), and it checks the frees and that every block is free after each CTU. ``make formal``
+       on commit 648e6fb checked ``cand:buf_blocks`` to depth 24 with no failure. ``top_cycles_inter`` is
+       bit-exact with two candidates on every CU, but no stall counter of the candidate buffer is built, so the
+       tail of each CTU is not measured on its own. The cycle target of P frames is missed for other reasons
+       (README, Known issues)
    * - Replay load
      - Dense residuals make a CTU replay as many as 6,771 context bins. A single lane at one bin per cycle,
        doing luma and then chroma, lengthens each 8x8 step until the worst chain is about 5,580 cycles, above

@@ -1382,7 +1382,8 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
      - passes in ``make test`` (CI of commit a470cab)
    * - ``formal``
      - Every proof of the section Formal proofs except the candidate buffer check.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit a470cab). ``make formal`` on commit 648e6fb passed too, with the
+       candidate buffer check and its cover run
    * - ``mutants_units``
      - Every row of the mutant table (``make test-mutants_units``, section Mutants), run against the
        testbenches of its unit that compile the mutated file and then ``top_partial_ctu``. It fails on a
