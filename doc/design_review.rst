@@ -136,9 +136,9 @@ Findings
      - Each transpose uses eight skewed single-port 64x20 banks, and blocks up to 8x8 go through a
        ping-pong buffer of flip-flops. This brings the SRAM total to 156 Kbit.
      - Fixed in ``gve_xfm_tpose``, with eight single-port banks of 64x20 and two flip-flop slots for blocks up
-       to 8x8. ``unit_xfm`` and ``unit_inv`` time back-to-back 8x8 blocks at 16 cycles each and pass in ``make
-       test`` (CI of commit a470cab). ``make synth SYN_TOP=gve_top``, which fails above 160 Kbit, gave 154.25
-       Kbit in 31 macros on commit 5352ec5, and no whole-design synthesis was run on this commit.
+       to 8x8. ``unit_xfm`` and ``unit_inv`` time back-to-back 8x8 blocks at 16 cycles each and pass in
+       ``make test`` (CI of commit a470cab). ``make synth SYN_TOP=gve_top``, which fails above 160 Kbit, gave
+       154.25 Kbit in 31 macros on commit 5352ec5, and no whole-design synthesis was run on this commit.
        ``synth_sram_total`` is not built
    * - Pre-selection load
      - If a parent tries all modes its children kept, a 16x16 CU has up to 14 modes and a 32x32 CU up to 10.
@@ -318,5 +318,5 @@ that takes them up.
      - medium
      - Intra candidates are ranked among themselves with the estimate, and the best of them is compared
        with the inter candidates by luma J alone.
-     - Not built. The model's variant ``estimate`` follows this rule, and the P-frame figures of ``make
-       rd-check`` include it
+     - Not built. The model's variant ``estimate`` follows this rule, and the P-frame figures of
+       ``make rd-check`` include it
