@@ -127,8 +127,9 @@ Findings
        two-bin luma lane and early stop as remedies.
      - Fixed in ``gve_rate``: separate luma and chroma lanes (``gve_rate_lane``), the luma lane at two bins per
        cycle. ``top_cycles_qp_sweep`` passes in ``make test`` (CI of commit a470cab), so every clip and QP
-       stays within 5,200 cycles per CTU there (worst 4,907 on commit 8815f63, noise at QP 22). Its
-       ``+cycle_profile`` option counts replay lane busy cycles and gate waits. Early stop is not built
+       stays within 5,200 cycles per CTU there, and on commit 648e6fb it gave a worst of 4,743 (noise at QP
+       22). Its ``+cycle_profile`` option counts replay lane busy cycles and gate waits. Early stop is not
+       built
    * - Transpose in one macro
      - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it
        writes and eight for the column it reads, while the macro gives one.

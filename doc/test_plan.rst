@@ -1215,10 +1215,11 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - passes in ``make test`` (CI of commit a470cab), so every clip and QP was within 5,200 there. The worst
-       figure was 4,907 (noise, QP 22) on commit 8815f63 and 4,781 (noise, QP 22) with the fifth slot pair and
-       the deferred quadrant mark of commit b3374ee. Section Cycle profile gives the profiles of the changes
-       that brought it below the limit
+     - passes in ``make test`` (CI of commit a470cab), so every clip and QP was within 5,200 there. On commit
+       648e6fb ``make test-top_cycles_qp_sweep`` (seed 1) passed with a worst figure of 4,743 (noise, QP 22).
+       The worst was 4,907 (noise, QP 22) on commit 8815f63 and 4,781 with the fifth slot pair and the deferred
+       quadrant mark of commit b3374ee. Section Cycle profile gives the profiles of the changes that brought it
+       below the limit
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
        22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
