@@ -2204,25 +2204,24 @@ reference line walk of ``gve_intra_line`` never set) in the place of M13, and ``
 its cycle watchdog in 24 s. M16 survives and is proved equivalent, so it is listed in ``dv/mutants/survivors.txt``
 but is not a waiver.
 
-The last four rows of ``make mutants-top`` ran one at a time, each with its own top-level build. M21
-(the recon address of ``gve_pack_recon`` with a subtraction) was killed by ``top_partial_ctu`` in 1,911 s,
-and with ``unit_pack`` in place it is killed by that testbench in 24 to 53 s, so the rows of ``gve_pack``
-joined CI. M22 (the rate update of ``gve_rate_lane`` never valid) was killed by ``top_partial_ctu`` in
-1,702 s through a bitstream and recon that differ from the model. M26 (the read beat count of
-``gve_fetch_axi`` with ``||``) was killed in 77 s by the assertion on read beats with a foreign ID. M25
-survived ``unit_pack`` and ``top_partial_ctu`` (890 s). It resets ``pending_job_last_r`` of
-``gve_pack_recon`` to one, but that register is loaded from the beat before any burst reads it, and
-``make mutant-seq MUTANT_ID=M25`` proves the mutant equivalent in 328 s (1,126 s in a later run on the
-loaded machine, with ``pdr`` after ``scorr``). Like M16 it is listed but not waived. The same check finds
-a difference for M21 in frame 9.
+The last four rows of ``make mutants-top`` ran one at a time, each with its own top-level build. M21 (the
+recon address of ``gve_pack_recon`` with a subtraction) was killed by ``top_partial_ctu`` in 1,911 s, and with
+``unit_pack`` in place it is killed by that testbench in 24 to 53 s, so the rows of ``gve_pack`` joined CI.
+M22 (the rate update of ``gve_rate_lane`` never valid) was killed by ``top_partial_ctu`` in 1,702 s through a
+bitstream and recon that differ from the model. M26 (the read beat count of ``gve_fetch_axi`` with ``||``) was
+killed in 77 s by the assertion on read beats with a foreign ID. M25 survived ``unit_pack`` and
+``top_partial_ctu`` (890 s). It resets ``pending_job_last_r`` of ``gve_pack_recon`` to one, but that register
+is loaded from the beat before any burst reads it, and ``make mutant-seq MUTANT_ID=M25`` proves the mutant
+equivalent in 328 s (1,126 s in a later run on the loaded machine, with ``pdr`` after ``scorr``, and 255 s on
+commit 648e6fb). Like M16 it is listed but not waived. The same check finds a difference for M21 in frame 9.
 
 M17 survives ``top_partial_ctu`` and is proved equivalent, so no row is waived. Its extra loop pass writes bit
 4 of the four-bit ``coded16_r``, past the vector, and Yosys drops that write on the mutant's side, so
-``scorr`` merges every register pair of the miter and ``iprove`` proves the outputs equal. The proof took 334
-s on ``gve_dec_tree`` (``make mutant-seq MUTANT_ID=M17``), and 11 s on ``gve_dec_seq``, where the line moved
-when the decision tree was split into its sequencer and its winner bookkeeping. Its eqy check had proved 281
-of 282 partitions and had not finished the last one, the multiplier product register of the cost engine under
-``u_choice``, within 3,600 s.
+``scorr`` merges every register pair of the miter and ``iprove`` proves the outputs equal. The proof took
+334 s on ``gve_dec_tree`` (``make mutant-seq MUTANT_ID=M17``), and 11 s on ``gve_dec_seq``, where the line
+moved when the decision tree was split into its sequencer and its winner bookkeeping (9 s on commit 648e6fb).
+Its eqy check had proved 281 of 282 partitions and had not finished the last one, the multiplier product
+register of the cost engine under ``u_choice``, within 3,600 s.
 
 To find the top-level test for the rows of ``gve_dec``, M07 was built once at ``-O0`` (3 min 57 s with
 ``BUILD_JOBS=2`` on the shared machine) and run against the short top-level tests. ``top_partial_ctu``
@@ -2282,15 +2281,15 @@ with ``unit_pack`` in 27 s, and found the lines of the two listed survivors, in 
      - ``unit_fetch``, run outside CI and then in ``make test-mutants_units``
    * - M17
      - survived, proved equivalent
-     - ``top_partial_ctu``, ``make mutants-top``; ``make mutant-seq MUTANT_ID=M17`` proves it equivalent,
-       in 11 s on ``gve_dec_seq``
+     - ``top_partial_ctu``, ``make mutants-top``; ``make mutant-seq MUTANT_ID=M17`` proves it equivalent on
+       ``gve_dec_seq``, in 9 s on commit 648e6fb
    * - M21
      - killed
      - ``unit_pack``, ``make test-mutants_units``, and ``top_partial_ctu``, ``make mutants-top``
    * - M25
      - survived, proved equivalent
      - ``unit_pack`` and ``top_partial_ctu`` in ``make mutants-top``; ``make mutant-seq MUTANT_ID=M25``
-       proves it equivalent in 328 s
+       proves it equivalent, in 255 s on commit 648e6fb
    * - M29
      - killed
      - ``unit_regs``, ``make test-mutants_units``, and a run of the row alone in 114 s
