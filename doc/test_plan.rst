@@ -2301,7 +2301,8 @@ with ``unit_pack`` in 27 s, and found the lines of the two listed survivors, in 
      - ``unit_fetch`` in 715 s, in a run of the row alone before it joined CI
    * - M16
      - survived, proved equivalent
-     - eqy, ``make mutant-eqy MUTANT_ID=M16``: all 105 partitions of ``gve_xfm_tpose`` proved in 1,468 s
+     - eqy, ``make mutant-eqy MUTANT_ID=M16``: all 105 partitions of ``gve_xfm_tpose`` proved in 1,468 s, and
+       all 100 of the current ``gve_xfm_tpose`` in 1,022 s on commit 648e6fb
    * - M20, M24
      - killed
      - ``unit_inv`` (its cycle watchdog), earlier CI runs
