@@ -104,7 +104,7 @@ Findings
      - medium
      - Pre-selection latched both when it started a CTU. That fix was itself too late and was replaced by
        the pre-selection case of the second reading.
-     - Fixed by the fix of the second reading, in ``gve_intra_presel`` (microarchitecture document, section
+     - Fixed in ``gve_intra_presel`` by the change of the second reading (microarchitecture document, section
        Intra pre-selection). ``top_slow_fetch_preselect`` passes in ``make test`` (CI of commit a470cab)
    * - Candidate buffer freed in order
      - If candidates are kept in a ring that frees from its tail only, the 32x32 luma (2 KB) finds no room
@@ -311,8 +311,8 @@ that takes them up.
      - Pre-selection latches the left CTU's right column and the above-left sample of luma, Cb and Cr when
        it starts a CTU.
      - Not built. Pre-selection is luma only, so the case cannot arise in the block, and its left column and
-       above-left luma sample are latched. ``top_presel_slow_two`` passes in ``make test`` (CI of commit
-       a470cab)
+       above-left luma sample come from the copy of the second reading. ``top_presel_slow_two`` passes in
+       ``make test`` (CI of commit a470cab)
    * - Chroma estimate against inter candidates
      - In a P slice an intra candidate ranked by luma J plus its chroma estimate loses to an inter candidate
        ranked by luma J alone although its real cost is lower.
