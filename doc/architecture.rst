@@ -670,14 +670,26 @@ flip-flops hold the rows written so far, and the word is written with its eighth
 nothing reads it before the block below writes it. A left beat inside the CTU is one read of the top line
 RAM, like a beat of the above row, and a chroma beat that starts halfway down a word is rotated. Column
 words take the top line RAM ahead of reference reads. A commit uses that RAM only while a CTU is final, when
-no split-path write is in progress. The right column of the CTU stays in flip-flops, because it is copied
-to the left column when the CTU is final.
+no split-path write is in progress.
+
+The right column of the CTU and the left column (the right column of the CTU before it) stay in flip-flops,
+32 luma and 2 x 16 chroma samples each, 1,024 flip-flops in all. They are kept there for these reasons:
+
+* Both columns are in use for most of the CTU. The right column is written from the second quadrant on, and
+  the left column is read until the last 32x32 candidate and a 32x32 regeneration have fetched their
+  references, just before the CTU is final. In RAM they would need 16 words at once.
+* The top line RAM has 8 spare words (the column words of the fourth block column) and the recon plane 4
+  (252 of its 256 words are used), so 16 words do not fit without a larger macro.
+* With the right column alone in the 8 spare words, the left column would have to be loaded from them by 8
+  reads of the top line RAM while the CTU is final. That would save about 360 flip-flops (the right column
+  less the staging of one more block column), but it adds column writes that take the top line RAM ahead of
+  reference reads, and it was not built.
 
 When a CTU is final, the store saves the top-line sample above the CTU's rightmost column (the next CTU's
-above-left sample) before anything else. It then writes the CTU's last row to the top line and its last
-column to the left column, and sends the recon to the packer quadrant by quadrant. A single CTU fits in the
-plane, so the next CTU may overwrite a quadrant only once the write-out has read it. Recon writes are never
-held back by a full ring.
+above-left sample) before anything else. It then writes the CTU's last row to the top line, copies its last
+column to the left column in one cycle, and sends the recon to the packer quadrant by quadrant. A single CTU
+fits in the plane, so the next CTU may overwrite a quadrant only once the write-out has read it. Recon writes
+are never held back by a full ring.
 
 RAMs
 ----
