@@ -519,6 +519,15 @@ The banks follow these rules:
   are held until it has been reset.
 * ``gve_cabac`` resets its own contexts as it begins to code the first CTU of a slice.
 
+The cost engine costs the bins of a group in two halves, one per cycle, and counts every bypass bin without
+a table. The length of a level remainder follows from its quotient by the Rice parameter alone: a quotient
+``q`` below 3 gives ``q + 1 + r`` bins, and a larger one ``2 * bitlength(q - 2) + 2 + r``, which equals the
+length of the binarizer's codeword. The Rice parameters are found one stage ahead of the lengths. The
+table address of every context is formed once from the frozen bank, as the high bits of its probability
+and a flag for a zero low byte, and each lane selects the address of its bin's context. For a bin of value
+0 the lane complements the address and adds one when the low byte is zero, which gives the address of 32768
+minus the probability.
+
 Syntax FIFO and coding back end
 -------------------------------
 

@@ -427,34 +427,52 @@ module gve_rate_cost
   logic [COST_LANES-1:0][COST_TAB_W-1:0] lane_cost;
   logic [BYPASS_W-1:0] rem_bins;
 
-  // Only the top bits of the probability and the codeword length are used
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Table address of each context, formed once for all lanes
+  // A lane selects only the address bits of a probability and a flag for a
+  // zero low byte, because the address of 32768 - p is ~p[14:8] + 1 when the
+  // low byte of p is zero and ~p[14:8] otherwise.
+  localparam int unsigned ADDR_W = PROB_W - 8;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] high;
+    logic              low_zero;
+  } prob_key_t;
+
+  prob_key_t [NUM_CTX_LUMA-1:0] prob_key;
+
   always_comb begin
-    cost_bin_t bin;
-    logic [PROB_W-1:0] prob;
-    logic [PROB_W:0] chosen;
-    codeword_t code;
-    ctx_idx_t local_ctx;
-    bin = '0;
-    local_ctx = '0;
-    prob = '0;
-    chosen = '0;
-    code = '0;
-    for (int lane = 0; lane < COST_LANES; lane++) begin
-      bin = bins2_r[phase_r?lane+COST_LANES : lane];
-      local_ctx = bin.ctx - (i_job.chroma ? ctx_idx_t'(NUM_CTX_LUMA) : ctx_idx_t'(0));
-      prob = (local_ctx < ctx_idx_t'(NUM_CTX_LUMA)) ? i_frozen[local_ctx[5:0]] : '0;
-      chosen = bin.value ? {1'b0, prob} : ((PROB_W + 1)'(32768) - {1'b0, prob});
-      lane_cost[lane] = bin.valid ? COST_TAB[chosen[PROB_W-1:8]] : '0;
-    end
-    rem_bins = '0;
-    for (int k = 0; k < GROUP_SIZE; k++) begin
-      code = remainder_code(rem_value2_r[k], rem_rice2_r[k]);
-      if (rem_coded2_r[k]) rem_bins = rem_bins + BYPASS_W'(code.length);
+    for (int c = 0; c < NUM_CTX_LUMA; c++) begin
+      prob_key[c].high = i_frozen[c][PROB_W-1:8];
+      prob_key[c].low_zero = (i_frozen[c][7:0] == '0);
     end
   end
 
-  /* verilator lint_on UNUSEDSIGNAL */
+  always_comb begin
+    cost_bin_t bin;
+    ctx_idx_t local_ctx;
+    prob_key_t key;
+    logic [ADDR_W-1:0] address;
+    bin = '0;
+    local_ctx = '0;
+    key = '0;
+    address = '0;
+    for (int lane = 0; lane < COST_LANES; lane++) begin
+      bin = bins2_r[phase_r?lane+COST_LANES : lane];
+      local_ctx = bin.ctx - (i_job.chroma ? ctx_idx_t'(NUM_CTX_LUMA) : ctx_idx_t'(0));
+      key = (local_ctx < ctx_idx_t'(NUM_CTX_LUMA)) ? prob_key[local_ctx[5:0]] : '{
+          high: '0,
+          low_zero: 1'b1
+      };
+      address = bin.value ? key.high : ~key.high + ADDR_W'(key.low_zero);
+      lane_cost[lane] = bin.valid ? COST_TAB[address] : '0;
+    end
+    rem_bins = '0;
+    for (int k = 0; k < GROUP_SIZE; k++) begin
+      if (rem_coded2_r[k]) begin
+        rem_bins = rem_bins + BYPASS_W'(remainder_length(rem_value2_r[k], rem_rice2_r[k]));
+      end
+    end
+  end
 
   logic [COST_LANES-1:0][COST_TAB_W-1:0] lane_cost3_r;
   logic [BYPASS_W-1:0] bypass3_r;

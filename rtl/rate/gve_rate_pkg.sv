@@ -72,6 +72,25 @@ package gve_rate_pkg;
   localparam int unsigned BIN_GT1 = 32;
   localparam int unsigned BIN_GT2 = 40;
 
+  // Length of a level remainder codeword
+  // The length follows from the quotient by the Rice parameter alone. An
+  // escape code (quotient of 3 or more) has twice the bit length of the
+  // quotient less 2, plus 2, bits ahead of its Rice suffix.
+  function automatic logic [5:0] remainder_length(input logic [LEVEL_W-2:0] value,
+                                                  input logic [2:0] rice);
+    logic [LEVEL_W-2:0] quotient;
+    logic [LEVEL_W-2:0] excess;
+    logic [3:0] excess_bits;
+    quotient = value >> rice;
+    excess = quotient - (LEVEL_W - 1)'(2);
+    excess_bits = '0;
+    for (int i = 0; i < LEVEL_W - 1; i++) begin
+      if (excess[i]) excess_bits = 4'(i + 1);
+    end
+    if (quotient < (LEVEL_W - 1)'(3)) return 6'(quotient) + 6'd1 + 6'(rice);
+    return {1'b0, excess_bits, 1'b0} + 6'd2 + 6'(rice);
+  endfunction
+
   // Modular comparison of record counts
   function automatic logic seq_reached(input seq_t count, input seq_t target);
     seq_t difference;
