@@ -528,6 +528,22 @@ and a flag for a zero low byte, and each lane selects the address of its bin's c
 0 the lane complements the address and adds one when the low byte is zero, which gives the address of 32768
 minus the probability.
 
+Apart from the banks, ``gve_rate`` keeps these flip-flop buffers in front of its engines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Buffer
+     - Entries
+     - Bits each
+     - Reason
+   * - Level FIFO
+     - 2
+     - 217
+     - The engine takes a group every second cycle and the FIFO passes a push and a pop in the same cycle,
+       so two entries, the least that the FIFO allows, keep the scan at the engine's rate.
+
 Syntax FIFO and coding back end
 -------------------------------
 

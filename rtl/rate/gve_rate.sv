@@ -39,6 +39,7 @@ module gve_rate
   localparam int unsigned GATE_DEPTH = 8;
   localparam int unsigned OP_DEPTH = 4;
   localparam int unsigned LANE_DEPTH = 4;
+  localparam int unsigned LEVEL_DEPTH = 2;
 
   // Job parameters travel in the descriptor
   logic unused_table;
@@ -82,11 +83,11 @@ module gve_rate
   logic level_valid;
   logic level_pop;
   level_group_t level;
-  logic [2:0] level_count;
+  logic [$clog2(LEVEL_DEPTH+1)-1:0] level_count;
 
   gve_fifo #(
       .WIDTH($bits(level_group_t)),
-      .DEPTH(4)
+      .DEPTH(LEVEL_DEPTH)
   ) u_level_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
