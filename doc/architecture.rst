@@ -543,6 +543,16 @@ Apart from the banks, ``gve_rate`` keeps these flip-flop buffers in front of its
      - 217
      - The engine takes a group every second cycle and the FIFO passes a push and a pop in the same cycle,
        so two entries, the least that the FIFO allows, keep the scan at the engine's rate.
+   * - Luma and chroma beat FIFOs
+     - 4 each
+     - 51
+     - The record writer sends beats faster than a lane walks their bins, and two entries cost up to 146
+       cycles per CTU in decision (noise at QP 22 in ``make test-top_cycles_qp_sweep``), while three have
+       not been tried.
+
+A beat FIFO keeps only what a lane walks. A level is kept as its magnitude saturated at 3, which gives the
+same significance and greater-than flags, and the motion vector difference of a header as its nonzero and
+above-one flag per component. A header beat travels in the low bits of the group fields.
 
 Syntax FIFO and coding back end
 -------------------------------

@@ -188,17 +188,23 @@ module gve_rate
   assign chroma_beat_push = i_replay_valid && o_replay_ready &&
       (i_replay.is_group ? i_replay.group.comp != COMP_Y : i_replay_part != PART_LUMA);
 
+  replay_beat_t replay_narrowed;
   logic luma_beat_valid;
   logic luma_beat_pop;
+  replay_beat_t luma_narrow;
   syntax_beat_t luma_beat;
   logic [2:0] luma_beat_count;
   logic chroma_beat_valid;
   logic chroma_beat_pop;
+  replay_beat_t chroma_narrow;
   syntax_beat_t chroma_beat;
   logic [2:0] chroma_beat_count;
 
+  // Keep only what the lanes walk
+  assign replay_narrowed = replay_narrow(i_replay);
+
   gve_fifo #(
-      .WIDTH($bits(syntax_beat_t)),
+      .WIDTH($bits(replay_beat_t)),
       .DEPTH(LANE_DEPTH)
   ) u_luma_beat_fifo (
       .i_clk       (i_clk),
@@ -206,15 +212,15 @@ module gve_rate
       .i_flush     (i_flush),
       .i_push_valid(luma_beat_push),
       .o_push_ready(luma_beat_ready),
-      .i_push_data (i_replay),
+      .i_push_data (replay_narrowed),
       .o_pop_valid (luma_beat_valid),
       .i_pop_ready (luma_beat_pop),
-      .o_pop_data  (luma_beat),
+      .o_pop_data  (luma_narrow),
       .o_count     (luma_beat_count)
   );
 
   gve_fifo #(
-      .WIDTH($bits(syntax_beat_t)),
+      .WIDTH($bits(replay_beat_t)),
       .DEPTH(LANE_DEPTH)
   ) u_chroma_beat_fifo (
       .i_clk       (i_clk),
@@ -222,12 +228,15 @@ module gve_rate
       .i_flush     (i_flush),
       .i_push_valid(chroma_beat_push),
       .o_push_ready(chroma_beat_ready),
-      .i_push_data (i_replay),
+      .i_push_data (replay_narrowed),
       .o_pop_valid (chroma_beat_valid),
       .i_pop_ready (chroma_beat_pop),
-      .o_pop_data  (chroma_beat),
+      .o_pop_data  (chroma_narrow),
       .o_count     (chroma_beat_count)
   );
+
+  assign luma_beat   = replay_widen(luma_narrow);
+  assign chroma_beat = replay_widen(chroma_narrow);
 
   // Replay lanes
   localparam int unsigned LUMA_LANE_BINS = 2;

@@ -45,6 +45,131 @@ package gve_rate_pkg;
     PART_CHROMA = 2'd2
   } record_part_e;
 
+  // Replay beat as the lane FIFOs keep it
+  // A lane walks only the context-coded bins, so a level is kept as its
+  // magnitude saturated at 3, and a motion vector difference as the two flags
+  // of each component. A header beat travels in the low bits of the group.
+  localparam int unsigned REPLAY_LEVEL_W = 2;
+
+  typedef struct packed {
+    logic       split0_coded;
+    logic       split0;
+    logic [1:0] split0_inc;
+    logic       split1_coded;
+    logic       split1;
+    logic [1:0] split1_inc;
+    logic       inter_slice;
+    logic       intra;
+    logic       mpm_flag;
+    logic [1:0] mvd_nonzero;
+    logic [1:0] mvd_above_one;
+    logic       cbf_luma;
+    logic       cbf_cb;
+    logic       cbf_cr;
+  } replay_header_t;
+
+  typedef struct packed {
+    comp_e                                     comp;
+    tb_size_e                                  coded_size;
+    logic                                      first;
+    logic                                      last;
+    logic [GROUP_IDX_W-1:0]                    group;
+    logic [3:0]                                last_x;
+    logic [3:0]                                last_y;
+    logic [GROUP_SIZE-1:0][REPLAY_LEVEL_W-1:0] levels;
+  } replay_group_t;
+
+  typedef struct packed {
+    logic          is_group;
+    replay_group_t body;
+  } replay_beat_t;
+
+  localparam int unsigned REPLAY_HEADER_W = $bits(replay_header_t);
+
+  // Narrow a record beat for a lane FIFO
+  function automatic replay_beat_t replay_narrow(input syntax_beat_t beat);
+    replay_beat_t narrow;
+    replay_header_t header;
+    mvd_comp_t [1:0] mvd;
+    logic [LEVEL_W-1:0] magnitude;
+    narrow = '0;
+    header = '0;
+    narrow.is_group = beat.is_group;
+    if (beat.is_group) begin
+      narrow.body.comp = beat.group.comp;
+      narrow.body.coded_size = beat.group.coded_size;
+      narrow.body.first = beat.group.first;
+      narrow.body.last = beat.group.last;
+      narrow.body.group = beat.group.group;
+      narrow.body.last_x = beat.group.last_x;
+      narrow.body.last_y = beat.group.last_y;
+      for (int n = 0; n < GROUP_SIZE; n++) begin
+        magnitude = beat.group.levels[n][LEVEL_W-1] ? -beat.group.levels[n] : beat.group.levels[n];
+        narrow.body.levels[n] = (magnitude > LEVEL_W'(3)) ? 2'd3 : magnitude[1:0];
+      end
+    end else begin
+      mvd = {beat.header.mvd.y, beat.header.mvd.x};
+      header.split0_coded = beat.header.split0_coded;
+      header.split0 = beat.header.split0;
+      header.split0_inc = beat.header.split0_inc;
+      header.split1_coded = beat.header.split1_coded;
+      header.split1 = beat.header.split1;
+      header.split1_inc = beat.header.split1_inc;
+      header.inter_slice = beat.header.inter_slice;
+      header.intra = beat.header.intra;
+      header.mpm_flag = beat.header.mpm_flag;
+      for (int c = 0; c < 2; c++) begin
+        header.mvd_nonzero[c] = (mvd[c] != '0);
+        header.mvd_above_one[c] = (mvd[c] != '0) && (mvd[c] != mvd_comp_t'(1)) &&
+            (mvd[c] != mvd_comp_t'(-1));
+      end
+      header.cbf_luma = beat.header.cbf_luma;
+      header.cbf_cb = beat.header.cbf_cb;
+      header.cbf_cr = beat.header.cbf_cr;
+      narrow.body = replay_group_t'($bits(replay_group_t)'(header));
+    end
+    return narrow;
+  endfunction
+
+  // Widen a lane FIFO beat again
+  // Levels come back as magnitudes and each difference as 0, 1 or 2, which
+  // give the lane the same bins as the original beat.
+  function automatic syntax_beat_t replay_widen(input replay_beat_t narrow);
+    syntax_beat_t beat;
+    replay_header_t header;
+    mvd_comp_t [1:0] mvd;
+    header = replay_header_t'(narrow.body[REPLAY_HEADER_W-1:0]);
+    for (int c = 0; c < 2; c++) begin
+      mvd[c] = mvd_comp_t'({
+        header.mvd_above_one[c], header.mvd_nonzero[c] && !header.mvd_above_one[c]
+      });
+    end
+    beat = '0;
+    beat.is_group = narrow.is_group;
+    beat.header.split0_coded = header.split0_coded;
+    beat.header.split0 = header.split0;
+    beat.header.split0_inc = header.split0_inc;
+    beat.header.split1_coded = header.split1_coded;
+    beat.header.split1 = header.split1;
+    beat.header.split1_inc = header.split1_inc;
+    beat.header.inter_slice = header.inter_slice;
+    beat.header.intra = header.intra;
+    beat.header.mpm_flag = header.mpm_flag;
+    beat.header.mvd = '{y: mvd[1], x: mvd[0]};
+    beat.header.cbf_luma = header.cbf_luma;
+    beat.header.cbf_cb = header.cbf_cb;
+    beat.header.cbf_cr = header.cbf_cr;
+    beat.group.comp = narrow.body.comp;
+    beat.group.coded_size = narrow.body.coded_size;
+    beat.group.first = narrow.body.first;
+    beat.group.last = narrow.body.last;
+    beat.group.group = narrow.body.group;
+    beat.group.last_x = narrow.body.last_x;
+    beat.group.last_y = narrow.body.last_y;
+    for (int n = 0; n < GROUP_SIZE; n++) beat.group.levels[n] = LEVEL_W'(narrow.body.levels[n]);
+    return beat;
+  endfunction
+
   // One context bin applied by a replay lane
   typedef struct packed {
     ctx_idx_t ctx;
