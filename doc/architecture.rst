@@ -528,7 +528,8 @@ and a flag for a zero low byte, and each lane selects the address of its bin's c
 0 the lane complements the address and adds one when the low byte is zero, which gives the address of 32768
 minus the probability.
 
-Apart from the banks, ``gve_rate`` keeps these flip-flop buffers in front of its engines.
+Apart from the banks and the queues of jobs, gates and bank operations, ``gve_rate`` keeps these flip-flop
+buffers in front of its engines.
 
 .. list-table::
    :header-rows: 1

@@ -191,7 +191,11 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   also covers the seven cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
   rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide strip needs at full
   rate, and that of the pre-selection port three. `gve_intra` has not been synthesized as a whole since its
-  cores and its pre-selection lost their smoothed copies, so its area by submodule is not known.
+  cores and its pre-selection lost their smoothed copies, so its area by submodule is not known. In
+  `gve_rate` the job FIFO (4 entries, 424 flip-flops), the gate FIFO (8 entries, 128) and the two bank
+  operation FIFOs (4 entries, 44 each) are not in the microarchitecture's list, and their depths have not
+  been shown to be the least that keeps the rate (`make synth-flops SYN_TOP=gve_rate
+  SYN_KEEP_SIZE=2000`, commit 80dd2be).
 - The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
   word and rebuilds the others from the record order, so it relies on the order in which `gve_dec` writes
   records. Its assertions check that order on every write in simulation, and its formal check assumes it.
