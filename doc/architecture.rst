@@ -519,6 +519,42 @@ The banks follow these rules:
   are held until it has been reset.
 * ``gve_cabac`` resets its own contexts as it begins to code the first CTU of a slice.
 
+The cost engine costs the bins of a group in two halves, one per cycle, and counts every bypass bin without
+a table. The length of a level remainder follows from its quotient by the Rice parameter alone: a quotient
+``q`` below 3 gives ``q + 1 + r`` bins, and a larger one ``2 * bitlength(q - 2) + 2 + r``, which equals the
+length of the binarizer's codeword. The Rice parameters are found one stage ahead of the lengths. The
+table address of every context is formed once from the frozen bank, as the high bits of its probability
+and a flag for a zero low byte, and each lane selects the address of its bin's context. For a bin of value
+0 the lane complements the address and adds one when the low byte is zero, which gives the address of 32768
+minus the probability.
+
+Apart from the banks and the queues of jobs, gates and bank operations, ``gve_rate`` keeps these flip-flop
+buffers in front of its engines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Buffer
+     - Entries
+     - Bits each
+     - Reason
+   * - Level FIFO
+     - 2
+     - 217
+     - The engine takes a group every second cycle and the FIFO passes a push and a pop in the same cycle,
+       so two entries, the least that the FIFO allows, keep the scan at the engine's rate.
+   * - Luma and chroma beat FIFOs
+     - 4 each
+     - 51
+     - The record writer sends beats faster than a lane walks their bins, and two entries cost up to 146
+       cycles per CTU in decision (noise at QP 22 in ``make test-top_cycles_qp_sweep``), while three have
+       not been tried.
+
+A beat FIFO keeps only what a lane walks. A level is kept as its magnitude saturated at 3, which gives the
+same significance and greater-than flags, and the motion vector difference of a header as its nonzero and
+above-one flag per component. A header beat travels in the low bits of the group fields.
+
 Syntax FIFO and coding back end
 -------------------------------
 
@@ -670,14 +706,26 @@ flip-flops hold the rows written so far, and the word is written with its eighth
 nothing reads it before the block below writes it. A left beat inside the CTU is one read of the top line
 RAM, like a beat of the above row, and a chroma beat that starts halfway down a word is rotated. Column
 words take the top line RAM ahead of reference reads. A commit uses that RAM only while a CTU is final, when
-no split-path write is in progress. The right column of the CTU stays in flip-flops, because it is copied
-to the left column when the CTU is final.
+no split-path write is in progress.
+
+The right column of the CTU and the left column (the right column of the CTU before it) stay in flip-flops,
+32 luma and 2 x 16 chroma samples each, 1,024 flip-flops in all. They are kept there for these reasons:
+
+* Both columns are in use for most of the CTU. The right column is written from the second quadrant on, and
+  the left column is read until the last 32x32 candidate and a 32x32 regeneration have fetched their
+  references, just before the CTU is final. In RAM they would need 16 words at once.
+* The top line RAM has 8 spare words (the column words of the fourth block column) and the recon plane 4
+  (252 of its 256 words are used), so 16 words do not fit without a larger macro.
+* With the right column alone in the 8 spare words, the left column would have to be loaded from them by 8
+  reads of the top line RAM while the CTU is final. That would save about 360 flip-flops (the right column
+  less the staging of one more block column), but it adds column writes that take the top line RAM ahead of
+  reference reads, and it was not built.
 
 When a CTU is final, the store saves the top-line sample above the CTU's rightmost column (the next CTU's
-above-left sample) before anything else. It then writes the CTU's last row to the top line and its last
-column to the left column, and sends the recon to the packer quadrant by quadrant. A single CTU fits in the
-plane, so the next CTU may overwrite a quadrant only once the write-out has read it. Recon writes are never
-held back by a full ring.
+above-left sample) before anything else. It then writes the CTU's last row to the top line, copies its last
+column to the left column in one cycle, and sends the recon to the packer quadrant by quadrant. A single CTU
+fits in the plane, so the next CTU may overwrite a quadrant only once the write-out has read it. Recon writes
+are never held back by a full ring.
 
 RAMs
 ----
