@@ -36,6 +36,10 @@ module gve_intra_line
 );
 
   localparam int unsigned MISSING_FILL = 128;
+  // Availability is decided per 8x8 luma block, which is 4 chroma samples, so
+  // the line keeps one flag for each group of 4 samples
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned GROUPS = SIDE_MAX / GROUP;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -69,8 +73,8 @@ module gve_intra_line
   pix_t [SIDE_MAX-1:0] left_r;
   pix_t [SIDE_MAX-1:0] top_r;
   pix_t corner_r;
-  logic [SIDE_MAX-1:0] left_avail_r;
-  logic [SIDE_MAX-1:0] top_avail_r;
+  logic [GROUPS-1:0] left_avail_r;
+  logic [GROUPS-1:0] top_avail_r;
   logic corner_avail_r;
   logic left_found_r;
   logic top_found_r;
@@ -132,14 +136,14 @@ module gve_intra_line
     for (int lane = 0; lane < LANES; lane++) begin
       if (walk_is_left) begin
         visit[lane] = left_r[{chunk, 3'(LANES-1-lane)}];
-        visit_avail[lane] = left_avail_r[{chunk, 3'(LANES-1-lane)}];
+        visit_avail[lane] = left_avail_r[{chunk, 1'((LANES-1-lane)/GROUP)}];
         visit_position[lane] = (CHUNK_W + 4)'({chunk, 3'(LANES - 1 - lane)});
       end else if (walk_is_corner) begin
         visit[lane] = corner_r;
         visit_avail[lane] = corner_avail_r;
       end else begin
         visit[lane] = top_r[{chunk, 3'(lane)}];
-        visit_avail[lane] = top_avail_r[{chunk, 3'(lane)}];
+        visit_avail[lane] = top_avail_r[{chunk, 1'(lane/GROUP)}];
         visit_position[lane] = (CHUNK_W + 4)'({chunk, 3'(lane)});
       end
     end
@@ -312,14 +316,18 @@ module gve_intra_line
       end else if (beat_count_r <= CHUNK_W'(side_beats_r)) begin
         for (int lane = 0; lane < LANES; lane++) begin
           left_r[{3'(beat_count_r-1'b1), 3'(lane)}] <= i_ref.samples[lane];
-          left_avail_r[{3'(beat_count_r-1'b1), 3'(lane)}] <= i_ref.avail[lane];
+        end
+        for (int group = 0; group < LANES / GROUP; group++) begin
+          left_avail_r[{3'(beat_count_r-1'b1), 1'(group)}] <= i_ref.avail[group*GROUP];
         end
       end else begin
         for (int lane = 0; lane < LANES; lane++) begin
           top_r[{3'(beat_count_r-CHUNK_W'(side_beats_r)-1'b1), 3'(lane)}] <= i_ref.samples[lane];
+        end
+        for (int group = 0; group < LANES / GROUP; group++) begin
           top_avail_r[{
-            3'(beat_count_r-CHUNK_W'(side_beats_r)-1'b1), 3'(lane)
-          }] <= i_ref.avail[lane];
+            3'(beat_count_r-CHUNK_W'(side_beats_r)-1'b1), 1'(group)
+          }] <= i_ref.avail[group*GROUP];
         end
       end
     end
@@ -398,6 +406,21 @@ module gve_intra_line
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hand_r |-> (log2_size_r == line_log2_size_r))
   else $error("gve_intra_line: block handed over a line of another size");
+
+  logic groups_uniform;
+
+  always_comb begin
+    groups_uniform = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_ref.avail[lane] != i_ref.avail[lane/GROUP*GROUP]) begin
+        groups_uniform = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_take && beat_count_r != '0 |-> groups_uniform)
+  else $error("gve_intra_line: availability changes inside a group of 4 samples");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> !hand_r)
   else $error("gve_intra_line: line overwritten under a block being handed over");

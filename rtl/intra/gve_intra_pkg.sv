@@ -17,6 +17,7 @@ package gve_intra_pkg;
   localparam int unsigned ANGLE_W = 7;
   localparam int unsigned DC_SUM_W = 15;
   localparam int unsigned REF_INDEX_W = 8;
+  localparam int unsigned WEIGH_W = 17;
 
   typedef logic signed [REF_INDEX_W-1:0] ref_index_t;
 
@@ -36,6 +37,42 @@ package gve_intra_pkg;
     logic [PIX_W+1:0] sum;
     sum = (PIX_W + 2)'(previous) + {1'b0, sample, 1'b0} + (PIX_W + 2)'(following) + (PIX_W + 2)'(2);
     return PIX_W'(sum >> 2);
+  endfunction
+
+  // Weight a lane's two reference samples into its predicted value. The
+  // planar sum (N-1-x)a + (x+1)T + (N-1-y)b + (y+1)L + N is taken as
+  // N(a+b+1) + (x+1)(T-a) + (y+1)(L-b), and the angular sum (32-f)a + fb + 16
+  // as 32a + f(b-a) + 16, so a lane needs two multipliers and the angular
+  // modes share one of them with planar.
+  function automatic pix_t weigh_pair(input logic planar, input logic [2:0] log2_size,
+                                      input logic [COORD_W-1:0] x, input logic [COORD_W-1:0] y,
+                                      input logic [4:0] fact, input pix_t near, input pix_t far,
+                                      input pix_t edge_top, input pix_t edge_left);
+    logic [COORD_W:0] weight_first;
+    logic [COORD_W:0] weight_second;
+    logic signed [PIX_W:0] step_first;
+    logic signed [PIX_W:0] step_second;
+    logic signed [PIX_W+COORD_W+1:0] product_first;
+    logic signed [PIX_W+COORD_W+1:0] product_second;
+    logic signed [WEIGH_W-1:0] sum;
+
+    if (planar) begin
+      weight_first = {1'b0, x} + 1'b1;
+      weight_second = {1'b0, y} + 1'b1;
+      step_first = $signed({1'b0, edge_top}) - $signed({1'b0, near});
+      step_second = $signed({1'b0, edge_left}) - $signed({1'b0, far});
+      sum = $signed((WEIGH_W'(near) + WEIGH_W'(far) + WEIGH_W'(1)) << log2_size);
+    end else begin
+      weight_first = {1'b0, fact};
+      weight_second = '0;
+      step_first = $signed({1'b0, far}) - $signed({1'b0, near});
+      step_second = '0;
+      sum = $signed((WEIGH_W'(near) << 5) + WEIGH_W'(16));
+    end
+    product_first = $signed({1'b0, weight_first}) * step_first;
+    product_second = $signed({1'b0, weight_second}) * step_second;
+    sum = sum + WEIGH_W'(product_first) + WEIGH_W'(product_second);
+    return planar ? PIX_W'(sum >>> (log2_size + 1'b1)) : PIX_W'(sum >>> 5);
   endfunction
 
   // Modes of one inverse angle share a class, from the steepest down

@@ -23,8 +23,6 @@ module gve_intra_pred
     input  logic                       i_pred_ready
 );
 
-  localparam int unsigned PRODUCT_W = 14;
-  localparam int unsigned SUM_W = 16;
   localparam int unsigned FACT_W = 5;
   localparam int unsigned STEP_W = 13;
   localparam int unsigned OFFSET_W = 3;
@@ -96,6 +94,7 @@ module gve_intra_pred
   logic accept;
   beat_t issue_beat;
   ref_index_t [LANES-1:0] lane_index;
+  logic [2:0] base_lane;
   ref_index_t lane_base;
   offset_t [LANES-1:0] lane_offset;
   fact_t [LANES-1:0] lane_fact;
@@ -230,13 +229,19 @@ module gve_intra_pred
       end
     end
 
-    // Place the window at the lowest index of the beat
-    lane_base = lane_index[0];
-    for (int unsigned lane = 1; lane < LANES; lane++) begin
-      if (lane_index[lane] < lane_base) begin
-        lane_base = lane_index[lane];
+    // Place the window at the lowest index of the beat. Indices rise along a
+    // row except under a negative horizontal angle, where the last lane of the
+    // row reads lowest, and a negative angle puts the second row of a 4x4 beat
+    // lower than the first, so the lowest index is read by a known lane.
+    base_lane = 0;
+    if (kind_r == KIND_ANGULAR && angle_r < 0) begin
+      if (!vertical_r) begin
+        base_lane = (log2_size_r == 3'd2) ? 3'd3 : 3'd7;
+      end else if (log2_size_r == 3'd2) begin
+        base_lane = 3'd4;
       end
     end
+    lane_base = lane_index[base_lane];
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_offset[lane] = OFFSET_W'(lane_index[lane] - lane_base);
     end
@@ -278,35 +283,21 @@ module gve_intra_pred
 
   // Stage 3: weight, round and pick the mode's value
   always_comb begin
-    coord_t last_coord;
-
-    last_coord = coord_t'((1 << stage2_r.log2_size) - 1);
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      coord_t x;
-      coord_t y;
-      logic [SUM_W-1:0] sum;
-
-      x   = lane_x(stage2_r.log2_size, stage2_r.beat[1:0], lane);
-      y   = lane_y(stage2_r.log2_size, stage2_r.beat, lane);
-      sum = '0;
-      case (stage2_r.kind)
-        KIND_PLANAR: begin
-          sum = SUM_W'(PRODUCT_W'(last_coord - x) * PRODUCT_W'(sample_a2_r[lane]))
-              + SUM_W'(PRODUCT_W'({1'b0, x} + 1'b1) * PRODUCT_W'(stage2_r.edge_top))
-              + SUM_W'(PRODUCT_W'(last_coord - y) * PRODUCT_W'(sample_b2_r[lane]))
-              + SUM_W'(PRODUCT_W'({1'b0, y} + 1'b1) * PRODUCT_W'(stage2_r.edge_left))
-              + (SUM_W'(1) << stage2_r.log2_size);
-          lane_value[lane] = PIX_W'(sum >> (stage2_r.log2_size + 1'b1));
-        end
-        KIND_DC: begin
-          lane_value[lane] = stage2_r.edge_top;
-        end
-        default: begin
-          sum = SUM_W'(PRODUCT_W'(6'd32 - {1'b0, fact2_r[lane]}) * PRODUCT_W'(sample_a2_r[lane]))
-              + SUM_W'(PRODUCT_W'(fact2_r[lane]) * PRODUCT_W'(sample_b2_r[lane])) + SUM_W'(16);
-          lane_value[lane] = PIX_W'(sum >> 5);
-        end
-      endcase
+      lane_value[lane] = weigh_pair(
+          stage2_r.kind == KIND_PLANAR,
+          stage2_r.log2_size,
+          lane_x(stage2_r.log2_size, stage2_r.beat[1:0], lane),
+          lane_y(stage2_r.log2_size, stage2_r.beat, lane),
+          fact2_r[lane],
+          sample_a2_r[lane],
+          sample_b2_r[lane],
+          stage2_r.edge_top,
+          stage2_r.edge_left
+      );
+      if (stage2_r.kind == KIND_DC) begin
+        lane_value[lane] = stage2_r.edge_top;
+      end
     end
   end
 
@@ -351,6 +342,20 @@ module gve_intra_pred
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> (i_block_log2_size >= 3'd2) && (i_block_log2_size <= 3'd5))
   else $error("gve_intra_pred: block size out of range");
+
+  logic base_lowest;
+
+  always_comb begin
+    base_lowest = 1'b1;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (lane_index[lane] < lane_base) begin
+        base_lowest = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> base_lowest)
+  else $error("gve_intra_pred: window placed above a lane's reference");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pred_valid && !i_pred_ready && !i_flush |=> i_flush || (o_pred_valid && $stable(
