@@ -41,6 +41,7 @@ module gve_intra_pred
 
   typedef logic [COORD_W-1:0] coord_t;
   typedef logic [FACT_W-1:0] fact_t;
+  typedef logic signed [STEP_W-1:0] step_t;
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [BEAT_COUNT_W-1:0] beat_index_t;
 
@@ -94,6 +95,9 @@ module gve_intra_pred
   logic accept;
   beat_t issue_beat;
   ref_index_t [LANES-1:0] lane_index;
+  logic [COORD_W:0] along_first;
+  step_t step_first;
+  step_t [LANES-1:0] angle_multiple;
   logic [2:0] base_lane;
   ref_index_t lane_base;
   offset_t [LANES-1:0] lane_offset;
@@ -210,18 +214,32 @@ module gve_intra_pred
     issue_beat.edge_top = edge_top_r;
     issue_beat.edge_left = edge_left_r;
 
+    // Multiply the angle once, for the first lane. A later lane lies 0 to 7
+    // samples further along the angle's axis, which adds a constant multiple
+    // of the angle.
+    along_first = vertical_r ? {1'b0, lane_y(log2_size_r, beat_r, 0)} + 1'b1
+        : {1'b0, lane_x(log2_size_r, beat_r[1:0], 0)} + 1'b1;
+    step_first = STEP_W'($signed({1'b0, along_first})) * STEP_W'(angle_r);
+    for (int unsigned distance = 0; distance < LANES; distance++) begin
+      angle_multiple[distance] = STEP_W'(angle_r) * STEP_W'(distance);
+    end
+
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       coord_t x;
       coord_t y;
-      logic [COORD_W:0] along;
+      logic [2:0] distance;
       coord_t across;
-      logic signed [STEP_W-1:0] step;
+      step_t step;
 
       x = lane_x(log2_size_r, beat_r[1:0], lane);
       y = lane_y(log2_size_r, beat_r, lane);
-      along = vertical_r ? {1'b0, y} + 1'b1 : {1'b0, x} + 1'b1;
+      if (vertical_r) begin
+        distance = (log2_size_r == 3'd2) ? 3'(lane / 4) : 3'd0;
+      end else begin
+        distance = (log2_size_r == 3'd2) ? 3'(lane % 4) : 3'(lane);
+      end
       across = vertical_r ? x : y;
-      step = STEP_W'($signed({1'b0, along})) * STEP_W'(angle_r);
+      step = step_first + angle_multiple[distance];
       lane_fact[lane] = step[FACT_W-1:0];
       lane_index[lane] = ref_index_t'(step >>> 5) + ref_index_t'({1'b0, across}) + 1'b1;
       if (kind_r == KIND_PLANAR) begin
