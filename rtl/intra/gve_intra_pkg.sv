@@ -33,7 +33,8 @@ package gve_intra_pkg;
   localparam int unsigned INVERSE_CLASS_W = 3;
 
   // Smoothing filter of one reference sample
-  function automatic pix_t ref_smooth(input pix_t previous, input pix_t sample, input pix_t following);
+  function automatic pix_t ref_smooth(input pix_t previous, input pix_t sample,
+                                      input pix_t following);
     logic [PIX_W+1:0] sum;
     sum = (PIX_W + 2)'(previous) + {1'b0, sample, 1'b0} + (PIX_W + 2)'(following) + (PIX_W + 2)'(2);
     return PIX_W'(sum >> 2);
@@ -109,9 +110,11 @@ package gve_intra_pkg;
   // read there, so the choice among classes is narrower. Indices that no block
   // reaches are clipped to the last one.
   function automatic int projected_sample(input int inverse, input int distance, input int last);
+    int reach_class;
     int magnitude;
     int index;
-    case ((distance > projected_reach(inverse)) ? 0 : inverse)
+    reach_class = (distance > projected_reach(inverse)) ? 0 : inverse;
+    case (reach_class)
       1: magnitude = 315;
       2: magnitude = 390;
       3: magnitude = 482;

@@ -217,8 +217,8 @@ module gve_intra_pred
     // Multiply the angle once, for the first lane. A later lane lies 0 to 7
     // samples further along the angle's axis, which adds a constant multiple
     // of the angle.
-    along_first = vertical_r ? {1'b0, lane_y(log2_size_r, beat_r, 0)} + 1'b1
-        : {1'b0, lane_x(log2_size_r, beat_r[1:0], 0)} + 1'b1;
+    along_first = vertical_r ? {1'b0, lane_y(log2_size_r, beat_r, 0)} +
+        1'b1 : {1'b0, lane_x(log2_size_r, beat_r[1:0], 0)} + 1'b1;
     step_first = STEP_W'($signed({1'b0, along_first})) * STEP_W'(angle_r);
     for (int unsigned distance = 0; distance < LANES; distance++) begin
       angle_multiple[distance] = STEP_W'(angle_r) * STEP_W'(distance);
@@ -302,16 +302,21 @@ module gve_intra_pred
   // Stage 3: weight, round and pick the mode's value
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
+      coord_t x;
+      coord_t y;
+
+      x = lane_x(stage2_r.log2_size, stage2_r.beat[1:0], lane);
+      y = lane_y(stage2_r.log2_size, stage2_r.beat, lane);
       lane_value[lane] = weigh_pair(
-          stage2_r.kind == KIND_PLANAR,
-          stage2_r.log2_size,
-          lane_x(stage2_r.log2_size, stage2_r.beat[1:0], lane),
-          lane_y(stage2_r.log2_size, stage2_r.beat, lane),
-          fact2_r[lane],
-          sample_a2_r[lane],
-          sample_b2_r[lane],
-          stage2_r.edge_top,
-          stage2_r.edge_left
+        stage2_r.kind == KIND_PLANAR,
+        stage2_r.log2_size,
+        x,
+        y,
+        fact2_r[lane],
+        sample_a2_r[lane],
+        sample_b2_r[lane],
+        stage2_r.edge_top,
+        stage2_r.edge_left
       );
       if (stage2_r.kind == KIND_DC) begin
         lane_value[lane] = stage2_r.edge_top;
