@@ -27,8 +27,6 @@ module gve_intra_presel_pred
 
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned PRODUCT_W = 14;
-  localparam int unsigned SUM_W = 16;
   localparam int unsigned FACT_W = 5;
   localparam int unsigned STEP_W = 13;
   localparam int unsigned STAGES = 4;
@@ -45,6 +43,7 @@ module gve_intra_presel_pred
   typedef logic [COORD_W-1:0] coord_t;
   typedef logic [FACT_W-1:0] fact_t;
   typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic signed [STEP_W-1:0] step_t;
 
   typedef enum logic [1:0] {
     KIND_PLANAR,
@@ -74,11 +73,12 @@ module gve_intra_presel_pred
   pix_t top_n3_r;
   pix_t left_n3_r;
   pix_t dc3_r;
-  pix_t dc4_r;
   fact_t [LANES-1:0] fact3_r;
-  logic [LANES-1:0][3:0][PRODUCT_W-1:0] product4_r;
+  pix_row_t value4_r;
 
   stage_t issue_stage;
+  logic [COORD_W:0] along_first;
+  step_t step_first;
   coord_t [LANES-1:0] lane_x;
   coord_t [LANES-1:0] lane_y;
   ref_index_t [LANES-1:0] lane_index;
@@ -96,7 +96,6 @@ module gve_intra_presel_pred
   pix_t edge_left;
   pix_row_t lane_sample_a;
   pix_row_t lane_sample_b;
-  logic [LANES-1:0][3:0][PRODUCT_W-1:0] lane_product;
   pix_row_t lane_value;
   logic [OUT_COUNT_W-1:0] out_count;
   logic [2:0] in_flight;
@@ -155,16 +154,28 @@ module gve_intra_presel_pred
       issue_stage.kind = KIND_ANGULAR;
     end
 
+    // Multiply the angle once, for the first lane. Under a horizontal mode a
+    // later lane lies 1 to 7 columns further, or twice that on the 2:1 grid
+    // of a 32x32 CU, which adds a constant multiple of the angle.
+    along_first = issue_stage.vertical ? {1'b0, beat_y(i_beat.size, i_beat.block[1], i_beat.row)} +
+        1'b1 : {1'b0, beat_x(i_beat.size, i_beat.block[0], 3'd0)} + 1'b1;
+    step_first = STEP_W'($signed({1'b0, along_first})) * STEP_W'(mode_angle(i_beat.mode));
+
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [COORD_W:0] along;
       coord_t across;
-      logic signed [STEP_W-1:0] step;
+      step_t  multiple;
+      step_t  step;
 
       lane_x[lane] = beat_x(i_beat.size, i_beat.block[0], 3'(lane));
       lane_y[lane] = beat_y(i_beat.size, i_beat.block[1], i_beat.row);
-      along = issue_stage.vertical ? {1'b0, lane_y[lane]} + 1'b1 : {1'b0, lane_x[lane]} + 1'b1;
+      multiple = STEP_W'(mode_angle(i_beat.mode)) * STEP_W'(lane);
+      if (issue_stage.vertical) begin
+        multiple = '0;
+      end else if (i_beat.size == CU_32) begin
+        multiple = multiple <<< 1;
+      end
       across = issue_stage.vertical ? lane_x[lane] : lane_y[lane];
-      step = STEP_W'($signed({1'b0, along})) * STEP_W'(mode_angle(i_beat.mode));
+      step = step_first + multiple;
       lane_fact[lane] = step[FACT_W-1:0];
       lane_index[lane] = ref_index_t'(step >>> 5) + ref_index_t'({1'b0, across}) + 1'b1;
       if (issue_stage.kind == KIND_PLANAR) begin
@@ -173,13 +184,14 @@ module gve_intra_presel_pred
     end
   end
 
-  // Stage 2: place the window at the lowest index of the beat
+  // Stage 2: place the window at the lowest index of the beat. The lanes of a
+  // beat share a row, and their indices fall along it only under a negative
+  // horizontal angle (modes 11 to 17), where the last lane reads lowest.
   always_comb begin
     lane_base = index1_r[0];
-    for (int lane = 1; lane < LANES; lane++) begin
-      if (index1_r[lane] < lane_base) begin
-        lane_base = index1_r[lane];
-      end
+    if (stage_r[0].kind == KIND_ANGULAR && !stage_r[0].vertical
+        && stage_r[0].beat.mode >= MODE_W'(11)) begin
+      lane_base = index1_r[LANES-1];
     end
     for (int lane = 0; lane < LANES; lane++) begin
       lane_offset[lane] = OFFSET_W'(index1_r[lane] - lane_base);
@@ -205,22 +217,22 @@ module gve_intra_presel_pred
     // Take the planar samples past the above row and the left column
     case (stage_r[1].log2_size)
       3'd3: begin
-        edge_top  = stage_r[1].smooth ? ref_smooth(main_side[7], main_side[8], main_side[9])
-            : main_side[8];
-        edge_left = stage_r[1].smooth ? ref_smooth(cross_side[7], cross_side[8], cross_side[9])
-            : cross_side[8];
+        edge_top = stage_r[1].smooth ? ref_smooth(main_side[7], main_side[8], main_side[9]) :
+            main_side[8];
+        edge_left = stage_r[1].smooth ? ref_smooth(cross_side[7], cross_side[8], cross_side[9]) :
+            cross_side[8];
       end
       3'd4: begin
-        edge_top  = stage_r[1].smooth ? ref_smooth(main_side[15], main_side[16], main_side[17])
-            : main_side[16];
-        edge_left = stage_r[1].smooth ? ref_smooth(cross_side[15], cross_side[16], cross_side[17])
-            : cross_side[16];
+        edge_top = stage_r[1].smooth ? ref_smooth(main_side[15], main_side[16], main_side[17]) :
+            main_side[16];
+        edge_left = stage_r[1].smooth ? ref_smooth(cross_side[15], cross_side[16], cross_side[17]) :
+            cross_side[16];
       end
       default: begin
-        edge_top  = stage_r[1].smooth ? ref_smooth(main_side[31], main_side[32], main_side[33])
-            : main_side[32];
-        edge_left = stage_r[1].smooth ? ref_smooth(cross_side[31], cross_side[32], cross_side[33])
-            : cross_side[32];
+        edge_top = stage_r[1].smooth ? ref_smooth(main_side[31], main_side[32], main_side[33]) :
+            main_side[32];
+        edge_left = stage_r[1].smooth ? ref_smooth(cross_side[31], cross_side[32], cross_side[33]) :
+            cross_side[32];
       end
     endcase
   end
@@ -253,51 +265,28 @@ module gve_intra_presel_pred
     end
   end
 
-  // Stage 4: weighted terms
+  // Stage 4: weight, round and pick the mode's value
   always_comb begin
-    coord_t last_coord;
-
-    last_coord = coord_t'((1 << stage_r[2].log2_size) - 1);
     for (int lane = 0; lane < LANES; lane++) begin
       coord_t x;
       coord_t y;
 
       x = beat_x(stage_r[2].beat.size, stage_r[2].beat.block[0], 3'(lane));
       y = beat_y(stage_r[2].beat.size, stage_r[2].beat.block[1], stage_r[2].beat.row);
-      if (stage_r[2].kind == KIND_PLANAR) begin
-        lane_product[lane][0] = PRODUCT_W'(last_coord - x) * PRODUCT_W'(sample_a3_r[lane]);
-        lane_product[lane][1] = PRODUCT_W'({1'b0, x} + 1'b1) * PRODUCT_W'(top_n3_r);
-        lane_product[lane][2] = PRODUCT_W'(last_coord - y) * PRODUCT_W'(sample_b3_r[lane]);
-        lane_product[lane][3] = PRODUCT_W'({1'b0, y} + 1'b1) * PRODUCT_W'(left_n3_r);
-      end else begin
-        lane_product[lane][0] = PRODUCT_W'(6'd32 - {1'b0, fact3_r[lane]})
-            * PRODUCT_W'(sample_a3_r[lane]);
-        lane_product[lane][1] = PRODUCT_W'(fact3_r[lane]) * PRODUCT_W'(sample_b3_r[lane]);
-        lane_product[lane][2] = '0;
-        lane_product[lane][3] = '0;
+      lane_value[lane] = weigh_pair(
+        stage_r[2].kind == KIND_PLANAR,
+        stage_r[2].log2_size,
+        x,
+        y,
+        fact3_r[lane],
+        sample_a3_r[lane],
+        sample_b3_r[lane],
+        top_n3_r,
+        left_n3_r
+      );
+      if (stage_r[2].kind == KIND_DC) begin
+        lane_value[lane] = dc3_r;
       end
-    end
-  end
-
-  // Stage 5: round and pick the mode's value
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [SUM_W-1:0] sum;
-      sum = SUM_W'(product4_r[lane][0]) + SUM_W'(product4_r[lane][1])
-          + SUM_W'(product4_r[lane][2]) + SUM_W'(product4_r[lane][3]);
-      case (stage_r[3].kind)
-        KIND_PLANAR: begin
-          sum = sum + (SUM_W'(1) << stage_r[3].log2_size);
-          lane_value[lane] = PIX_W'(sum >> (stage_r[3].log2_size + 1'b1));
-        end
-        KIND_DC: begin
-          lane_value[lane] = dc4_r;
-        end
-        default: begin
-          sum = sum + SUM_W'(16);
-          lane_value[lane] = PIX_W'(sum >> 5);
-        end
-      endcase
     end
   end
 
@@ -324,8 +313,7 @@ module gve_intra_presel_pred
     left_n3_r <= edge_left;
     dc3_r <= stage_r[1].beat.slot ? i_dc1 : i_dc0;
     fact3_r <= fact2_r;
-    product4_r <= lane_product;
-    dc4_r <= dc3_r;
+    value4_r <= lane_value;
   end
 
   // Output queue
@@ -338,7 +326,7 @@ module gve_intra_presel_pred
       .i_flush     (i_flush),
       .i_push_valid(stage_r[3].valid),
       .o_push_ready(unused_push_ready),
-      .i_push_data ({stage_r[3].beat, lane_value}),
+      .i_push_data ({stage_r[3].beat, value4_r}),
       .o_pop_valid (o_pred_valid),
       .i_pop_ready (i_pred_ready),
       .o_pop_data  ({o_pred_beat, o_pred}),
@@ -360,7 +348,7 @@ module gve_intra_presel_pred
   always_comb begin
     window_fits = (lane_base >= -ref_index_t'(PROJECTED - 1));
     for (int lane = 0; lane < LANES; lane++) begin
-      if (lane_offset[lane] > OFFSET_W'(WINDOW - 4)) begin
+      if (index1_r[lane] < lane_base || lane_offset[lane] > OFFSET_W'(WINDOW - 4)) begin
         window_fits = 1'b0;
       end
     end
