@@ -63,7 +63,7 @@ module gve_intra_presel
   logic load_fetch_fire;
   logic load_beat;
   logic [1:0] line_start;
-  logic [1:0] line_filter;
+  logic [1:0] line_dc;
   presel_cu_t load_cu;
   pix_t [SIDE_MAX-1:0] left0;
   pix_t [SIDE_MAX-1:0] top0;
@@ -225,7 +225,7 @@ module gve_intra_presel
       .i_ref          (i_ref),
       .o_ref_ready    (o_ref_ready),
       .o_line_start   (line_start),
-      .o_line_filter  (line_filter),
+      .o_line_dc      (line_dc),
       .o_cu           (load_cu),
       .o_left0        (left0),
       .o_top0         (top0),
@@ -259,7 +259,7 @@ module gve_intra_presel
       .i_modes_8       (child_modes),
       .i_modes_16      (work_r.modes_16),
       .i_line_start    (line_start),
-      .i_line_filter   (line_filter),
+      .i_line_dc       (line_dc),
       .i_load_cu       (load_cu),
       .o_line_busy     (line_busy),
       .i_result_valid  (result_valid),
@@ -317,25 +317,25 @@ module gve_intra_presel
 
   // Prediction pipe
   gve_intra_presel_pred u_pred (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_issue       (issue_go),
-      .i_beat        (issue_beat),
-      .o_credit      (issue_credit),
-      .o_slot_busy   (pred_slot_busy),
-      .i_left0       (left0),
-      .i_top0        (top0),
-      .i_corner0     (corner0),
-      .i_dc0         (dc0),
-      .i_left1       (left1),
-      .i_top1        (top1),
-      .i_corner1     (corner1),
-      .i_dc1         (dc1),
-      .o_pred_valid  (pred_valid),
-      .o_pred_beat   (pred_beat),
-      .o_pred        (pred_samples),
-      .i_pred_ready  (pred_ready)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_issue     (issue_go),
+      .i_beat      (issue_beat),
+      .o_credit    (issue_credit),
+      .o_slot_busy (pred_slot_busy),
+      .i_left0     (left0),
+      .i_top0      (top0),
+      .i_corner0   (corner0),
+      .i_dc0       (dc0),
+      .i_left1     (left1),
+      .i_top1      (top1),
+      .i_corner1   (corner1),
+      .i_dc1       (dc1),
+      .o_pred_valid(pred_valid),
+      .o_pred_beat (pred_beat),
+      .o_pred      (pred_samples),
+      .i_pred_ready(pred_ready)
   );
 
   // SATD and cost

@@ -25,7 +25,7 @@ module gve_intra_presel_line
     input  logic                     i_write_avail_valid,
     input  logic                     i_write_avail,
     input  logic                     i_substitute,
-    input  logic                     i_filter,
+    input  logic                     i_take_dc,
     output pix_t      [    SIDE-1:0] o_left,
     output pix_t      [    SIDE-1:0] o_top,
     output pix_t                     o_corner,
@@ -182,9 +182,7 @@ module gve_intra_presel_line
       left_r   <= subst_left;
       top_r    <= subst_top;
       corner_r <= subst_corner;
-    end else if (i_filter) begin
-      // The filter step only takes the DC value, because the predictor smooths
-      // the samples it reads.
+    end else if (i_take_dc) begin
       dc_r <= dc;
     end
   end

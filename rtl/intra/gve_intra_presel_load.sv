@@ -32,7 +32,7 @@ module gve_intra_presel_load
     input  ref_beat_t                         i_ref,
     output logic                              o_ref_ready,
     output logic         [               1:0] o_line_start,
-    output logic         [               1:0] o_line_filter,
+    output logic         [               1:0] o_line_dc,
     output presel_cu_t                        o_cu,
     output pix_t         [      SIDE_MAX-1:0] o_left0,
     output pix_t         [      SIDE_MAX-1:0] o_top0,
@@ -51,7 +51,7 @@ module gve_intra_presel_load
     LOAD_PICK,
     LOAD_FETCH,
     LOAD_SUBSTITUTE,
-    LOAD_FILTER,
+    LOAD_DC,
     LOAD_COPY
   } load_state_e;
 
@@ -93,7 +93,7 @@ module gve_intra_presel_load
   logic [1:0] line_start;
   logic [1:0] line_write;
   logic [1:0] line_substitute;
-  logic [1:0] line_filter;
+  logic [1:0] line_dc;
   ref_side_e write_side;
   logic [2:0] write_chunk;
   pix_row_t write_samples;
@@ -106,7 +106,7 @@ module gve_intra_presel_load
   // Hand the CTU back once every CU and the right column are loaded
   assign o_done = (load_state_r == LOAD_IDLE) && (load_cu_r == presel_cu_t'(PRESEL_CU_COPY + 1));
   assign o_line_start = line_start;
-  assign o_line_filter = line_filter;
+  assign o_line_dc = line_dc;
   assign o_cu = load_cu_r;
   assign load_beat = i_beat;
 
@@ -272,9 +272,9 @@ module gve_intra_presel_load
           end
         end
         LOAD_SUBSTITUTE: begin
-          load_state_r <= LOAD_FILTER;
+          load_state_r <= LOAD_DC;
         end
-        LOAD_FILTER: begin
+        LOAD_DC: begin
           load_state_r <= LOAD_PICK;
           load_cu_r <= load_cu_r + 1'b1;
         end
@@ -348,9 +348,9 @@ module gve_intra_presel_load
 
   always_comb begin
     line_substitute = '0;
-    line_filter = '0;
+    line_dc = '0;
     line_substitute[load_slot_r] = (load_state_r == LOAD_SUBSTITUTE);
-    line_filter[load_slot_r] = (load_state_r == LOAD_FILTER);
+    line_dc[load_slot_r] = (load_state_r == LOAD_DC);
   end
 
   // Keep the corner for the next CTU and copy the right column at the end
@@ -391,7 +391,7 @@ module gve_intra_presel_load
       .i_write_avail_valid(write_avail_valid),
       .i_write_avail      (write_avail),
       .i_substitute       (line_substitute[0]),
-      .i_filter           (line_filter[0]),
+      .i_take_dc          (line_dc[0]),
       .o_left             (o_left0),
       .o_top              (o_top0),
       .o_corner           (o_corner0),
@@ -420,7 +420,7 @@ module gve_intra_presel_load
       .i_write_avail_valid(write_avail_valid),
       .i_write_avail      (write_avail),
       .i_substitute       (line_substitute[1]),
-      .i_filter           (line_filter[1]),
+      .i_take_dc          (line_dc[1]),
       .o_left             (o_left1),
       .o_top              (o_top1),
       .o_corner           (o_corner1),

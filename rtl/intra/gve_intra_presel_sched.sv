@@ -17,7 +17,7 @@ module gve_intra_presel_sched
     input  logic           [              15:0][PRESEL_CHILD-1:0][MODE_W-1:0] i_modes_8,
     input  logic           [               3:0][   PRESEL_16-1:0][MODE_W-1:0] i_modes_16,
     input  logic           [               1:0]                               i_line_start,
-    input  logic           [               1:0]                               i_line_filter,
+    input  logic           [               1:0]                               i_line_dc,
     input  presel_cu_t                                                        i_load_cu,
     output logic           [               1:0]                               o_line_busy,
     input  logic                                                              i_result_valid,
@@ -330,7 +330,7 @@ module gve_intra_presel_sched
           slot_first_r[slot] <= '0;
           slot_round_r[slot] <= (cu_size(i_load_cu) == CU_8) ? 2'd0 : 2'd2;
         end else begin
-          if (i_line_filter[slot]) begin
+          if (i_line_dc[slot]) begin
             slot_loaded_r[slot] <= 1'b1;
             slot_list_ready_r[slot] <= (cu_size(slot_cu_r[slot]) == CU_8);
           end

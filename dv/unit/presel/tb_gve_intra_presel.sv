@@ -586,7 +586,7 @@ module tb_gve_intra_presel;
   // Compare each substituted line with the model's
   always @(posedge clk) begin
     for (int slot = 0; slot < 2; slot++) begin
-      if (rst_n && dut.line_filter[slot]) begin
+      if (rst_n && dut.line_dc[slot]) begin
         int x0;
         int y0;
         int n;
