@@ -283,6 +283,9 @@ The forward and the reconstruction cores of ``gve_intra`` each keep one referenc
 4 × 32 + 1 samples (left column, above-left corner and above row). A core fetches the references of a block
 from ``gve_nbr`` and then walks the line at 8 samples per cycle, substituting the unavailable samples. The
 walk starts as soon as the left column and the corner are in, so it overlaps the arrival of the above row.
+Availability is kept as one flag per group of 4 samples, because the neighbor store decides it per 8x8 luma
+block, which covers 4 chroma samples. An assertion checks every reference beat for a group whose flags
+differ.
 
 Consecutive intra luma jobs of the same CU (same CTU, position and size) reuse the line, whether their modes
 smooth the references or not, and the next block enters the predictor with the last row of the previous one,
@@ -290,11 +293,16 @@ so the 8x8 candidates of a CU follow one another at 8 cycles each. A job of anot
 and every fetch replaces it.
 
 The predictor has three stages. The first computes the angular steps of a beat and the lowest reference
-index that its lanes read. The second reads the samples, and the third weights them into the output
-register. The stages move together whenever that register is free, so a stalled consumer holds the pipeline
-instead of filling a queue. The line is free for the next fetch as soon as the second stage has read the
-samples of a block's last beat. Apart from the line, a core holds its job queue, the skid buffer of the
-reference beats, the predictor's stage registers and the output register.
+index that its lanes read. It multiplies the mode's angle once, for the first lane, and adds a constant
+multiple of the angle for each later lane. The lane that reads lowest is known from the mode and the block
+size (the last lane of a row under a negative horizontal angle, the first lane of the second row of a 4x4
+beat under a negative vertical angle, and the first lane otherwise). The second stage reads the samples,
+and the third weights them into the output register with two multipliers a lane. The planar sum is taken
+as N(a+b+1) + (x+1)(T-a) + (y+1)(L-b) and the angular sum as 32a + f(b-a) + 16, so the angular modes use
+one of the two planar multipliers. The stages move together whenever that register is free, so a stalled
+consumer holds the pipeline instead of filling a queue. The line is free for the next fetch as soon as the
+second stage has read the samples of a block's last beat. Apart from the line, a core holds its job queue,
+the skid buffer of the reference beats, the predictor's stage registers and the output register.
 
 The second stage sees the line through the mode's orientation: the main side is the above row for vertical
 modes and planar, and the left column for horizontal modes. It lays out the main line from index -32 to 74,
@@ -390,11 +398,13 @@ above row of a CU on the CTU's top row is requested from ``gve_nbr``, and the co
 sample that the store returns for a CU at the CTU's left edge with its saved corner.
 
 The prediction pipe of pre-selection reads the line of a beat's slot the way the prediction cores read
-theirs. Its first stage computes the reference index of each lane, the second the lowest index of the beat
-and each lane's offset from it, and the third lays out the main line, cuts a window out of it and smooths
-the samples that it reads. The lanes of a subsampled 32x32 beat are two samples apart, so the window holds
-18 samples instead of 11 and a lane's offset has 4 bits. The line keeps no smoothed copy, and its filter step
-only takes the DC value.
+theirs. Its first stage computes the reference index of each lane with one multiplication of the angle per
+beat. The second takes the lowest index of the beat from a known lane (the last one under modes 11 to 17,
+the first one otherwise) and each lane's offset from it. The third lays out the main line, cuts a window out
+of it and smooths the samples that it reads, and the fourth weights each lane's pair as the prediction
+cores do into a value register, from which the beat enters the queue. The lanes of a subsampled 32x32 beat
+are two samples apart, so the window holds 18 samples instead of 11 and a lane's offset has 4 bits. The
+line keeps no smoothed copy, and after substitution its load only takes the DC value.
 
 The flip-flop storage of pre-selection is the two reference lines (1,296 bits),
 the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
