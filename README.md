@@ -190,8 +190,10 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   of `gve_inv` keeps 14 beats (1,048 flip-flops), the least that keeps 192 cycles per 32x32 block, because it
   also covers the seven cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
   rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide strip needs at full
-  rate, and that of the pre-selection port three. `gve_intra` has not been synthesized as a whole since its
-  cores and its pre-selection lost their smoothed copies, so its area by submodule is not known.
+  rate, and that of the pre-selection port three. `make synth SYN_TOP=gve_intra SYN_KEEP_SIZE=2000` gives
+  9,865 flip-flops and 20,441.7 um2 on commit d325b88 with its larger submodules kept, and `syn/README.rst`
+  splits them by submodule. The largest logic left is the pre-selection pipe (4,344.0 um2), the predictor
+  of each core (about 3,240 um2) and the SATD of pre-selection (3,273.8 um2).
 - The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
   word and rebuilds the others from the record order, so it relies on the order in which `gve_dec` writes
   records. Its assertions check that order on every write in simulation, and its formal check assumes it.
