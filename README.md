@@ -191,7 +191,8 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   also covers the seven cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
   rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide strip needs at full
   rate, and that of the pre-selection port three. `make synth SYN_TOP=gve_intra SYN_KEEP_SIZE=2000` gives
-  9,865 flip-flops and 20,441.7 um2 on commit d325b88 with its larger submodules kept, and `syn/README.rst`
+  9,865 flip-flops and 20,441.7 um2 on commit d325b88 with its larger submodules kept (10,380 and
+  22,206.0 um2 on commit 648e6fb, before the two-multiplier weighting), and `syn/README.rst`
   splits them by submodule. The largest logic left is the pre-selection pipe (4,344.0 um2), the predictor
   of each core (about 3,240 um2) and the SATD of pre-selection (3,273.8 um2).
 - The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
