@@ -185,9 +185,12 @@ slot pair. Commits after cb4bf2f that change RTL have no whole-design synthesis.
   of `gve_inv` keeps 14 beats (1,048 flip-flops), the least that keeps 192 cycles per 32x32 block, because it
   also covers the seven cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
   rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide strip needs at full
-  rate, and that of the pre-selection port three. `gve_intra` has not been synthesized as a whole since its
-  cores and its pre-selection lost their smoothed copies, so its area by submodule is not known. In
-  `gve_rate` the job FIFO (4 entries, 424 flip-flops), the gate FIFO (8 entries, 128) and the two bank
+  rate, and that of the pre-selection port three. `make synth SYN_TOP=gve_intra SYN_KEEP_SIZE=2000` gives
+  9,865 flip-flops and 20,441.7 um2 on commit d325b88 with its larger submodules kept (10,380 and
+  22,206.0 um2 on commit 648e6fb, before the two-multiplier weighting), and `syn/README.rst`
+  splits them by submodule. The largest logic left is the pre-selection pipe (4,344.0 um2), the predictor
+  of each core (about 3,240 um2) and the SATD of pre-selection (3,273.8 um2).
+  In `gve_rate` the job FIFO (4 entries, 424 flip-flops), the gate FIFO (8 entries, 128) and the two bank
   operation FIFOs (4 entries, 44 each) are not in the microarchitecture's list, and their depths have not
   been shown to be the least that keeps the rate (`make synth-flops SYN_TOP=gve_rate
   SYN_KEEP_SIZE=2000`, commit 80dd2be).
