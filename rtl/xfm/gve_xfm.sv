@@ -60,10 +60,10 @@ module gve_xfm
   // Lines of both passes
   logic                                               row_valid;
   logic                                               row_ready;
-  logic         [            HALF-1:0][  FOLD1_W-1:0] row_even;
-  logic         [            HALF-1:0][  FOLD1_W-1:0] row_odd;
-  logic         [            HALF-1:0][OPERAND_W-1:0] row_even_wide;
-  logic         [            HALF-1:0][OPERAND_W-1:0] row_odd_wide;
+  logic         [            HALF-1:0][       FOLD1_W:0] row_even;
+  logic         [            HALF-1:0][     FOLD1_W-1:0] row_odd;
+  logic         [            HALF-1:0][EVEN_OPERAND_W-1:0] row_even_wide;
+  logic         [            HALF-1:0][     OPERAND_W-1:0] row_odd_wide;
   line_meta_t                                         row_meta;
   logic                                               column_beat_valid;
   logic                                               column_beat_ready;
@@ -71,8 +71,8 @@ module gve_xfm
   beat_meta_t                                         column_beat_meta;
   logic                                               column_valid;
   logic                                               column_ready;
-  logic         [            HALF-1:0][  FOLD2_W-1:0] column_even;
-  logic         [            HALF-1:0][  FOLD2_W-1:0] column_odd;
+  logic         [            HALF-1:0][       FOLD2_W:0] column_even;
+  logic         [            HALF-1:0][     FOLD2_W-1:0] column_odd;
   line_meta_t                                         column_meta;
 
   // Transpose slots
@@ -190,7 +190,7 @@ module gve_xfm
   // Widen the first-pass operands
   always_comb begin
     for (int n = 0; n < HALF; n++) begin
-      row_even_wide[n] = OPERAND_W'($signed(row_even[n]));
+      row_even_wide[n] = EVEN_OPERAND_W'($signed(row_even[n]));
       row_odd_wide[n]  = OPERAND_W'($signed(row_odd[n]));
     end
   end

@@ -5,7 +5,8 @@ module gve_xfm_line
   import gve_xfm_pkg::*;
 #(
     parameter  int IN_W  = 9,
-    localparam int OUT_W = IN_W + 1
+    localparam int OUT_W = IN_W + 1,
+    localparam int EVEN_W = IN_W + 2
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -16,7 +17,7 @@ module gve_xfm_line
     input  beat_meta_t                        i_beat_meta,
     output logic                              o_line_valid,
     input  logic                              i_line_ready,
-    output logic       [ HALF-1:0][OUT_W-1:0] o_even,
+    output logic       [ HALF-1:0][EVEN_W-1:0] o_even,
     output logic       [ HALF-1:0][OUT_W-1:0] o_odd,
     output line_meta_t                        o_line_meta
 );
@@ -28,12 +29,13 @@ module gve_xfm_line
 
   logic                                             line_valid_r;
   logic                                             line_valid_nxt;
-  logic       [      HALF-1:0][OUT_W-1:0]           even_r;
+  logic       [      HALF-1:0][EVEN_W-1:0]          even_r;
   logic       [      HALF-1:0][OUT_W-1:0]           odd_r;
   line_meta_t                                       meta_r;
 
   logic       [  LINE_MAX-1:0][ IN_W-1:0]           sample;
-  logic       [      HALF-1:0][OUT_W-1:0]           even;
+  logic       [      HALF-1:0][OUT_W-1:0]           sum;
+  logic       [      HALF-1:0][EVEN_W-1:0]          even;
   logic       [      HALF-1:0][OUT_W-1:0]           odd;
   logic                                             line_free;
   logic                                             hold_fire;
@@ -72,37 +74,72 @@ module gve_xfm_line
     endcase
   end
 
-  // Fold the line into even and odd halves
+  // Fold the line into sums and differences of mirrored samples
   always_comb begin
-    even = '0;
-    odd  = '0;
+    sum = '0;
+    odd = '0;
     case (i_beat_meta.line.block.size)
       TB_32: begin
         for (int n = 0; n < 16; n++) begin
-          even[n] = OUT_W'($signed(sample[n])) + OUT_W'($signed(sample[31-n]));
-          odd[n]  = OUT_W'($signed(sample[n])) - OUT_W'($signed(sample[31-n]));
+          sum[n] = OUT_W'($signed(sample[n])) + OUT_W'($signed(sample[31-n]));
+          odd[n] = OUT_W'($signed(sample[n])) - OUT_W'($signed(sample[31-n]));
         end
       end
       TB_16: begin
         for (int n = 0; n < 8; n++) begin
-          even[n] = OUT_W'($signed(sample[n])) + OUT_W'($signed(sample[15-n]));
-          odd[n]  = OUT_W'($signed(sample[n])) - OUT_W'($signed(sample[15-n]));
+          sum[n] = OUT_W'($signed(sample[n])) + OUT_W'($signed(sample[15-n]));
+          odd[n] = OUT_W'($signed(sample[n])) - OUT_W'($signed(sample[15-n]));
         end
       end
       TB_8: begin
         for (int n = 0; n < 4; n++) begin
-          even[n] = OUT_W'($signed(sample[n])) + OUT_W'($signed(sample[7-n]));
-          odd[n]  = OUT_W'($signed(sample[n])) - OUT_W'($signed(sample[7-n]));
+          sum[n] = OUT_W'($signed(sample[n])) + OUT_W'($signed(sample[7-n]));
+          odd[n] = OUT_W'($signed(sample[n])) - OUT_W'($signed(sample[7-n]));
         end
       end
       default: begin
         // Two 4-point lines: lanes 0 to 3 fold into entries 0 and 1, lanes 4 to 7 into 8 and 9
         for (int n = 0; n < 2; n++) begin
-          even[n]   = OUT_W'($signed(sample[n])) + OUT_W'($signed(sample[3-n]));
-          odd[n]    = OUT_W'($signed(sample[n])) - OUT_W'($signed(sample[3-n]));
-          even[8+n] = OUT_W'($signed(sample[4+n])) + OUT_W'($signed(sample[7-n]));
-          odd[8+n]  = OUT_W'($signed(sample[4+n])) - OUT_W'($signed(sample[7-n]));
+          sum[n]   = OUT_W'($signed(sample[n])) + OUT_W'($signed(sample[3-n]));
+          odd[n]   = OUT_W'($signed(sample[n])) - OUT_W'($signed(sample[3-n]));
+          sum[8+n] = OUT_W'($signed(sample[4+n])) + OUT_W'($signed(sample[7-n]));
+          odd[8+n] = OUT_W'($signed(sample[4+n])) - OUT_W'($signed(sample[7-n]));
         end
+      end
+    endcase
+  end
+
+  // Fold the sums again for the even outputs. The rows of output 4j are
+  // symmetric and those of output 4j + 2 antisymmetric, so the symmetric part
+  // goes to entries 0 to 7 and the antisymmetric part to 8 to 15, and an even
+  // output needs half as many products.
+  always_comb begin
+    even = '0;
+    case (i_beat_meta.line.block.size)
+      TB_32: begin
+        for (int n = 0; n < 8; n++) begin
+          even[n]   = EVEN_W'($signed(sum[n])) + EVEN_W'($signed(sum[15-n]));
+          even[8+n] = EVEN_W'($signed(sum[n])) - EVEN_W'($signed(sum[15-n]));
+        end
+      end
+      TB_16: begin
+        for (int n = 0; n < 4; n++) begin
+          even[n]   = EVEN_W'($signed(sum[n])) + EVEN_W'($signed(sum[7-n]));
+          even[8+n] = EVEN_W'($signed(sum[n])) - EVEN_W'($signed(sum[7-n]));
+        end
+      end
+      TB_8: begin
+        for (int n = 0; n < 2; n++) begin
+          even[n]   = EVEN_W'($signed(sum[n])) + EVEN_W'($signed(sum[3-n]));
+          even[8+n] = EVEN_W'($signed(sum[n])) - EVEN_W'($signed(sum[3-n]));
+        end
+      end
+      default: begin
+        // The second 4-point line goes to entries 4 and 12
+        even[0]  = EVEN_W'($signed(sum[0])) + EVEN_W'($signed(sum[1]));
+        even[8]  = EVEN_W'($signed(sum[0])) - EVEN_W'($signed(sum[1]));
+        even[4]  = EVEN_W'($signed(sum[8])) + EVEN_W'($signed(sum[9]));
+        even[12] = EVEN_W'($signed(sum[8])) - EVEN_W'($signed(sum[9]));
       end
     endcase
   end

@@ -10,7 +10,7 @@ module gve_xfm_mac
     input  logic                                               i_flush,
     input  logic                                               i_row_valid,
     output logic                                               o_row_ready,
-    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_row_even,
+    input  logic         [            HALF-1:0][EVEN_OPERAND_W-1:0] i_row_even,
     input  logic         [            HALF-1:0][OPERAND_W-1:0] i_row_odd,
     input  line_meta_t                                         i_row_meta,
     input  logic                                               i_slot_ok,
@@ -26,7 +26,7 @@ module gve_xfm_mac
     output block_meta_t                                        o_level_meta,
     input  logic                                               i_column_valid,
     output logic                                               o_column_ready,
-    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_column_even,
+    input  logic         [            HALF-1:0][EVEN_OPERAND_W-1:0] i_column_even,
     input  logic         [            HALF-1:0][OPERAND_W-1:0] i_column_odd,
     input  line_meta_t                                         i_column_meta,
     output logic                                               o_result_valid,
@@ -36,6 +36,7 @@ module gve_xfm_mac
 
   localparam int SHIFT_W = 4;
   localparam int TERMS = 8;
+  localparam int EVEN_TERMS = TERMS / 2;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // Issue state
@@ -64,7 +65,7 @@ module gve_xfm_mac
   logic                                           phase_end;
   logic                                           half;
   logic                                           group;
-  logic         [        HALF-1:0][OPERAND_W-1:0] even;
+  logic         [        HALF-1:0][EVEN_OPERAND_W-1:0] even;
   logic         [        HALF-1:0][OPERAND_W-1:0] odd;
   line_meta_t                                     meta;
   tb_size_e                                       size;
@@ -87,11 +88,6 @@ module gve_xfm_mac
   result_meta_t                                   s2_meta_r;
   sum_t         [       LANES-1:0]                partial_r;
   coef_beat_t                                     result;
-
-  // Output stage
-  logic                                           out_valid_r;
-  coef_beat_t                                     out_r;
-  result_meta_t                                   out_meta_r;
 
   // Find a level buffer for the first column of a block: the 16x16 buffer
   // for 16x16 levels, any one quarter below
@@ -232,28 +228,55 @@ module gve_xfm_mac
 
   // Multiply each folded term by its matrix entry and sum the line with its rounding offset
   // The products and the offset form one sum, so synthesis reduces them in one carry-save tree
-  // with a single carry-propagate adder per lane.
+  // with a single carry-propagate adder per lane. An odd lane takes eight differences per
+  // cycle. An even lane takes four terms of the second fold, the symmetric part for outputs
+  // 4j and the antisymmetric part for outputs 4j + 2.
   assign round = (size != TB_32) || !half;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    always_comb begin
-      sum[lane] = round ? (sum_t'(1) <<< (shift - 1'b1)) : '0;
-      for (int term = 0; term < TERMS; term++) begin
-        logic                        data_half;
-        logic signed [OPERAND_W-1:0] operand;
-        logic signed [ MATRIX_W-1:0] entry;
-        logic        [          3:0] k;
+    if (lane % 2 == 1) begin : g_odd
+      always_comb begin
+        logic data_half;
+        logic [3:0] k;
 
         data_half = (size == TB_4) ? (lane >= 4) : half;
-        operand   = (lane % 2 == 1) ? odd[8*data_half+term] : even[8*data_half+term];
-        k         = {group, 3'(lane)};
-        case (size)
-          TB_4:    entry = (term < 2) ? MATRIX4[lane%4][term%2] : '0;
-          TB_8:    entry = (term < 4) ? MATRIX8[lane][term%4] : '0;
-          TB_16:   entry = MATRIX16[k][term];
-          default: entry = MATRIX32[k][8*int'(half)+term];
-        endcase
-        sum[lane] = sum[lane] + sum_t'(operand) * sum_t'(entry);
+        k = {group, 3'(lane)};
+        sum[lane] = round ? (sum_t'(1) <<< (shift - 1'b1)) : '0;
+        for (int term = 0; term < TERMS; term++) begin
+          logic signed [OPERAND_W-1:0] operand;
+          logic signed [ MATRIX_W-1:0] entry;
+
+          operand = odd[8*data_half+term];
+          case (size)
+            TB_4:    entry = (term < 2) ? MATRIX4[lane%4][term%2] : '0;
+            TB_8:    entry = (term < 4) ? MATRIX8[lane][term%4] : '0;
+            TB_16:   entry = MATRIX16[k][term];
+            default: entry = MATRIX32[k][8*int'(half)+term];
+          endcase
+          sum[lane] = sum[lane] + sum_t'(operand) * sum_t'(entry);
+        end
+      end
+    end else begin : g_even
+      always_comb begin
+        logic data_half;
+        logic [3:0] k;
+
+        data_half = (size == TB_4) ? (lane >= 4) : half;
+        k = {group, 3'(lane)};
+        sum[lane] = round ? (sum_t'(1) <<< (shift - 1'b1)) : '0;
+        for (int term = 0; term < EVEN_TERMS; term++) begin
+          logic signed [EVEN_OPERAND_W-1:0] operand;
+          logic signed [      MATRIX_W-1:0] entry;
+
+          operand = even[8*(lane%4/2)+4*data_half+term];
+          case (size)
+            TB_4:    entry = (term < 1) ? MATRIX4[lane%4][0] : '0;
+            TB_8:    entry = (term < 2) ? MATRIX8[lane][term%2] : '0;
+            TB_16:   entry = MATRIX16[k][term];
+            default: entry = MATRIX32[k][4*int'(half)+term];
+          endcase
+          sum[lane] = sum[lane] + sum_t'(operand) * sum_t'(entry);
+        end
       end
     end
   end
@@ -315,24 +338,9 @@ module gve_xfm_mac
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else begin
-      out_valid_r <= s2_valid_r && !i_flush;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      out_r      <= s2_result_r;
-      out_meta_r <= s2_meta_r;
-    end
-  end
-
-  assign o_result_valid = out_valid_r;
-  assign o_result       = out_r;
-  assign o_result_meta  = out_meta_r;
+  assign o_result_valid = s2_valid_r;
+  assign o_result       = s2_result_r;
+  assign o_result_meta  = s2_meta_r;
 
   // Assertions
 `ifndef SYNTHESIS

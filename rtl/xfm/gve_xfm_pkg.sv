@@ -15,6 +15,7 @@ package gve_xfm_pkg;
   localparam int unsigned FOLD1_W = RES_W + 1;
   localparam int unsigned FOLD2_W = COEF_W + 1;
   localparam int unsigned OPERAND_W = FOLD2_W;
+  localparam int unsigned EVEN_OPERAND_W = OPERAND_W + 1;
   localparam int unsigned SUM_W = 30;
   localparam int unsigned QBITS_W = 5;
   localparam int unsigned SCAN_W = 8;
