@@ -22,8 +22,6 @@ module gve_inv_dp
   localparam logic signed [SUM_W-1:0] ROW_MIN = -256;
 
   op_t op_a1_r;
-  op_t op_a2_r;
-  op_t op_a3_r;
   op_t op_w_r;
 
   logic signed [SUM_W-1:0] offset;
@@ -35,10 +33,6 @@ module gve_inv_dp
   logic signed [SUM_W-1:0] high_sum[OUTS];
   out_half_t low;
   out_half_t high;
-  out_half_t low_a2_r;
-  out_half_t high_a2_r;
-  out_half_t low_a3_r;
-  out_half_t high_a3_r;
   out_half_t low_r;
   out_half_t high_r;
 
@@ -46,19 +40,13 @@ module gve_inv_dp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       op_a1_r <= '0;
-      op_a2_r <= '0;
-      op_a3_r <= '0;
       op_w_r  <= '0;
     end else if (i_flush) begin
       op_a1_r <= '0;
-      op_a2_r <= '0;
-      op_a3_r <= '0;
       op_w_r  <= '0;
     end else begin
       op_a1_r <= i_op;
-      op_a2_r <= op_a1_r;
-      op_a3_r <= op_a2_r;
-      op_w_r  <= op_a3_r;
+      op_w_r  <= op_a1_r;
     end
   end
 
@@ -102,14 +90,9 @@ module gve_inv_dp
     end
   end
 
-  // Keep the datapath four cycles deep
   always_ff @(posedge i_clk) begin
-    low_a2_r  <= low;
-    high_a2_r <= high;
-    low_a3_r  <= low_a2_r;
-    high_a3_r <= high_a2_r;
-    low_r     <= low_a3_r;
-    high_r    <= high_a3_r;
+    low_r  <= low;
+    high_r <= high;
   end
 
   function automatic logic [XF_W-1:0] clip(logic signed [SUM_W-1:0] value,

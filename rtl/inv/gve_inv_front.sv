@@ -83,24 +83,22 @@ module gve_inv_front
   end
 
   // Dequantizer shift and clip, or the second pass operands
-  // The product is shifted left by QP / 6 + 4 and then right by log2(N) + 3 with rounding. One
-  // shift by the difference gives the same result, because the left shift only appends zeros.
+  // The format shifts the product left by QP / 6 + 4 and then right by log2(N) + 3 with
+  // rounding. Both shifts become one left shift by QP / 6 + 4 - (log2(N) + 3) + 4, which is
+  // never negative, followed by a rounding right shift by a constant 4. The result is the same,
+  // because the bits that the constant shift drops are those that the format's right shift drops.
   always_comb begin
+    logic [DQ_SHIFT_W-1:0] shift;
+
     vec_nxt = vec_r;
+    shift = DQ_SHIFT_W'(op_f2_r.qp_div) + DQ_SHIFT_W'(DEQUANT_GAIN + DEQUANT_FRACTION - 5)
+        - DQ_SHIFT_W'(op_f2_r.size);
     for (int k = 0; k < VEC; k++) begin
       logic signed [DQ_WIDE_W-1:0] wide;
       logic signed [DQ_WIDE_W-1:0] rounded;
-      logic        [   QP_DIV_W:0] gain;
-      logic        [   QP_DIV_W:0] loss;
-      localparam logic signed [DQ_WIDE_W-1:0] ROUND_ONE = 1;
-      gain = (QP_DIV_W + 1)'(op_f2_r.qp_div) + (QP_DIV_W + 1)'(DEQUANT_GAIN);
-      loss = (QP_DIV_W + 1)'(op_f2_r.size) + (QP_DIV_W + 1)'(5);
-      wide = DQ_WIDE_W'($signed(prod_r[k]));
-      if (gain >= loss) begin
-        rounded = wide <<< (gain - loss);
-      end else begin
-        rounded = (wide + (ROUND_ONE <<< (loss - gain - 1'b1))) >>> (loss - gain);
-      end
+      localparam logic signed [DQ_WIDE_W-1:0] ROUND_HALF = 1 << (DEQUANT_FRACTION - 1);
+      wide = DQ_WIDE_W'($signed(prod_r[k])) <<< shift;
+      rounded = (wide + ROUND_HALF) >>> DEQUANT_FRACTION;
       if (op_f2_r.pass == PASS_COL) begin
         if (rounded > 32767) begin
           vec_nxt[k] = 16'sd32767;
@@ -139,6 +137,11 @@ module gve_inv_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       op_f2_r.valid && op_f2_r.pass == PASS_COL |-> op_f2_r.qp_div <= QP_DIV_W'(QP_MAX / 6))
   else $error("gve_inv_front: QP above the dequantizer's range");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_f2_r.valid && op_f2_r.pass == PASS_COL
+      |-> int'(op_f2_r.qp_div) + 3 - int'(op_f2_r.size) <= DQ_SHIFT_MAX)
+  else $error("gve_inv_front: dequantizer shift beyond the product width");
 `endif
 
 endmodule

@@ -11,7 +11,9 @@ package gve_inv_pkg;
   localparam int unsigned XF_W = COEF_W;
   localparam int unsigned SCALE_W = 7;
   localparam int unsigned DQ_PROD_W = LEVEL_W + SCALE_W;
-  localparam int unsigned DQ_WIDE_W = DQ_PROD_W + 8;
+  localparam int unsigned DQ_SHIFT_W = 4;
+  localparam int unsigned DQ_SHIFT_MAX = 11;
+  localparam int unsigned DQ_WIDE_W = DQ_PROD_W + DQ_SHIFT_MAX;
   localparam int unsigned SUM_W = 28;
   localparam int unsigned QP_DIV_W = 4;
   localparam int unsigned QP_MOD_W = 3;
@@ -31,7 +33,7 @@ package gve_inv_pkg;
   localparam int unsigned BANK_ADDR_W = 6;
 
   // Residual reorder buffer
-  localparam int unsigned ROB_DEPTH = 14;
+  localparam int unsigned ROB_DEPTH = 12;
   localparam int unsigned ROB_PTR_W = 4;
   localparam int unsigned ROB_COUNT_W = 4;
 
@@ -52,6 +54,7 @@ package gve_inv_pkg;
   // Dequantizer scale S by QP % 6, whose factor 16 goes into the shift
   localparam logic [SCALE_W-1:0] DEQUANT_SCALE[6] = '{40, 45, 51, 57, 64, 72};
   localparam int unsigned DEQUANT_GAIN = 4;
+  localparam int unsigned DEQUANT_FRACTION = 4;
 
   typedef logic signed [XF_W-1:0] xf_t;
   typedef logic [VEC-1:0][XF_W-1:0] vec_t;

@@ -45,6 +45,8 @@ module gve_inv_sched
   logic     [    SLOTS-1:0] busy_nxt;
   logic     [    SLOTS-1:0] written_r;
   logic     [    SLOTS-1:0] written_nxt;
+  logic                     small_written_r;
+  logic     [SLOT_ID_W-1:0] small_slot_r;
 
   logic                     rob_ok;
   logic                     emit;
@@ -259,10 +261,8 @@ module gve_inv_sched
     // First pass written back. A large block's second pass may start right
     // after its last first-pass cycle: its first rows were written long before,
     // and the tail that is still in the pipe is read last.
-    if (i_done_op.valid && i_done_op.pass == PASS_COL && i_done_op.last && !is_large(
-            i_done_op.size
-        )) begin
-      written_nxt[i_done_op.slot] = 1'b1;
+    if (small_written_r) begin
+      written_nxt[small_slot_r] = 1'b1;
     end
     if (large_written) begin
       written_nxt[slot_r] = 1'b1;
@@ -304,6 +304,23 @@ module gve_inv_sched
       busy_r       <= busy_nxt;
       written_r    <= written_nxt;
     end
+  end
+
+  // Mark a small block written one cycle after its last write. On time, the
+  // second pass of a 4x4 block becomes ready in the cycle in which the next
+  // block's first pass can start, the second pass wins, and back-to-back 4x4
+  // blocks settle at 5 cycles each instead of 4.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      small_written_r <= 1'b0;
+    end else begin
+      small_written_r <= i_done_op.valid && i_done_op.pass == PASS_COL && i_done_op.last
+          && !is_large(i_done_op.size) && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    small_slot_r <= i_done_op.slot;
   end
 
   logic unused_store_fields;
