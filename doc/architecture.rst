@@ -766,21 +766,35 @@ units (measured by ``make test-unit_xfm`` and ``make test-unit_inv``).
   starts on the next cycle without a bank conflict, and reaches those rows only after their writes are
   over.
 * The second pass of ``gve_inv`` computes each row from both ends at once (samples n and N - 1 - n), so a
-  reorder buffer of 14 beats of 8 residuals puts the row back in raster order for the reconstruction. A
-  row's beats are reserved when its first phase is issued, seven cycles before the datapath writes them, so
-  the buffer covers the datapath's latency as well as the reordering. With 12 beats, back-to-back 32x32
-  blocks take 212 cycles each instead of 192 (``make test-unit_inv``).
+  reorder buffer of 12 beats of 8 residuals puts the row back in raster order for the reconstruction. A
+  row's beats are reserved when its first phase is issued, five cycles before the datapath writes them, so
+  the buffer covers the datapath's latency as well as the reordering. With 11 beats, back-to-back 32x32
+  blocks take 202 cycles each instead of 192 (``make test-unit_inv``).
+* The scheduler of ``gve_inv`` marks the first pass of an 8x8 or 4x4 block written one cycle after its last
+  write. Marked on time, the second pass of a 4x4 block becomes ready in the cycle in which the next block's
+  first pass can start, the second pass wins, and back-to-back 4x4 blocks settle at 5 cycles each instead
+  of 4.
 
-Both transform datapaths add the products of an output in the cycle that forms them. In ``gve_xfm`` each of
-the eight lanes adds its eight products and the rounding offset as one sum, which synthesis reduces in one
-carry-save tree with a single carry-propagate adder, and only the sum is registered. The next stage adds the
-first half of a 32-point line, shifts and clips, so the datapath is three cycles deep. The quantizer adds
-its rounding offset in the same sum as the scaled magnitude and keeps only the bits above the smallest
-shift. In ``gve_inv`` each of the four outputs adds the eight products of the even inputs and those of the
-odd inputs in the same way, and the butterfly, shift and clip follow in the next stage. The clipped samples
-then pass two more registers, so the datapath stays four cycles deep and the reorder buffer keeps its
-timing. The dequantizer multiplies each level by a scale of 40 to 72 and makes the factor 16 and the two
-shifts of the format one shift by their difference.
+Both transform datapaths add the products of an output in the cycle that forms them, as one sum that
+synthesis reduces in one carry-save tree with a single carry-propagate adder, and only the sum is
+registered. In ``gve_xfm`` the line assembler folds each line into the sums and the differences of
+mirrored samples, and then folds the sums once more into a symmetric part (entries 0 to 7) and an
+antisymmetric part (entries 8 to 15). The rows of outputs 4j are symmetric and those of outputs 4j + 2
+antisymmetric, so an even lane needs only half the terms of an odd one. Each odd lane adds eight products
+of the differences and the rounding offset, and each even lane four products of its part of the second
+fold, so the eight lanes hold 48 multipliers instead of 64 at the same 8 samples per cycle. The next stage
+adds the first half of a 32-point line, shifts and clips, and writes the transpose or the quantizer
+directly, so the datapath is two cycles deep. The quantizer adds its rounding offset in the same sum as the
+scaled magnitude and keeps only the bits above the smallest shift.
+
+In ``gve_inv`` each of the four outputs adds the eight products of the even inputs and those of the odd
+inputs in the same way, and the butterfly, shift and clip follow in the next stage, so this datapath is two
+cycles deep as well. The dequantizer multiplies each level by a scale of 40 to 72. The format then shifts
+the product left by QP / 6 + 4 and right by log2(N) + 3 with rounding. The dequantizer instead shifts it
+left by QP / 6 + 5 - log2(N), which is never negative, and then right by a constant 4 with rounding. The
+result is the same, because both forms divide the same product by the same power of two with the same
+rounding offset once the common factor 2^(log2(N) - 1) is cancelled, so one barrel shifter per sample
+replaces a left and a right one.
 
 The quantizer's level block holds the levels of one 16x16 block or of four smaller blocks, one in each 8x8
 quarter. The scan sends them to ``gve_rate`` and ``gve_dec`` as level groups, and ``gve_inv`` reads them
@@ -820,6 +834,51 @@ level slots (about 5.9 Kbit, five slots of the 96 levels of an 8x8 CU's luma and
 shared by the groups of a block kept once per block), the quantizer's level block (3 Kbit, shared by
 ``gve_xfm`` and ``gve_inv``), the job queue and the reference lines of the two intra prediction cores (129
 samples each, about 1 Kbit per core).
+
+In ``gve_xfm`` and ``gve_inv`` the flip-flops outside that list and outside the 8x8 ping-pong buffers are
+the registers in the table below. Each is kept for the reason given, and the bits are those of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Register
+     - Bits
+     - Reason
+   * - Column FIFO of ``gve_xfm_tpose``, 5 beats of 8 coefficients and their line fields
+     - 800
+     - With four entries, the bank writes that trail a switch from rows to columns cost one cycle per
+       16x16 block.
+   * - Held beats of the row and column line assemblers, 3 beats each
+     - 216 and 384
+     - A 32-point line arrives in four beats while the datapath spends four cycles on the line before it,
+       so the first three beats of the next line wait here.
+   * - Folded line of the row and column line assemblers
+     - 365 and 589
+     - The datapath reads the folded line in every phase of the line, while the next line is assembled.
+       The second fold adds one bit to each of the 16 entries of the even half.
+   * - Registers of ``gve_xfm_scan`` other than the level block
+     - about 510
+     - The level group leaves the unit for ``gve_rate`` and ``gve_dec`` from a register, which holds it
+       while either stalls. The flags and last positions of the 16 groups are registered once per block,
+       so the trimmed last position is found in a cycle of its own.
+   * - Stage registers of ``gve_xfm_mac`` and ``gve_xfm_quant``
+     - about 1,060
+     - The sums of the lanes, the first half of each 32-point line, the clipped results and the two stages
+       of the quantizer, with their line fields.
+   * - Operand fetch of ``gve_inv_front``
+     - 1,022
+     - A row of a large block comes from the banks in two halves on consecutive cycles, so the first half
+       waits a cycle (128 bits) and the fetch is three stages deep. A level column passes the same three
+       stages (levels 256, dequantizer products 304, operand vector 256, operation records 78), so both
+       passes leave the fetch with the same latency.
+   * - Stage registers of ``gve_inv_dp``
+     - 404
+     - The even and odd sums of the four outputs (224), the clipped outputs (128) and two operation
+       records.
+   * - Reorder buffer of ``gve_inv_rob``
+     - 888
+     - 12 beats of 8 residuals and their fill flags, the fewest that keep 192 cycles per 32x32 block.
 
 Candidate stream
 ----------------
