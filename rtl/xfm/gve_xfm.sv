@@ -46,57 +46,57 @@ module gve_xfm
   localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
 
   // Descriptor FIFO
-  logic                                               job_valid;
-  logic                                               job_ready;
-  rdo_job_t                                           job;
-  logic         [     JOB_COUNT_W-1:0]                job_count;
+  logic                                                    job_valid;
+  logic                                                    job_ready;
+  rdo_job_t                                                job;
+  logic         [     JOB_COUNT_W-1:0]                     job_count;
 
   // Residual rows
-  logic                                               residual_valid;
-  logic                                               residual_ready;
-  res_beat_t                                          residual;
-  beat_meta_t                                         residual_meta;
+  logic                                                    residual_valid;
+  logic                                                    residual_ready;
+  res_beat_t                                               residual;
+  beat_meta_t                                              residual_meta;
 
   // Lines of both passes
-  logic                                               row_valid;
-  logic                                               row_ready;
-  logic         [            HALF-1:0][       FOLD1_W:0] row_even;
-  logic         [            HALF-1:0][     FOLD1_W-1:0] row_odd;
+  logic                                                    row_valid;
+  logic                                                    row_ready;
+  logic         [            HALF-1:0][         FOLD1_W:0] row_even;
+  logic         [            HALF-1:0][       FOLD1_W-1:0] row_odd;
   logic         [            HALF-1:0][EVEN_OPERAND_W-1:0] row_even_wide;
   logic         [            HALF-1:0][     OPERAND_W-1:0] row_odd_wide;
-  line_meta_t                                         row_meta;
-  logic                                               column_beat_valid;
-  logic                                               column_beat_ready;
-  coef_beat_t                                         column_beat;
-  beat_meta_t                                         column_beat_meta;
-  logic                                               column_valid;
-  logic                                               column_ready;
-  logic         [            HALF-1:0][       FOLD2_W:0] column_even;
-  logic         [            HALF-1:0][     FOLD2_W-1:0] column_odd;
-  line_meta_t                                         column_meta;
+  line_meta_t                                              row_meta;
+  logic                                                    column_beat_valid;
+  logic                                                    column_beat_ready;
+  coef_beat_t                                              column_beat;
+  beat_meta_t                                              column_beat_meta;
+  logic                                                    column_valid;
+  logic                                                    column_ready;
+  logic         [            HALF-1:0][         FOLD2_W:0] column_even;
+  logic         [            HALF-1:0][       FOLD2_W-1:0] column_odd;
+  line_meta_t                                              column_meta;
 
   // Transpose slots
-  logic                                               slot_ok;
-  logic         [    SLOT_INDEX_W-1:0]                slot_id;
-  logic                                               slot_alloc;
-  logic                                               bank_ok;
-  logic                                               bank_alloc;
+  logic                                                    slot_ok;
+  logic         [    SLOT_INDEX_W-1:0]                     slot_id;
+  logic                                                    slot_alloc;
+  logic                                                    bank_ok;
+  logic                                                    bank_alloc;
 
   // Datapath results
-  logic                                               result_valid;
-  coef_beat_t                                         result;
-  result_meta_t                                       result_meta;
+  logic                                                    result_valid;
+  coef_beat_t                                              result;
+  result_meta_t                                            result_meta;
 
   // Level buffers
-  logic         [   LEVEL_BUFFERS-1:0]                level_free;
-  logic                                               large_ok;
-  logic         [2*LARGE_QUARTERS-1:0]                column_free;
-  logic                                               level_alloc;
-  logic         [    SLOT_INDEX_W-1:0]                level_id;
-  block_meta_t                                        level_meta;
-  logic                                               quant_valid;
-  level_beat_t                                        quant_levels;
-  result_meta_t                                       quant_meta;
+  logic         [   LEVEL_BUFFERS-1:0]                     level_free;
+  logic                                                    large_ok;
+  logic         [2*LARGE_QUARTERS-1:0]                     column_free;
+  logic                                                    level_alloc;
+  logic         [    SLOT_INDEX_W-1:0]                     level_id;
+  block_meta_t                                             level_meta;
+  logic                                                    quant_valid;
+  level_beat_t                                             quant_levels;
+  result_meta_t                                            quant_meta;
 
   // Queue job descriptors
   gve_fifo #(

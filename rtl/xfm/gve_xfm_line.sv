@@ -4,42 +4,42 @@ module gve_xfm_line
   import gve_pkg::*;
   import gve_xfm_pkg::*;
 #(
-    parameter  int IN_W  = 9,
-    localparam int OUT_W = IN_W + 1,
+    parameter  int IN_W   = 9,
+    localparam int OUT_W  = IN_W + 1,
     localparam int EVEN_W = IN_W + 2
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_flush,
-    input  logic                              i_beat_valid,
-    output logic                              o_beat_ready,
-    input  logic       [LANES-1:0][ IN_W-1:0] i_beat,
-    input  beat_meta_t                        i_beat_meta,
-    output logic                              o_line_valid,
-    input  logic                              i_line_ready,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_flush,
+    input  logic                               i_beat_valid,
+    output logic                               o_beat_ready,
+    input  logic       [LANES-1:0][  IN_W-1:0] i_beat,
+    input  beat_meta_t                         i_beat_meta,
+    output logic                               o_line_valid,
+    input  logic                               i_line_ready,
     output logic       [ HALF-1:0][EVEN_W-1:0] o_even,
-    output logic       [ HALF-1:0][OUT_W-1:0] o_odd,
-    output line_meta_t                        o_line_meta
+    output logic       [ HALF-1:0][ OUT_W-1:0] o_odd,
+    output line_meta_t                         o_line_meta
 );
 
   localparam int HOLD_BEATS = 3;
   localparam int LINE_MAX = HOLD_BEATS * LANES + LANES;
 
-  logic       [HOLD_BEATS-1:0][LANES-1:0][IN_W-1:0] hold_r;
+  logic       [HOLD_BEATS-1:0][ LANES-1:0][IN_W-1:0] hold_r;
 
-  logic                                             line_valid_r;
-  logic                                             line_valid_nxt;
-  logic       [      HALF-1:0][EVEN_W-1:0]          even_r;
-  logic       [      HALF-1:0][OUT_W-1:0]           odd_r;
-  line_meta_t                                       meta_r;
+  logic                                              line_valid_r;
+  logic                                              line_valid_nxt;
+  logic       [      HALF-1:0][EVEN_W-1:0]           even_r;
+  logic       [      HALF-1:0][ OUT_W-1:0]           odd_r;
+  line_meta_t                                        meta_r;
 
-  logic       [  LINE_MAX-1:0][ IN_W-1:0]           sample;
-  logic       [      HALF-1:0][OUT_W-1:0]           sum;
-  logic       [      HALF-1:0][EVEN_W-1:0]          even;
-  logic       [      HALF-1:0][OUT_W-1:0]           odd;
-  logic                                             line_free;
-  logic                                             hold_fire;
-  logic                                             line_fire;
+  logic       [  LINE_MAX-1:0][  IN_W-1:0]           sample;
+  logic       [      HALF-1:0][ OUT_W-1:0]           sum;
+  logic       [      HALF-1:0][EVEN_W-1:0]           even;
+  logic       [      HALF-1:0][ OUT_W-1:0]           odd;
+  logic                                              line_free;
+  logic                                              hold_fire;
+  logic                                              line_fire;
 
   // Take leading beats at once and the last one into a free line
   assign line_free    = !line_valid_r || i_line_ready;

@@ -5,33 +5,33 @@ module gve_xfm_mac
   import gve_xfm_pkg::*;
   import gve_xfm_coef_pkg::*;
 (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
-    input  logic                                               i_flush,
-    input  logic                                               i_row_valid,
-    output logic                                               o_row_ready,
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic                                                    i_flush,
+    input  logic                                                    i_row_valid,
+    output logic                                                    o_row_ready,
     input  logic         [            HALF-1:0][EVEN_OPERAND_W-1:0] i_row_even,
-    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_row_odd,
-    input  line_meta_t                                         i_row_meta,
-    input  logic                                               i_slot_ok,
-    input  logic         [    SLOT_INDEX_W-1:0]                i_slot_id,
-    output logic                                               o_slot_alloc,
-    input  logic                                               i_bank_ok,
-    output logic                                               o_bank_alloc,
-    input  logic         [   LEVEL_BUFFERS-1:0]                i_level_free,
-    input  logic                                               i_large_ok,
-    input  logic         [2*LARGE_QUARTERS-1:0]                i_column_free,
-    output logic                                               o_level_alloc,
-    output logic         [    SLOT_INDEX_W-1:0]                o_level_id,
-    output block_meta_t                                        o_level_meta,
-    input  logic                                               i_column_valid,
-    output logic                                               o_column_ready,
+    input  logic         [            HALF-1:0][     OPERAND_W-1:0] i_row_odd,
+    input  line_meta_t                                              i_row_meta,
+    input  logic                                                    i_slot_ok,
+    input  logic         [    SLOT_INDEX_W-1:0]                     i_slot_id,
+    output logic                                                    o_slot_alloc,
+    input  logic                                                    i_bank_ok,
+    output logic                                                    o_bank_alloc,
+    input  logic         [   LEVEL_BUFFERS-1:0]                     i_level_free,
+    input  logic                                                    i_large_ok,
+    input  logic         [2*LARGE_QUARTERS-1:0]                     i_column_free,
+    output logic                                                    o_level_alloc,
+    output logic         [    SLOT_INDEX_W-1:0]                     o_level_id,
+    output block_meta_t                                             o_level_meta,
+    input  logic                                                    i_column_valid,
+    output logic                                                    o_column_ready,
     input  logic         [            HALF-1:0][EVEN_OPERAND_W-1:0] i_column_even,
-    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_column_odd,
-    input  line_meta_t                                         i_column_meta,
-    output logic                                               o_result_valid,
-    output coef_beat_t                                         o_result,
-    output result_meta_t                                       o_result_meta
+    input  logic         [            HALF-1:0][     OPERAND_W-1:0] i_column_odd,
+    input  line_meta_t                                              i_column_meta,
+    output logic                                                    o_result_valid,
+    output coef_beat_t                                              o_result,
+    output result_meta_t                                            o_result_meta
 );
 
   localparam int SHIFT_W = 4;
@@ -40,54 +40,54 @@ module gve_xfm_mac
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // Issue state
-  logic                                           busy_r;
-  logic                                           busy_nxt;
-  logic                                           column_sel_r;
-  logic                                           column_sel_nxt;
-  logic         [             1:0]                phase_r;
-  logic         [             1:0]                phase_nxt;
-  logic         [SLOT_INDEX_W-1:0]                slot_r;
-  logic         [SLOT_INDEX_W-1:0]                level_r;
-  logic                                           level_ok;
-  logic         [SLOT_INDEX_W-1:0]                level_id;
-  logic                                           column_go;
-  logic                                           column_large;
-  logic                                           column_group;
-  logic                                           column_gate;
-  logic                                           bank_point;
-  logic                                           row_continue;
+  logic                                                busy_r;
+  logic                                                busy_nxt;
+  logic                                                column_sel_r;
+  logic                                                column_sel_nxt;
+  logic         [             1:0]                     phase_r;
+  logic         [             1:0]                     phase_nxt;
+  logic         [SLOT_INDEX_W-1:0]                     slot_r;
+  logic         [SLOT_INDEX_W-1:0]                     level_r;
+  logic                                                level_ok;
+  logic         [SLOT_INDEX_W-1:0]                     level_id;
+  logic                                                column_go;
+  logic                                                column_large;
+  logic                                                column_group;
+  logic                                                column_gate;
+  logic                                                bank_point;
+  logic                                                row_continue;
 
-  logic                                           column_sel;
-  logic                                           row_go;
-  logic                                           issue;
-  logic         [             1:0]                phase;
-  logic         [             1:0]                last_phase;
-  logic                                           phase_end;
-  logic                                           half;
-  logic                                           group;
+  logic                                                column_sel;
+  logic                                                row_go;
+  logic                                                issue;
+  logic         [             1:0]                     phase;
+  logic         [             1:0]                     last_phase;
+  logic                                                phase_end;
+  logic                                                half;
+  logic                                                group;
   logic         [        HALF-1:0][EVEN_OPERAND_W-1:0] even;
-  logic         [        HALF-1:0][OPERAND_W-1:0] odd;
-  line_meta_t                                     meta;
-  tb_size_e                                       size;
-  logic         [     SHIFT_W-1:0]                shift;
-  result_meta_t                                   issue_meta;
+  logic         [        HALF-1:0][     OPERAND_W-1:0] odd;
+  line_meta_t                                          meta;
+  tb_size_e                                            size;
+  logic         [     SHIFT_W-1:0]                     shift;
+  result_meta_t                                        issue_meta;
 
   // Multiply and sum stage
-  logic                                           s1_valid_r;
-  sum_t         [       LANES-1:0]                sum_r;
-  result_meta_t                                   s1_meta_r;
-  logic         [     SHIFT_W-1:0]                s1_shift_r;
-  logic                                           s1_final_r;
-  logic                                           s1_accumulate_r;
-  sum_t         [       LANES-1:0]                sum;
-  logic                                           round;
+  logic                                                s1_valid_r;
+  sum_t         [       LANES-1:0]                     sum_r;
+  result_meta_t                                        s1_meta_r;
+  logic         [     SHIFT_W-1:0]                     s1_shift_r;
+  logic                                                s1_final_r;
+  logic                                                s1_accumulate_r;
+  sum_t         [       LANES-1:0]                     sum;
+  logic                                                round;
 
   // Shift and clip stage
-  logic                                           s2_valid_r;
-  coef_beat_t                                     s2_result_r;
-  result_meta_t                                   s2_meta_r;
-  sum_t         [       LANES-1:0]                partial_r;
-  coef_beat_t                                     result;
+  logic                                                s2_valid_r;
+  coef_beat_t                                          s2_result_r;
+  result_meta_t                                        s2_meta_r;
+  sum_t         [       LANES-1:0]                     partial_r;
+  coef_beat_t                                          result;
 
   // Find a level buffer for the first column of a block: the 16x16 buffer
   // for 16x16 levels, any one quarter below
