@@ -1229,5 +1229,5 @@ intra candidates for a free luma half and for room in the pipe behind the candid
 the chain. The verification plan, section Cycle profile, gives the measured split. A fifth level and recon
 slot pair and the deferred quadrant mark take the slot wait and the mark wait off the 8x8 chain (about 130
 cycles per CTU), but the 16x16 costs of a quadrant and the last 32x32 candidate of a P slice then remain on
-it, so P slices still take up to 5,581 cycles per CTU. The remedies left are giving cost-only jobs room in
-the 8x8 chain and early stop.
+it, so P slices still take up to 5,495 cycles per CTU (``make test-top_cycles_inter``, commit a63d5f6).
+The remedies left are giving cost-only jobs room in the 8x8 chain and early stop.
