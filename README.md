@@ -177,18 +177,20 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   candidate. The figures are in the verification plan, section Rate-distortion check.
 - Synthesis of the current RTL. The whole-design synthesis of this commit's sources had not finished when
   this README was written, and the one started on commit 6420207 was stopped by the kernel when the machine
-  ran out of memory. The figures of `gve_top` in the results table therefore come from commit 5352ec5. The
-  datapath changes of `gve_xfm` and `gve_inv` (one-stage product sums) and the new quantizer and dequantizer
-  arithmetic have no unit synthesis. `make synth SYN_TOP=gve_xfm_mac` gives 846 flip-flops and 7,318.5 um2
-  (2,789 and 8,296.6 um2 before), and `make synth-timing SYN_TOP=gve_xfm_mac` a worst setup slack of
-  -223.9 ps on paths from the input port `i_row_meta`, which carries the 937.5 ps input delay of the
-  constraints when the module is synthesized alone. Whether the path passes inside `gve_xfm` was not
-  measured.
+  ran out of memory. The figures of `gve_top` in the results table therefore come from commit 5352ec5. `make synth
+  SYN_TOP=gve_xfm SYN_KEEP_SIZE=2000` on commit c3de7e2, with the second fold and the two-cycle datapath,
+  gives 9,336 flip-flops and 18,275.5 um2 with the macros, 5,767.7 um2 of it in the datapath (`u_mac`), and
+  its area by submodule is in `syn/README.rst`. `make synth-timing SYN_TOP=gve_xfm_mac` on the datapath
+  before the second fold gave a worst setup slack of -223.9 ps on paths from the input port `i_row_meta`,
+  which carries the 937.5 ps input delay of the constraints when the module is synthesized alone. Inside
+  `gve_xfm` on commit c3de7e2, `make synth-timing SYN_TOP=gve_xfm SYN_KEEP_SIZE=2000` gives a worst setup
+  slack of 588.6 ps and no failing endpoint, on a path from the scan's group register to the output port
+  `o_pred_cand_ready`.
 - Area. Storage beyond the microarchitecture's list remains in `gve_dec` (the motion vectors of all 21
   candidate entries, 672 flip-flops, kept so that early entries never stall the candidate stream, and the
   level FIFO above) and in `gve_nbr` (the right and left CTU columns, 1,024 flip-flops). The reorder buffer
-  of `gve_inv` keeps 14 beats (1,048 flip-flops), the least that keeps 192 cycles per 32x32 block, because it
-  also covers the seven cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
+  of `gve_inv` keeps 12 beats (888 bits in the RTL), the least that keeps 192 cycles per 32x32 block, because
+  it also covers the five cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
   rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide strip needs at full
   rate, and that of the pre-selection port three. `gve_intra` has not been synthesized as a whole since its
   cores and its pre-selection lost their smoothed copies, so its area by submodule is not known.
