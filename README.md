@@ -180,8 +180,10 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   ran out of memory. The figures of `gve_top` in the results table therefore come from commit 5352ec5. `make synth
   SYN_TOP=gve_xfm SYN_KEEP_SIZE=2000` on commit c3de7e2, with the second fold and the two-cycle datapath,
   gives 9,336 flip-flops and 18,275.5 um2 with the macros, 5,767.7 um2 of it in the datapath (`u_mac`), and
-  its area by submodule is in `syn/README.rst`. `make synth-timing SYN_TOP=gve_xfm_mac` on the datapath
-  before the second fold gave a worst setup slack of -223.9 ps on paths from the input port `i_row_meta`,
+  its area by submodule is in `syn/README.rst`. `make synth SYN_TOP=gve_inv SYN_KEEP_SIZE=2000` on the same
+  commit, with the two-cycle datapath, the 12-beat reorder buffer and the one-shift dequantizer, gives
+  5,345 flip-flops and 13,322.2 um2 (5,797 and 13,605.3 um2 on commit 648e6fb). `make synth-timing
+  SYN_TOP=gve_xfm_mac` on the datapath before the second fold gave a worst setup slack of -223.9 ps on paths from the input port `i_row_meta`,
   which carries the 937.5 ps input delay of the constraints when the module is synthesized alone. Inside
   `gve_xfm` on commit c3de7e2, `make synth-timing SYN_TOP=gve_xfm SYN_KEEP_SIZE=2000` gives a worst setup
   slack of 588.6 ps and no failing endpoint, on a path from the scan's group register to the output port
@@ -189,8 +191,8 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
 - Area. Storage beyond the microarchitecture's list remains in `gve_dec` (the motion vectors of all 21
   candidate entries, 672 flip-flops, kept so that early entries never stall the candidate stream, and the
   level FIFO above) and in `gve_nbr` (the right and left CTU columns, 1,024 flip-flops). The reorder buffer
-  of `gve_inv` keeps 12 beats (888 bits in the RTL), the least that keeps 192 cycles per 32x32 block, because
-  it also covers the five cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
+  of `gve_inv` keeps 12 beats (888 flip-flops, `make synth-flops SYN_TOP=gve_inv`, commit c3de7e2), the
+  least that keeps 192 cycles per 32x32 block, because it also covers the five cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
   rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide strip needs at full
   rate, and that of the pre-selection port three. `gve_intra` has not been synthesized as a whole since its
   cores and its pre-selection lost their smoothed copies, so its area by submodule is not known.
