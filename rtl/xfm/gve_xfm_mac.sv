@@ -5,93 +5,89 @@ module gve_xfm_mac
   import gve_xfm_pkg::*;
   import gve_xfm_coef_pkg::*;
 (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
-    input  logic                                               i_flush,
-    input  logic                                               i_row_valid,
-    output logic                                               o_row_ready,
-    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_row_even,
-    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_row_odd,
-    input  line_meta_t                                         i_row_meta,
-    input  logic                                               i_slot_ok,
-    input  logic         [    SLOT_INDEX_W-1:0]                i_slot_id,
-    output logic                                               o_slot_alloc,
-    input  logic                                               i_bank_ok,
-    output logic                                               o_bank_alloc,
-    input  logic         [   LEVEL_BUFFERS-1:0]                i_level_free,
-    input  logic                                               i_large_ok,
-    input  logic         [2*LARGE_QUARTERS-1:0]                i_column_free,
-    output logic                                               o_level_alloc,
-    output logic         [    SLOT_INDEX_W-1:0]                o_level_id,
-    output block_meta_t                                        o_level_meta,
-    input  logic                                               i_column_valid,
-    output logic                                               o_column_ready,
-    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_column_even,
-    input  logic         [            HALF-1:0][OPERAND_W-1:0] i_column_odd,
-    input  line_meta_t                                         i_column_meta,
-    output logic                                               o_result_valid,
-    output coef_beat_t                                         o_result,
-    output result_meta_t                                       o_result_meta
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic                                                    i_flush,
+    input  logic                                                    i_row_valid,
+    output logic                                                    o_row_ready,
+    input  logic         [            HALF-1:0][EVEN_OPERAND_W-1:0] i_row_even,
+    input  logic         [            HALF-1:0][     OPERAND_W-1:0] i_row_odd,
+    input  line_meta_t                                              i_row_meta,
+    input  logic                                                    i_slot_ok,
+    input  logic         [    SLOT_INDEX_W-1:0]                     i_slot_id,
+    output logic                                                    o_slot_alloc,
+    input  logic                                                    i_bank_ok,
+    output logic                                                    o_bank_alloc,
+    input  logic         [   LEVEL_BUFFERS-1:0]                     i_level_free,
+    input  logic                                                    i_large_ok,
+    input  logic         [2*LARGE_QUARTERS-1:0]                     i_column_free,
+    output logic                                                    o_level_alloc,
+    output logic         [    SLOT_INDEX_W-1:0]                     o_level_id,
+    output block_meta_t                                             o_level_meta,
+    input  logic                                                    i_column_valid,
+    output logic                                                    o_column_ready,
+    input  logic         [            HALF-1:0][EVEN_OPERAND_W-1:0] i_column_even,
+    input  logic         [            HALF-1:0][     OPERAND_W-1:0] i_column_odd,
+    input  line_meta_t                                              i_column_meta,
+    output logic                                                    o_result_valid,
+    output coef_beat_t                                              o_result,
+    output result_meta_t                                            o_result_meta
 );
 
   localparam int SHIFT_W = 4;
   localparam int TERMS = 8;
+  localparam int EVEN_TERMS = TERMS / 2;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // Issue state
-  logic                                           busy_r;
-  logic                                           busy_nxt;
-  logic                                           column_sel_r;
-  logic                                           column_sel_nxt;
-  logic         [             1:0]                phase_r;
-  logic         [             1:0]                phase_nxt;
-  logic         [SLOT_INDEX_W-1:0]                slot_r;
-  logic         [SLOT_INDEX_W-1:0]                level_r;
-  logic                                           level_ok;
-  logic         [SLOT_INDEX_W-1:0]                level_id;
-  logic                                           column_go;
-  logic                                           column_large;
-  logic                                           column_group;
-  logic                                           column_gate;
-  logic                                           bank_point;
-  logic                                           row_continue;
+  logic                                                busy_r;
+  logic                                                busy_nxt;
+  logic                                                column_sel_r;
+  logic                                                column_sel_nxt;
+  logic         [             1:0]                     phase_r;
+  logic         [             1:0]                     phase_nxt;
+  logic         [SLOT_INDEX_W-1:0]                     slot_r;
+  logic         [SLOT_INDEX_W-1:0]                     level_r;
+  logic                                                level_ok;
+  logic         [SLOT_INDEX_W-1:0]                     level_id;
+  logic                                                column_go;
+  logic                                                column_large;
+  logic                                                column_group;
+  logic                                                column_gate;
+  logic                                                bank_point;
+  logic                                                row_continue;
 
-  logic                                           column_sel;
-  logic                                           row_go;
-  logic                                           issue;
-  logic         [             1:0]                phase;
-  logic         [             1:0]                last_phase;
-  logic                                           phase_end;
-  logic                                           half;
-  logic                                           group;
-  logic         [        HALF-1:0][OPERAND_W-1:0] even;
-  logic         [        HALF-1:0][OPERAND_W-1:0] odd;
-  line_meta_t                                     meta;
-  tb_size_e                                       size;
-  logic         [     SHIFT_W-1:0]                shift;
-  result_meta_t                                   issue_meta;
+  logic                                                column_sel;
+  logic                                                row_go;
+  logic                                                issue;
+  logic         [             1:0]                     phase;
+  logic         [             1:0]                     last_phase;
+  logic                                                phase_end;
+  logic                                                half;
+  logic                                                group;
+  logic         [        HALF-1:0][EVEN_OPERAND_W-1:0] even;
+  logic         [        HALF-1:0][     OPERAND_W-1:0] odd;
+  line_meta_t                                          meta;
+  tb_size_e                                            size;
+  logic         [     SHIFT_W-1:0]                     shift;
+  result_meta_t                                        issue_meta;
 
   // Multiply and sum stage
-  logic                                           s1_valid_r;
-  sum_t         [       LANES-1:0]                sum_r;
-  result_meta_t                                   s1_meta_r;
-  logic         [     SHIFT_W-1:0]                s1_shift_r;
-  logic                                           s1_final_r;
-  logic                                           s1_accumulate_r;
-  sum_t         [       LANES-1:0]                sum;
-  logic                                           round;
+  logic                                                s1_valid_r;
+  sum_t         [       LANES-1:0]                     sum_r;
+  result_meta_t                                        s1_meta_r;
+  logic         [     SHIFT_W-1:0]                     s1_shift_r;
+  logic                                                s1_final_r;
+  logic                                                s1_accumulate_r;
+  sum_t         [       LANES-1:0]                     sum;
+  logic                                                round;
 
   // Shift and clip stage
-  logic                                           s2_valid_r;
-  coef_beat_t                                     s2_result_r;
-  result_meta_t                                   s2_meta_r;
-  sum_t         [       LANES-1:0]                partial_r;
-  coef_beat_t                                     result;
-
-  // Output stage
-  logic                                           out_valid_r;
-  coef_beat_t                                     out_r;
-  result_meta_t                                   out_meta_r;
+  logic                                                s2_valid_r;
+  coef_beat_t                                          s2_result_r;
+  result_meta_t                                        s2_meta_r;
+  sum_t         [       LANES-1:0]                     partial_r;
+  coef_beat_t                                          result;
 
   // Find a level buffer for the first column of a block: the 16x16 buffer
   // for 16x16 levels, any one quarter below
@@ -232,28 +228,55 @@ module gve_xfm_mac
 
   // Multiply each folded term by its matrix entry and sum the line with its rounding offset
   // The products and the offset form one sum, so synthesis reduces them in one carry-save tree
-  // with a single carry-propagate adder per lane.
+  // with a single carry-propagate adder per lane. An odd lane takes eight differences per
+  // cycle. An even lane takes four terms of the second fold, the symmetric part for outputs
+  // 4j and the antisymmetric part for outputs 4j + 2.
   assign round = (size != TB_32) || !half;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    always_comb begin
-      sum[lane] = round ? (sum_t'(1) <<< (shift - 1'b1)) : '0;
-      for (int term = 0; term < TERMS; term++) begin
-        logic                        data_half;
-        logic signed [OPERAND_W-1:0] operand;
-        logic signed [ MATRIX_W-1:0] entry;
-        logic        [          3:0] k;
+    if (lane % 2 == 1) begin : g_odd
+      always_comb begin
+        logic data_half;
+        logic [3:0] k;
 
         data_half = (size == TB_4) ? (lane >= 4) : half;
-        operand   = (lane % 2 == 1) ? odd[8*data_half+term] : even[8*data_half+term];
-        k         = {group, 3'(lane)};
-        case (size)
-          TB_4:    entry = (term < 2) ? MATRIX4[lane%4][term%2] : '0;
-          TB_8:    entry = (term < 4) ? MATRIX8[lane][term%4] : '0;
-          TB_16:   entry = MATRIX16[k][term];
-          default: entry = MATRIX32[k][8*int'(half)+term];
-        endcase
-        sum[lane] = sum[lane] + sum_t'(operand) * sum_t'(entry);
+        k = {group, 3'(lane)};
+        sum[lane] = round ? (sum_t'(1) <<< (shift - 1'b1)) : '0;
+        for (int term = 0; term < TERMS; term++) begin
+          logic signed [OPERAND_W-1:0] operand;
+          logic signed [ MATRIX_W-1:0] entry;
+
+          operand = odd[8*data_half+term];
+          case (size)
+            TB_4:    entry = (term < 2) ? MATRIX4[lane%4][term%2] : '0;
+            TB_8:    entry = (term < 4) ? MATRIX8[lane][term%4] : '0;
+            TB_16:   entry = MATRIX16[k][term];
+            default: entry = MATRIX32[k][8*int'(half)+term];
+          endcase
+          sum[lane] = sum[lane] + sum_t'(operand) * sum_t'(entry);
+        end
+      end
+    end else begin : g_even
+      always_comb begin
+        logic data_half;
+        logic [3:0] k;
+
+        data_half = (size == TB_4) ? (lane >= 4) : half;
+        k = {group, 3'(lane)};
+        sum[lane] = round ? (sum_t'(1) <<< (shift - 1'b1)) : '0;
+        for (int term = 0; term < EVEN_TERMS; term++) begin
+          logic signed [EVEN_OPERAND_W-1:0] operand;
+          logic signed [      MATRIX_W-1:0] entry;
+
+          operand = even[8*(lane%4/2)+4*data_half+term];
+          case (size)
+            TB_4:    entry = (term < 1) ? MATRIX4[lane%4][0] : '0;
+            TB_8:    entry = (term < 2) ? MATRIX8[lane][term%2] : '0;
+            TB_16:   entry = MATRIX16[k][term];
+            default: entry = MATRIX32[k][4*int'(half)+term];
+          endcase
+          sum[lane] = sum[lane] + sum_t'(operand) * sum_t'(entry);
+        end
       end
     end
   end
@@ -315,24 +338,9 @@ module gve_xfm_mac
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else begin
-      out_valid_r <= s2_valid_r && !i_flush;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      out_r      <= s2_result_r;
-      out_meta_r <= s2_meta_r;
-    end
-  end
-
-  assign o_result_valid = out_valid_r;
-  assign o_result       = out_r;
-  assign o_result_meta  = out_meta_r;
+  assign o_result_valid = s2_valid_r;
+  assign o_result       = s2_result_r;
+  assign o_result_meta  = s2_meta_r;
 
   // Assertions
 `ifndef SYNTHESIS
