@@ -91,7 +91,7 @@ module gve_inv_front
     logic [DQ_SHIFT_W-1:0] shift;
 
     vec_nxt = vec_r;
-    shift = DQ_SHIFT_W'(op_f2_r.qp_div) + DQ_SHIFT_W'(DEQUANT_GAIN + DEQUANT_FRACTION - 5)
+    shift = op_f2_r.qp_div + DQ_SHIFT_W'(DEQUANT_GAIN + DEQUANT_FRACTION - 5)
         - DQ_SHIFT_W'(op_f2_r.size);
     for (int k = 0; k < VEC; k++) begin
       logic signed [DQ_WIDE_W-1:0] wide;
