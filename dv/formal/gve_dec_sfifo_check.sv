@@ -97,17 +97,17 @@ module gve_dec_sfifo_check
   // Follow the record order of the writes
   // The FIFO keeps the fields that a block's groups share once per block and
   // rebuilds the others from this order, so the order is an input rule.
-  logic                   record_open_r;
-  logic                   block_open_r;
-  comp_e                  block_comp_r;
-  logic [GROUP_IDX_W-1:0] block_group_r;
-  tb_size_e               block_size_r;
-  logic [3:0]             block_last_x_r;
-  logic [3:0]             block_last_y_r;
-  logic [2:0]             comps_r;
-  logic                   group_fields_ok;
-  logic                   write_in_order;
-  logic                   region_in_order;
+  logic                       record_open_r;
+  logic                       block_open_r;
+  comp_e                      block_comp_r;
+  logic     [GROUP_IDX_W-1:0] block_group_r;
+  tb_size_e                   block_size_r;
+  logic     [            3:0] block_last_x_r;
+  logic     [            3:0] block_last_y_r;
+  logic     [            2:0] comps_r;
+  logic                       group_fields_ok;
+  logic                       write_in_order;
+  logic                       region_in_order;
 
   always_comb begin
     group_fields_ok = !i_write.group.empty && (i_write.group.last == (i_write.group.group == '0));
@@ -130,7 +130,7 @@ module gve_dec_sfifo_check
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_region_valid) begin
       record_open_r <= 1'b0;
-      block_open_r <= 1'b0;
+      block_open_r  <= 1'b0;
     end else if (write_fire && !i_write.is_group && !patch) begin
       record_open_r <= 1'b1;
       comps_r <= '0;
@@ -142,9 +142,9 @@ module gve_dec_sfifo_check
 
   always_ff @(posedge i_clk) begin
     if (write_fire && i_write.is_group) begin
-      block_comp_r <= i_write.group.comp;
-      block_group_r <= i_write.group.group;
-      block_size_r <= i_write.group.coded_size;
+      block_comp_r   <= i_write.group.comp;
+      block_group_r  <= i_write.group.group;
+      block_size_r   <= i_write.group.coded_size;
       block_last_x_r <= i_write.group.last_x;
       block_last_y_r <= i_write.group.last_y;
     end

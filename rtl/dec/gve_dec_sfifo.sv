@@ -187,7 +187,7 @@ module gve_dec_sfifo
   logic [1:0] next_comp;
 
   assign read_blocks = in_record_r ? blocks_r : sfifo_blocks_t'(read_data[HEADER_W+:BLOCKS_W]);
-  assign block_end = !in_record_r || (group_r == '0);
+  assign block_end   = !in_record_r || (group_r == '0);
 
   // Find the next coded block of the record
   always_comb begin
@@ -199,7 +199,7 @@ module gve_dec_sfifo
     for (int comp = SFIFO_BLOCKS - 1; comp >= 0; comp--) begin
       if (read_blocks[comp].coded && 3'(comp) >= start) begin
         next_found = 1'b1;
-        next_comp = 2'(comp);
+        next_comp  = 2'(comp);
       end
     end
   end

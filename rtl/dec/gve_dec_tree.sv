@@ -281,7 +281,7 @@ module gve_dec_tree
   logic regen_quad;
   logic regen_inter;
   logic regen_cand;
-  mv_t  regen_mv;
+  mv_t regen_mv;
   mvd_t regen_mvd;
 
   // Chroma of decided CUs, in the order of their decisions

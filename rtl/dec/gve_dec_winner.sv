@@ -8,36 +8,36 @@ module gve_dec_winner
 (
     input  logic                                    i_clk,
     // Slots and tags of the 8x8 luma jobs as they are taken
-    input  logic              [REQUESTS-1:0]        i_req_take,
+    input  logic         [REQUESTS-1:0]             i_req_take,
     input  tag_t                                    i_take_tag,
-    input  logic              [  SLOT_W-1:0]        i_take_slot,
+    input  logic         [  SLOT_W-1:0]             i_take_slot,
     input  logic                                    i_cu_issue,
     input  logic                                    i_cu_wait,
-    input  logic              [         1:0]        i_cand,
-    input  logic              [         1:0]        i_inter8,
-    input  logic              [         1:0]        i_ahead,
+    input  logic         [         1:0]             i_cand,
+    input  logic         [         1:0]             i_inter8,
+    input  logic         [         1:0]             i_ahead,
     input  logic                                    i_parity,
-    output logic              [         2:0][SLOT_W-1:0] o_cand_slot,
-    output logic              [         1:0][SLOT_W-1:0] o_inter_slot,
+    output logic         [         2:0][SLOT_W-1:0] o_cand_slot,
+    output logic         [         1:0][SLOT_W-1:0] o_inter_slot,
     // Winner and loser of the 8x8 CU
-    input  logic              [         2:0]        i_winner_index,
+    input  logic         [         2:0]             i_winner_index,
     input  logic                                    i_loser8_valid,
-    input  logic              [         2:0]        i_loser8_index,
+    input  logic         [         2:0]             i_loser8_index,
     input  cand_set_t                               i_cu_cands,
     input  mv_t                                     i_cu_mvp,
     output logic                                    o_winner8_inter,
     output mv_t                                     o_winner8_mv,
     output mvd_t                                    o_winner8_mvd,
-    output logic              [  SLOT_W-1:0]        o_winner8_slot,
+    output logic         [  SLOT_W-1:0]             o_winner8_slot,
     output tag_t                                    o_winner8_tag,
     // Slots: a loser as soon as a better or earlier candidate is costed, a
     // winner once committed and written
-    input  logic              [   SLOTS-1:0]        i_winner_release,
-    output logic              [   SLOTS-1:0]        o_slot_release,
+    input  logic         [   SLOTS-1:0]             i_winner_release,
+    output logic         [   SLOTS-1:0]             o_slot_release,
     // Winners of the quadrant and the CTU at their regeneration
     input  logic                                    i_regen_quad,
-    input  logic              [         1:0]        i_best16_index,
-    input  logic              [         1:0]        i_best32_index,
+    input  logic         [         1:0]             i_best16_index,
+    input  logic         [         1:0]             i_best32_index,
     input  cand_set_t                               i_quad_cands,
     input  cand_set_t                               i_ctu_cands,
     input  mv_t                                     i_quad_mvp,
@@ -51,11 +51,11 @@ module gve_dec_winner
     input  logic                                    i_decide8,
     input  logic                                    i_decide16,
     input  logic                                    i_decide32,
-    input  logic              [  ZIDX_W-1:0]        i_zidx,
-    input  logic              [         1:0]        i_quad,
-    input  logic              [         1:0]        i_cu_count,
-    input  logic              [         1:0]        i_quad_count,
-    input  logic              [         1:0]        i_ctu_count,
+    input  logic         [  ZIDX_W-1:0]             i_zidx,
+    input  logic         [         1:0]             i_quad,
+    input  logic         [         1:0]             i_cu_count,
+    input  logic         [         1:0]             i_quad_count,
+    input  logic         [         1:0]             i_ctu_count,
     input  job_request_t                            i_chroma_head,
     input  job_request_t                            i_regen,
     input  logic                                    i_quad_close,
@@ -75,7 +75,7 @@ module gve_dec_winner
     input  intra_mode_t                             i_mode32,
     output logic                                    o_set_valid,
     output cu_size_e                                o_set_size,
-    output logic              [  ZIDX_W-1:0]        o_set_zidx,
+    output logic         [  ZIDX_W-1:0]             o_set_zidx,
     output logic                                    o_set_intra,
     output intra_mode_t                             o_set_mode,
     output mv_t                                     o_set_mv
@@ -111,7 +111,7 @@ module gve_dec_winner
     end
   end
 
-  assign o_cand_slot  = cand_slot_r;
+  assign o_cand_slot = cand_slot_r;
   assign o_inter_slot = inter_slot_r[i_parity];
 
   // Winner of the 8x8 CU at its decision
@@ -124,7 +124,7 @@ module gve_dec_winner
       cand_tag_r[i_winner_index[1:0]];
 
   // Slot releases
-  logic [SLOTS-1:0] losers;
+  logic [ SLOTS-1:0] losers;
   logic [SLOT_W-1:0] loser_slot;
 
   assign loser_slot = i_loser8_index[2] ? inter_slot_r[i_parity][i_loser8_index[0]] :
@@ -154,7 +154,8 @@ module gve_dec_winner
   // Frees of inter candidates
   always_comb begin
     o_lose = '{size: CU_8, zidx: i_zidx, cands: count_mask(i_cu_count)};
-    if (i_decide16) o_lose = '{size: CU_16, zidx: {i_quad, 2'b00}, cands: count_mask(i_quad_count)};
+    if (i_decide16)
+      o_lose = '{size: CU_16, zidx: {i_quad, 2'b00}, cands: count_mask(i_quad_count)};
     if (i_decide32) o_lose = '{size: CU_32, zidx: '0, cands: count_mask(i_ctu_count)};
     o_lose.cands = o_lose.cands & ~cand_bit(i_winner_index[2], i_winner_index[0]);
     o_lose_valid = (i_decide8 || i_decide16 || i_decide32) && (o_lose.cands != '0);
