@@ -127,7 +127,7 @@ Findings
        two-bin luma lane and early stop as remedies.
      - Fixed in ``gve_rate``: separate luma and chroma lanes (``gve_rate_lane``), the luma lane at two bins per
        cycle. ``top_cycles_qp_sweep`` passes in ``make test`` (CI of commit a470cab), so every clip and QP
-       stays within 5,200 cycles per CTU there, and on commit 648e6fb it gave a worst of 4,743 (noise at QP
+       stays within 5,200 cycles per CTU there, and on commit 8a90878 it gave a worst of 4,719 (noise at QP
        22). Its ``+cycle_profile`` option counts replay lane busy cycles and gate waits. Early stop is not
        built
    * - Transpose in one macro

@@ -1216,7 +1216,8 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
      - passes in ``make test`` (CI of commit a470cab), so every clip and QP was within 5,200 there. On commit
-       648e6fb ``make test-top_cycles_qp_sweep`` (seed 1) passed with a worst figure of 4,743 (noise, QP 22).
+       8a90878 ``make test-top_cycles_qp_sweep`` (seed 1) passed with a worst figure of 4,719 (noise, QP 22),
+       and on commit 648e6fb with 4,743.
        The worst was 4,907 (noise, QP 22) on commit 8815f63 and 4,781 with the fifth slot pair and the deferred
        quadrant mark of commit b3374ee. Section Cycle profile gives the profiles of the changes that brought it
        below the limit
@@ -1227,9 +1228,10 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - fails, listed in ``dv/known_issues.txt``. On commit 648e6fb ``make test-top_cycles_inter`` (seed 1) gave
-       P slices equal to the model's, but 5,261 to 5,540 cycles per CTU (worst scroll at QP 32, and 5,306 for
-       scroll and 5,350 for testsrc2 at QP 22). Commit b3374ee gave 5,302 to 5,581, commit 8815f63 5,441 to
+     - fails, listed in ``dv/known_issues.txt``. On commit 8a90878 ``make test-top_cycles_inter`` (seed 1) gave
+       P slices equal to the model's, but 5,225 to 5,495 cycles per CTU (worst scroll at QP 32, and 5,258 for
+       scroll and 5,290 for testsrc2 at QP 22). Commit 648e6fb gave 5,261 to 5,540, commit b3374ee 5,302 to
+       5,581, commit 8815f63 5,441 to
        5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile gives where the cycles go
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04

@@ -114,10 +114,10 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 4,650 (noise, QP 22), met on every clip and QP. At QP 22, 27, 32 and 37: testsrc2 3,957, 3,954, 3,958, 3,970; gradient 4,604, 4,441, 4,376, 4,344; noise 4,650, 4,648, 4,573, 4,493; scroll 3,837, 3,833, 3,830, 3,844 (commit a63d5f6) | `make test-top_cycles_qp_sweep` |
-| Cycles per CTU, whole slice, same runs | none | testsrc2 4,047 to 4,062, gradient 4,702 to 4,436, noise 4,781 to 4,597, scroll 3,900 to 3,915 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU in decision, no memory stalls, 256x144, worst clip and QP | at most 5,200 | 4,719 (noise, QP 22), met on every clip and QP. At QP 22, 27, 32 and 37: testsrc2 3,959, 3,956, 3,959, 3,970; gradient 4,604, 4,441, 4,376, 4,344; noise 4,719, 4,716, 4,635, 4,534; scroll 3,837, 3,833, 3,830, 3,844 (commit 8a90878) | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU, whole slice, same runs | none | testsrc2 4,049 to 4,062, gradient 4,436 to 4,702, noise 4,638 to 4,849, scroll 3,900 to 3,915 | `make test-top_cycles_qp_sweep` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,144 (commit 8815f63) | `make test-top_intra_dc8` |
-| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: 5,225 to 5,495, worst scroll at QP 32; at QP 22 scroll 5,257 and testsrc2 5,291 (commit a63d5f6) | `make test-top_cycles_inter` |
+| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x144 | at most 5,200 | missed: 5,225 to 5,495, worst scroll at QP 32; at QP 22 scroll 5,258 and testsrc2 5,290 (commit 8a90878) | `make test-top_cycles_inter` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.372, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly | `make test-top_coder_rate` |
@@ -152,7 +152,7 @@ slot pair. Commits after cb4bf2f that change RTL have no whole-design synthesis.
 ## Known issues
 
 - The cycle target is missed on P frames (`make test-top_cycles_inter`, 5,225 to 5,495 cycles per CTU with
-  two candidates on every CU, worst scroll at QP 32, commit a63d5f6). Intra frames meet it on every clip and
+  two candidates on every CU, worst scroll at QP 32, commit 8a90878). Intra frames meet it on every clip and
   QP. A fifth level and recon slot pair took the slot wait of the CU's candidates from about 470 cycles per
   CTU to zero, and the quadrant mark no longer holds up a quadrant's first CU (about 215 cycles per CTU). The
   quadrant now waits about 1,295 cycles per CTU for its 16x16 costs instead, because cost-only jobs find no
