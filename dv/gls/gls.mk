@@ -5,9 +5,11 @@ GLS_BUILD := $(BUILD)/gls
 GLS_NETLIST ?= $(abspath $(BUILD))/syn/gve_top/results/asap7/gve_top/base/1_2_yosys.v
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_SEED ?= 1
-GLS_OPTIMIZE ?= -O1
-# Compile jobs of the netlist build, kept low for its memory
-GLS_JOBS ?= 2
+# The netlist's C++ is compiled without optimization, because -O1 takes about
+# 15 times as long on the generated code of the cells
+GLS_OPTIMIZE ?= -O0
+# Compile jobs of the netlist build
+GLS_JOBS ?= 4
 GLS_CLIP ?= +clip=testsrc2 +width=72 +height=40 +qp=22
 
 # Combinational cells of the platform, with its empty physical cells
@@ -23,10 +25,14 @@ GLS_MACROS := $(shell sed -e 's://.*$$::' rtl/sim_macros.f)
 GLS_TB_SOURCES := $(filter-out %/gve_tb_top.sv,$(TB_SOURCES)) $(GLS_DIR)/gve_gls_top.sv
 GLS_PACKAGES := rtl/pkg/gve_pkg.sv rtl/pkg/gve_job_pkg.sv
 
-GLS_VERILATOR_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(GLS_JOBS) \
-	--timescale 1ns/1ps --top-module gve_gls_top -I$(TB_DIR) -Irtl/pkg $(GLS_DIR)/gls_waivers.vlt \
-	--hierarchical $(GLS_DIR)/gls_hier.vlt \
-	-CFLAGS "$(GLS_OPTIMIZE) -I$(CURDIR)/dv/model" --output-split 20000 --output-split-cfuncs 2000
+# Kept units of the netlist, smallest first
+GLS_UNITS := bin cabac regs pack nbr fetch dec inv rate xfm intra
+GLS_SPLIT := $(GLS_BUILD)/split
+GLS_LIBS := $(GLS_BUILD)/lib
+
+GLS_VERILATOR_FLAGS := --timing --assert --x-assign unique --x-initial unique -j $(GLS_JOBS) \
+	--timescale 1ns/1ps -I$(TB_DIR) -Irtl/pkg $(GLS_DIR)/gls_waivers.vlt
+GLS_UNIT_LIBS := $(foreach unit,$(GLS_UNITS),$(GLS_LIBS)/$(unit)/libgls_$(unit).a)
 
 .PHONY: gls gls-netlist gls-xcheck gls-top
 
@@ -42,23 +48,49 @@ gls-netlist:
 gls-xcheck: gls-netlist
 	@mkdir -p $(GLS_BUILD)/xcheck
 	@echo "gls-xcheck: compiling in Icarus, log in $(GLS_BUILD)/xcheck"
-	@iverilog -g2012 -o $(GLS_BUILD)/xcheck/sim.vvp -s gve_gls_xcheck $(GLS_DIR)/gve_gls_xcheck.sv \
+	@/usr/bin/time -f "gls-xcheck: build took %e s, %M KB peak" -o $(GLS_BUILD)/xcheck/build.time \
+		iverilog -g2012 -o $(GLS_BUILD)/xcheck/sim.vvp -s gve_gls_xcheck $(GLS_DIR)/gve_gls_xcheck.sv \
 		$(GLS_NETLIST) $(GLS_ICARUS_CELLS) $(GLS_MACROS) > $(GLS_BUILD)/xcheck/build.log 2>&1 \
 		|| { grep -v 'sorry: ifnone' $(GLS_BUILD)/xcheck/build.log | tail -20; echo "FAIL gls_xcheck: build"; exit 1; }
+	@cat $(GLS_BUILD)/xcheck/build.time
 	@echo "gls-xcheck: running"
-	@( vvp -n $(GLS_BUILD)/xcheck/sim.vvp; echo "simulator exit $$?" ) 2>&1 | tee $(GLS_BUILD)/xcheck/run.log
+	@( /usr/bin/time -f "gls-xcheck: run took %e s, %M KB peak" vvp -n $(GLS_BUILD)/xcheck/sim.vvp; \
+	  echo "simulator exit $$?" ) 2>&1 | tee $(GLS_BUILD)/xcheck/run.log
 	@grep -q "^PASS gls_xcheck$$" $(GLS_BUILD)/xcheck/run.log && grep -q "^simulator exit 0$$" $(GLS_BUILD)/xcheck/run.log \
 		|| { grep -q "^FAIL gls_xcheck" $(GLS_BUILD)/xcheck/run.log || echo "FAIL gls_xcheck: no result line"; exit 1; }
 
-# One intra picture through the netlist in Verilator
-$(GLS_BUILD)/top/sim: $(GLS_NETLIST) $(GLS_TB_SOURCES) $(TB_DEPS) $(GLS_DIR)/gve_gls_cells.v $(GLS_DIR)/gls_waivers.vlt \
-		$(GLS_DIR)/gls_hier.vlt \
-		$(TB_MODEL_LIB)
+# Split the netlist into gve_top and one file per unit
+$(GLS_SPLIT)/done: $(GLS_NETLIST) $(GLS_DIR)/gls_split.py
+	@$(PYTHON) $(GLS_DIR)/gls_split.py $(GLS_NETLIST) $(GLS_SPLIT) $(GLS_UNITS)
+	@touch $@
+
+# Verilate and compile each unit into a library of its own, one at a time
+# A single Verilator run over the whole netlist, flat or hierarchical, parses
+# every cell at once and ran the machine out of memory.
+$(GLS_LIBS)/%.a: $(GLS_SPLIT)/done $(GLS_VERILATOR_CELLS) $(GLS_MACROS) $(GLS_DIR)/gls_waivers.vlt
+	@mkdir -p $(@D)
+	@unit=$(patsubst libgls_%,%,$(basename $(@F))); \
+	echo "gls-top: building unit $$unit, log in $(@D)/build.log"; \
+	OBJCACHE= /usr/bin/time -f "gls-top: unit $$unit took %e s, %M KB peak" -o $(@D)/build.time \
+	  $(TB_VERILATOR) --cc --build $(GLS_VERILATOR_FLAGS) --top-module gls_$$unit --lib-create gls_$$unit \
+	  --Mdir $(@D) -CFLAGS "$(GLS_OPTIMIZE) -fPIC" --output-split 20000 --output-split-cfuncs 2000 \
+	  $(GLS_PACKAGES) $(GLS_MACROS) $(GLS_SPLIT)/$$unit.v $(GLS_VERILATOR_CELLS) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; echo "FAIL gls_intra: build of unit $$unit"; exit 1; }; \
+	cat $(@D)/build.time
+
+# Keep the unit builds in sequence, even under make -j
+$(foreach index,$(wordlist 2,$(words $(GLS_UNITS)),$(shell seq $(words $(GLS_UNITS)))),\
+$(eval $(word $(index),$(GLS_UNIT_LIBS)): | $(word $(shell expr $(index) - 1),$(GLS_UNIT_LIBS))))
+
+# One intra picture through the netlist in Verilator, the units linked in
+$(GLS_BUILD)/top/sim: $(GLS_UNIT_LIBS) $(GLS_TB_SOURCES) $(TB_DEPS) $(TB_MODEL_LIB)
 	@mkdir -p $(GLS_BUILD)/top
 	@echo "gls-top: building the netlist testbench in Verilator, log in $(GLS_BUILD)/top/build.log"
-	@/usr/bin/time -f "gls-top: build took %e s, %M KB peak" $(TB_VERILATOR) $(GLS_VERILATOR_FLAGS) \
-		--Mdir $(GLS_BUILD)/top -o sim $(GLS_PACKAGES) $(GLS_MACROS) $(GLS_NETLIST) $(GLS_VERILATOR_CELLS) \
-		$(GLS_TB_SOURCES) $(TB_C_SOURCES) -LDFLAGS "$(abspath $(TB_MODEL_LIB)) -lm" > $(GLS_BUILD)/top/build.log 2>&1 \
+	@/usr/bin/time -f "gls-top: testbench took %e s, %M KB peak" $(TB_VERILATOR) --binary $(GLS_VERILATOR_FLAGS) \
+		--top-module gve_gls_top --Mdir $(GLS_BUILD)/top -o sim -CFLAGS "$(GLS_OPTIMIZE) -I$(CURDIR)/dv/model" \
+		$(GLS_PACKAGES) $(GLS_MACROS) $(GLS_SPLIT)/top.v \
+		$(foreach unit,$(GLS_UNITS),$(GLS_LIBS)/$(unit)/gls_$(unit).sv) $(GLS_TB_SOURCES) $(TB_C_SOURCES) \
+		-LDFLAGS "$(abspath $(GLS_UNIT_LIBS)) $(abspath $(TB_MODEL_LIB)) -lm" > $(GLS_BUILD)/top/build.log 2>&1 \
 		|| { tail -n 40 $(GLS_BUILD)/top/build.log; echo "FAIL gls_intra: build"; exit 1; }
 	@tail -n 1 $(GLS_BUILD)/top/build.log
 
