@@ -5,8 +5,8 @@ GLS_BUILD := $(BUILD)/gls
 GLS_NETLIST ?= $(abspath $(BUILD))/syn/gve_top/results/asap7/gve_top/base/1_2_yosys.v
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_SEED ?= 1
-# The netlist's C++ is compiled without optimization, because -O1 takes about
-# 15 times as long on the generated code of the cells
+# Compile the netlist's C++ without optimization, because -O1 takes many times
+# as long on the generated code of the cells
 GLS_OPTIMIZE ?= -O0
 # Compile jobs of the netlist build
 GLS_JOBS ?= 4
@@ -83,12 +83,13 @@ $(foreach index,$(wordlist 2,$(words $(GLS_UNITS)),$(shell seq $(words $(GLS_UNI
 $(eval $(word $(index),$(GLS_UNIT_LIBS)): | $(word $(shell expr $(index) - 1),$(GLS_UNIT_LIBS))))
 
 # One intra picture through the netlist in Verilator, the units linked in
-$(GLS_BUILD)/top/sim: $(GLS_UNIT_LIBS) $(GLS_TB_SOURCES) $(TB_DEPS) $(TB_MODEL_LIB)
+# The cells are read again for any that gve_top keeps outside its units.
+$(GLS_BUILD)/top/sim: $(GLS_UNIT_LIBS) $(GLS_TB_SOURCES) $(TB_DEPS) $(TB_MODEL_LIB) $(GLS_DIR)/gls_top_waivers.vlt
 	@mkdir -p $(GLS_BUILD)/top
 	@echo "gls-top: building the netlist testbench in Verilator, log in $(GLS_BUILD)/top/build.log"
-	@/usr/bin/time -f "gls-top: testbench took %e s, %M KB peak" $(TB_VERILATOR) --binary $(GLS_VERILATOR_FLAGS) \
-		--top-module gve_gls_top --Mdir $(GLS_BUILD)/top -o sim -CFLAGS "$(GLS_OPTIMIZE) -I$(CURDIR)/dv/model" \
-		$(GLS_PACKAGES) $(GLS_MACROS) $(GLS_SPLIT)/top.v \
+	@/usr/bin/time -f "gls-top: testbench took %e s, %M KB peak" $(TB_VERILATOR) --binary \
+		$(GLS_VERILATOR_FLAGS) $(GLS_DIR)/gls_top_waivers.vlt --top-module gve_gls_top --Mdir $(GLS_BUILD)/top -o sim -CFLAGS "$(GLS_OPTIMIZE) -I$(CURDIR)/dv/model" \
+		$(GLS_PACKAGES) $(GLS_MACROS) $(GLS_SPLIT)/top.v $(GLS_VERILATOR_CELLS) \
 		$(foreach unit,$(GLS_UNITS),$(GLS_LIBS)/$(unit)/gls_$(unit).sv) $(GLS_TB_SOURCES) $(TB_C_SOURCES) \
 		-LDFLAGS "$(abspath $(GLS_UNIT_LIBS)) $(abspath $(TB_MODEL_LIB)) -lm" > $(GLS_BUILD)/top/build.log 2>&1 \
 		|| { tail -n 40 $(GLS_BUILD)/top/build.log; echo "FAIL gls_intra: build"; exit 1; }
