@@ -250,11 +250,16 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   figure is not shown to be within the 90-minute aim.
 - Layout and netlist simulation. No layout has completed: the layout of `gve_bin` (commit 6420207) was
   stopped in detailed routing with 2 violations left, after clock tree synthesis had given 1,062.8 ps of
-  setup and 24.6 ps of hold slack over both corners at 36.1% utilization, and the other units have not been
-  laid out (the larger ones must first be split into pieces of at most about 50,000
-  cells). `make gls` has not been run on a netlist of the whole design: `gls-top` passed with the RTL of
-  `gve_top` and the netlist of `gve_bin` in its place, and the Icarus X check of about a million cells
-  needs about 11 GB while it compiles. See `syn/README.rst`.
+  setup and 24.6 ps of hold slack over both corners at 36.1% utilization, and no other unit or piece has
+  been laid out. In the netlist of `make synth SYN_TOP=gve_top` on commit 648e6fb, six units are above the
+  50,000 cells of one layout piece and are split by submodule in `syn/README.rst` (section Layout pieces),
+  but `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are above that size as their own tops,
+  and the rest of each split unit is no module and so has no layout top. `make gls-xcheck` and `make
+  gls-top` pass on that netlist (743,359 cells): the Icarus X check took 205 s and 7.6 GB to compile and
+  178 s to run, and the intra picture took 43 minutes to build the eleven unit libraries and 129 s to run
+  (seeds 1 and 2). `make gls` has not been run as one command. The X check reads only the valid, ready,
+  APB response and interrupt outputs, through reset and 64 idle cycles, and `gls-top` encodes one picture
+  of 6 CTUs, whose 15,918 cycles were the same at both seeds.
 
 ## Layout
 
