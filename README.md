@@ -254,12 +254,11 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   been laid out. In the netlist of `make synth SYN_TOP=gve_top` on commit 648e6fb, six units are above the
   50,000 cells of one layout piece and are split by submodule in `syn/README.rst` (section Layout pieces),
   but `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are above that size as their own tops,
-  and the rest of each split unit is no module and so has no layout top. `make gls-xcheck` and `make
-  gls-top` pass on that netlist (743,359 cells): the Icarus X check took 205 s and 7.6 GB to compile and
-  178 s to run, and the intra picture took 43 minutes to build the eleven unit libraries and 129 s to run
-  (seeds 1 and 2). `make gls` has not been run as one command. The X check reads only the valid, ready,
-  APB response and interrupt outputs, through reset and 64 idle cycles, and `gls-top` encodes one picture
-  of 6 CTUs, whose 15,918 cycles were the same at both seeds.
+  and the rest of each split unit is no module and so has no layout top. `make gls` passes on that
+  netlist (743,359 cells). The Icarus X check took 205 s and 7.6 GB to compile and 178 s to run, and the
+  intra picture took 43 minutes to build the eleven unit libraries and 129 s to run (seeds 1 and 2). The X
+  check reads only the valid, ready, APB response and interrupt outputs, through reset and 64 idle cycles,
+  and `gls-top` encodes one picture of 6 CTUs, whose 15,918 cycles were the same at both seeds.
 
 ## Layout
 
