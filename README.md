@@ -250,10 +250,10 @@ slot pair. Commits after cb4bf2f that change RTL have no whole-design synthesis.
   finished after 150 minutes, on a machine whose other six processors were overloaded and whose memory was
   nearly full: the prebuild took 62 minutes, 37 of them for the two-instance testbench. The two-processor
   figure is not shown to be within the 90-minute aim.
-- Layout and netlist simulation. No layout has completed: the layout of `gve_bin` (commit 6420207) was
-  stopped in detailed routing with 2 violations left, after clock tree synthesis had given 1,062.8 ps of
-  setup and 24.6 ps of hold slack over both corners at 36.1% utilization, and no other unit or piece has
-  been laid out. In the netlist of `make synth SYN_TOP=gve_top` on commit 648e6fb, six units are above the
+- Layout and netlist simulation. `make pnr` has laid out `gve_bin` and `gve_regs` (commit 648e6fb, whose
+  RTL of both units is that of this README) with no DRC error and positive setup and hold slack at both
+  corners (`syn/README.rst`, section Layouts). `gve_cabac`, `gve_pack` and `gve_nbr` have not been laid out.
+  In the netlist of `make synth SYN_TOP=gve_top` on commit 648e6fb, six units are above the
   50,000 cells of one layout piece and are split by submodule in `syn/README.rst` (section Layout pieces),
   but `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are above that size as their own tops,
   and the rest of each split unit is no module and so has no layout top. `make gls` passes on that
