@@ -127,9 +127,9 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
 | Context bins per busy cycle of the luma replay lane of `gve_rate` | 2 per cycle at most | 1.83 (sparse) to 1.96 (dense), 1.92 on runs of one context, commit ba10b5e | `make test-unit_rate_lane` |
 | Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, reference model | at most 1.04 | I frames 1.0713, missed (worst gradient at QP 37, 1.248); P frames with the model's motion search, both searches from the same reference and candidates, 1.0253, met (worst gradient at QP 37, 1.119). The best pre-selection variant within the requirements gives 1.0464 on I frames, but 1.0641 on the 200x120 hold-out against 1.0596 for the default; per clip, QP and variant in the verification plan | `make rd-check` |
-| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit cb4bf2f | `make synth` |
-| Cell area of `gve_top` at the slow corner, macros included | none | 100,229.6 um2 (92,155.4 without macros), 742,829 cells, 72,625 flip-flops, commit cb4bf2f | `make synth` |
-| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 189.6 ps, no failing endpoint, commit cb4bf2f | `make synth-timing` |
+| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 3c323e1 | `make synth` |
+| Cell area of `gve_top` at the slow corner, macros included | none | 94,000.7 um2 (85,926.4 without macros), 692,091 cells, 69,283 flip-flops, commit 3c323e1 | `make synth` |
+| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 643.4 ps, no failing endpoint, commit 3c323e1 | `make synth-timing` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test`, and the candidate buffer checked to depth 24 with no failure in `make formal` (commit a7f9df8) | `make formal` |
 | Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` | `make test-coverage_units` |
 | Line and branch coverage of the RTL, all tests | at least 90% each | 99.2% of lines and 98.8% of branches, 231 of 243 cover points hit and 12 waived with their reasons, commit 515ed3d with tests run one by one | `make coverage` |
@@ -138,16 +138,14 @@ The rate-distortion figure compares two runs of the reference model. The block's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
 `make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area
-script. On commit cb4bf2f, `make synth`, `make synth-timing` and `make synth-flops` of `gve_top` took 65
-minutes on 8 processors shared with other builds (a flat run had not finished technology mapping after 2
-hours). The flip-flops and cell area of each unit in that netlist are in `syn/README.rst`, section Measured
-results. Since the previous whole-design run (commit 5352ec5, 123,091.0 um2 and 82,661 flip-flops), the
-syntax FIFO of `gve_dec` lost its side words (`make synth SYN_TOP=gve_dec`, 12,641 to 9,975 flip-flops,
-commit aff71a9), the pre-selection core lost the smoothed copies of its lines (`make synth
-SYN_TOP=gve_intra_presel`, 7,206 to 5,782 flip-flops and 15,087.2 to 10,502.1 um2, commit 468793d), and
-the transform and inverse transform datapaths add their products in one stage (`make synth
-SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2), while `gve_dec` gained its fifth
-slot pair. Commits after cb4bf2f that change RTL have no whole-design synthesis.
+script. On commit 3c323e1, whose RTL differs from this README's only in white space, it took 36 minutes and
+3.7 GB (a flat run had not finished technology mapping after 2 hours). Against commit 648e6fb (100,260.8
+um2, 72,625 flip-flops), the two intra prediction cores multiply the angle once a beat and weigh each lane
+with two multipliers, the pre-selection predictor takes its window base from a known lane, the transform
+datapaths fold the even half twice and the inverse datapath takes two cycles with a reorder buffer of 12
+beats, the rate estimator keeps narrower beats and fewer level groups, and the level FIFO of `gve_dec` keeps
+two groups. The flip-flops and cell area of each unit are in `syn/README.rst`, section Measured results, and
+the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the sections after it.
 
 ## Known issues
 
@@ -161,10 +159,11 @@ slot pair. Commits after cb4bf2f that change RTL have no whole-design synthesis.
   frees of the quadrants reach `gve_fetch` before the 32x32 chroma hold ends. Giving cost-only jobs room in
   the 8x8 chain and early stop are the remedies left. Neither was built.
 - The fifth slot pair costs about 1,250 flip-flops in `gve_dec` (an estimate from the slot levels of a
-  synthesized variant). On commit cb4bf2f the level slots hold 6,915 flip-flops (`make synth-flops
-  SYN_TOP=gve_top SYN_DEPTH=2`). The level FIFO in front of the slots (about
-  850 flip-flops) can be removed, because only regeneration groups can stall, but the variant without it
-  was not simulated, so it stays.
+  synthesized variant). On commit 3c323e1 the level slots hold 6,490 flip-flops (`make synth-flops
+  SYN_TOP=gve_top SYN_DEPTH=2`), with the level FIFO in front of them cut from four groups to two. Two
+  groups cost up to 69 cycles per CTU, on noise at QP 22, in `make test-top_cycles_qp_sweep` (4,719 on
+  commit 8a90878, against 4,650 with four groups on commit a63d5f6), and at most one on P frames. On
+  commit 648e6fb a FIFO of three groups cost 34 cycles on the same clip.
 - The rate-distortion target is missed on intra frames of the reference model itself (`make rd-check`, mean
   1.0713, worst gradient at QP 37 with 1.248). Oracle variants of the model put most of the excess on the
   choice between the two kept 32x32 modes: with the two of lowest real luma J the mean would be 1.0454, and
@@ -175,25 +174,28 @@ slot pair. Commits after cb4bf2f that change RTL have no whole-design synthesis.
   adds chroma estimates, gives 1.0464, but 1.0641 at 200x120 against 1.0596 for the default, so it was not
   built. The variants that reach 1.04 keep 3 candidates at 32x32 and cost the chroma of every 32x32
   candidate. The figures are in the verification plan, section Rate-distortion check.
-- Synthesis of the current RTL. The whole-design figures come from commit cb4bf2f. `make synth-timing
-  SYN_TOP=gve_xfm_mac` alone gives -223.9 ps on paths from its input port `i_row_meta`, which carries the
-  937.5 ps input delay of the constraints when the module stands alone. Inside `gve_top` on commit cb4bf2f
-  no path fails.
+- Synthesis. `make synth-timing SYN_TOP=gve_xfm_mac` alone gave -223.9 ps before the second fold, on paths
+  from its input port `i_row_meta`, which carries the 937.5 ps input delay of the constraints when the
+  module stands alone. Inside `gve_xfm` (`make synth-timing SYN_TOP=gve_xfm SYN_KEEP_SIZE=2000`, 588.6 ps,
+  commit c3de7e2) and inside `gve_top` (643.4 ps, commit 3c323e1) no path fails. Areas of repeated runs of
+  one module differ by up to about 200 um2 between runs of the mapping, so smaller differences between
+  submodule figures show no change.
 - Area. Storage beyond the microarchitecture's list remains in `gve_dec` (the motion vectors of all 21
   candidate entries, 672 flip-flops, kept so that early entries never stall the candidate stream, and the
-  level FIFO above) and in `gve_nbr` (the right and left CTU columns, 1,024 flip-flops). The reorder buffer
-  of `gve_inv` keeps 12 beats (888 flip-flops, `make synth-flops SYN_TOP=gve_inv`, commit c3de7e2), the
-  least that keeps 192 cycles per 32x32 block, because it also covers the five cycles between a row's reservation and its write. In `gve_fetch` the source prefetch
-  rings of the transform and inverse ports keep five 256-bit words each, which a 32-wide strip needs at full
-  rate, and that of the pre-selection port three. `make synth SYN_TOP=gve_intra SYN_KEEP_SIZE=2000` gives
-  9,865 flip-flops and 20,441.7 um2 on commit d325b88 with its larger submodules kept (10,380 and
-  22,206.0 um2 on commit 648e6fb, before the two-multiplier weighting), and `syn/README.rst`
-  splits them by submodule. The largest logic left is the pre-selection pipe (4,344.0 um2), the predictor
-  of each core (about 3,240 um2) and the SATD of pre-selection (3,273.8 um2).
-  In `gve_rate` the job FIFO (4 entries, 424 flip-flops), the gate FIFO (8 entries, 128) and the two bank
-  operation FIFOs (4 entries, 44 each) are not in the microarchitecture's list, and their depths have not
-  been shown to be the least that keeps the rate (`make synth-flops SYN_TOP=gve_rate
-  SYN_KEEP_SIZE=2000`, commit 80dd2be).
+  level FIFO above) and in `gve_nbr` (the right and left CTU columns, 1,024 flip-flops, whose reasons the
+  microarchitecture gives). The reorder buffer of `gve_inv` keeps 12 beats (900 flip-flops in `gve_top`,
+  commit 3c323e1), the least that keeps 192 cycles per 32x32 block, because it also covers the five cycles
+  between a row's reservation and its write. In `gve_fetch` the source prefetch rings of the transform and
+  inverse ports keep five 256-bit words each, which a 32-wide strip needs at full rate, and that of the
+  pre-selection port three. In `gve_rate` the job FIFO (4 entries, 424 flip-flops), the gate FIFO (8
+  entries, 128) and the two bank operation FIFOs (4 entries, 44 each) are not in the microarchitecture's
+  list, and their depths have not been shown to be the least that keeps the rate. Its level FIFO still
+  stores the job tag, which only an assertion reads (12 flip-flops). The largest logic left is the product
+  sums of the two transform datapaths (about 5,570 um2 in `gve_xfm` and 6,600 um2 in `gve_inv`), the
+  pre-selection predictor (4,344.0 um2), each intra core's predictor (about 3,240 um2), the pre-selection
+  SATD (3,273.8 um2) and the cost engine of `gve_rate` (3,512.1 um2), all from unit runs with kept
+  submodules (`syn/README.rst`). The inverse datapath lost 308 flip-flops in its two-cycle form but its area
+  grew by about 160 um2, and why was not found.
 - The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
   word and rebuilds the others from the record order, so it relies on the order in which `gve_dec` writes
   records. Its assertions check that order on every write in simulation, and its formal check assumes it.
