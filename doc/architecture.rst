@@ -187,6 +187,11 @@ waited about 470 cycles per CTU in P slices (verification plan, section Cycle pr
 candidates of the next CU, issued ahead, still wait until enough of the current CU's candidates have lost,
 but their cost waits for the current CU's decision in any case.
 
+The levels reach the slots through a FIFO of two level groups, which gives the broadcast a registered ready.
+Only the groups of a regeneration job wait there, for the replay lane of the rate estimator. Two more
+groups would save up to about 70 cycles per CTU on the noisiest intra clip, where the cycle budget holds
+with room to spare.
+
 Split-path schedule
 -------------------
 
