@@ -35,8 +35,8 @@ memory. The bitstream format is the project's own and is given in the format spe
   input with a first-beat marker in TUSER, and completion and error interrupts. One clock, one synchronous
   active-low reset.
 - Eight-entry job queue. An entry stays allocated until its job's completion record is written, and every
-  CTU carries its job index through the pipeline, so jobs with different parameters follow each other
-  without a gap.
+  CTU carries its job index through the pipeline, so a job with other parameters can enter the pipeline
+  while the job before it is still in flight.
 - The full intra decision of the format specification. A pre-selection core ranks intra modes by 8x8
   Hadamard SATD one CTU ahead of decision. Decision costs three intra candidates per 8x8 CU and two per
   16x16 and 32x32 CU, compares each node with its split bottom-up, and regenerates a 16x16 or 32x32
@@ -224,6 +224,16 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   quadrant rollback without a new quadrant mark would bring rolled-back beats back. `gve_dec` never does
   this, but no assertion checks it.
 - Regeneration costs are not compared with the costs of the first run.
+- Test gaps. `unit_presel` prints its cycles per CTU beside a budget of 3,520 but does not fail above it.
+  `top_partial_ctu` runs intra frames at 72x40 and 200x120 only, not the 8x8, 40x24 and inter cases of its
+  row in the verification plan. No test measures the gap between jobs that follow each other in the queue,
+  and no stall counters exist for the buffer ports of `gve_fetch` or for pre-selection.
+- The base lane of the reference window in both intra predictors follows from the mode numbering, and the
+  single availability flag per 4 reference samples relies on the neighbor store giving the same
+  availability to every group of 4. Only simulation assertions check either.
+- Started as separate make goals in one parallel make (`make -j2 test-top_a test-top_b`), two top-level
+  tests generate the clips at the same time, and one can read a clip of 0 bytes. `make test` generates the
+  clips once before its tests.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
 - Coverage. `make test` checks the line and branch coverage of the unit tests (`coverage_units`, 90% of
