@@ -15,6 +15,7 @@ BUILD_JOBS ?= 0
 CCACHE ?= $(shell command -v ccache 2>/dev/null)
 ifneq ($(CCACHE),)
 export OBJCACHE := $(CCACHE)
+export UNOPTIMIZED_CCACHE := $(CCACHE)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR ?= 1
@@ -80,8 +81,19 @@ TOP_TESTS += top_intra32_modes top_carry_chain_mid top_abort_owed_beats top_abor
 MUTANT_TESTS := mutants_units
 COVERAGE_UNIT_TESTS := $(UNIT_TESTS) $(HARD_UNIT_TESTS)
 FORMAL_TESTS := formal
-# Start the mutant step first, so that its builds overlap the other tests
-TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMAL_TESTS) $(TOP_TESTS)
+TB_BUILD_TESTS := tb_build
+TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMAL_TESTS) $(TB_BUILD_TESTS) $(TOP_TESTS)
+# Start order of make test, longest first: the mutant step, then the top-level
+# builds with the unit tests beside them, then the top-level tests. The tests
+# not named here follow in the registered order.
+export TEST_ORDER := mutants_units tb_build unit_fetch unit_presel unit_inv unit_nbr formal model unit_xfm \
+	unit_rate_lane unit_bin unit_cabac unit_xfm_scan unit_cabac_ff_carry unit_pack unit_intra \
+	top_intra_dc8 top_cycles_qp_sweep top_full_decision top_presel_slow_two top_inter_decision top_cycles_inter \
+	top_partial_ctu top_slow_fetch_preselect top_inter_latency_sweep top_bank_snapshot_check top_two_instances \
+	top_ring_full top_slice_start_reset top_two_instances_inter top_inter_regen_quadrant top_inter_stream_timing
+ifneq ($(filter-out $(TESTS),$(TEST_ORDER)),)
+$(error TEST_ORDER names tests that are not registered: $(filter-out $(TESTS),$(TEST_ORDER)))
+endif
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
 SLANG_FLAGS := -q -Wextra -Werror
@@ -146,7 +158,7 @@ test-coverage_units:
 
 # Merge the coverage of the simulated tests, running them first if needed
 COVERAGE_STAMP := $(BUILD)/coverage/complete
-COVERAGE_TESTS := $(filter-out $(MUTANT_TESTS) $(MODEL_TESTS),$(TESTS))
+COVERAGE_TESTS := $(filter-out $(MUTANT_TESTS) $(MODEL_TESTS) $(FORMAL_TESTS) $(TB_BUILD_TESTS),$(TESTS))
 
 coverage:
 	@BUILD=$(BUILD) MAKE="$(MAKE) COVERAGE=1" dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_TESTS)
@@ -206,6 +218,20 @@ test-unit_rate_inter_ahead: unit-rate-inter-ahead
 test-unit_rate_lane: unit-rate-lane
 test-unit_pack: unit-pack
 
+# Compile the unit testbenches at -O0. A unit run takes seconds while its
+# build takes minutes, and the mutant copies rebuild them for every row.
+UNIT_COMPILER := $(CURDIR)/dv/scripts/unoptimized_cxx.sh
+$(addprefix test-,$(UNIT_TESTS) $(HARD_UNIT_TESTS) unit_fetch_cand unit_fetch_src) $(REGS_BUILD)/sim $(RATE_BUILD)/sim: \
+	export OBJCACHE := $(UNIT_COMPILER)
+
+# Run one of the two fetch testbenches, for the mutant rows that it kills alone
+.PHONY: test-unit_fetch_cand test-unit_fetch_src
+test-unit_fetch_cand test-unit_fetch_src: test-unit_fetch_%: $(FETCH_BUILD)/%/sim
+	@echo "unit-fetch: running the $* testbench (seed $(FETCH_SEED))"
+	@$(FETCH_BUILD)/$*/sim +seed=$(FETCH_SEED) +verilator+seed+$(FETCH_SEED) +verilator+rand+reset+2 \
+		$(call coverage_file,unit_fetch_$*) | tee $(FETCH_BUILD)/$*.log
+	@grep -q "^PASS tb_gve_fetch_$*" $(FETCH_BUILD)/$*.log || { echo "FAIL unit-fetch: $* testbench"; exit 1; }
+
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
 MUTANT_DRAW_COUNT ?= 30
@@ -249,11 +275,17 @@ formal:
 test-formal:
 	@dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
 
-# Build what several tests share, so that the tests can run side by side
+# Build what several tests share, so that the tests can run side by side. The
+# top-level testbenches build under a lock, in the test tb_build.
 test-prebuild:
 	@$(MAKE) --no-print-directory $(MODEL_LIB) $(MODEL_CLI) $(MODEL_SHARED) $(MODEL_TEST_BIN) $(CABAC_MODEL_LIB) \
-		$(REGS_BUILD)/sim $(RATE_BUILD)/sim
-	@$(MAKE) --no-print-directory tb-build tb-cases
+		$(REGS_BUILD)/sim $(RATE_BUILD)/sim tb-cases $(TB_CARRY_SEARCH)
+
+.PHONY: test-tb_build
+test-tb_build:
+	@echo "tb_build: building the top-level testbenches"
+	@$(MAKE) --no-print-directory tb-build
+	@echo "PASS tb_build"
 
 # Print a make variable for the scripts
 print-%:

@@ -67,10 +67,15 @@ model-test:
 	fi
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) model-dpi-test BUILD=$(BUILD)
 
+# Compile the DPI check at -O0, because its run takes well under a second
+MODEL_DPI_OPTIMIZE ?= -O0
+
 model-dpi-test:
 	@mkdir -p $(MODEL_BUILD)/dpi
-	@if $(MODEL_VERILATOR) --binary --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	      --Mdir $(CURDIR)/$(MODEL_BUILD)/dpi -CFLAGS "-O2 -I$(CURDIR)/$(MODEL_DIR)" \
+	@if $(MODEL_VERILATOR) --binary --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL $(if $(BUILD_JOBS),-j $(BUILD_JOBS)) \
+	      -MAKEFLAGS OPT_FAST=$(MODEL_DPI_OPTIMIZE) -MAKEFLAGS OPT_SLOW=$(MODEL_DPI_OPTIMIZE) \
+	      -MAKEFLAGS OPT_GLOBAL=$(MODEL_DPI_OPTIMIZE) \
+	      --Mdir $(abspath $(MODEL_BUILD))/dpi -CFLAGS "$(MODEL_DPI_OPTIMIZE) -I$(CURDIR)/$(MODEL_DIR)" \
 	      $(MODEL_DIR)/gve_dpi_pkg.sv $(MODEL_DIR)/test/tb_gve_dpi.sv $(MODEL_DPI_SRCS) \
 	      --top-module tb_gve_dpi -o tb_gve_dpi >$(MODEL_BUILD)/dpi/build.log 2>&1 \
 	   && $(MODEL_BUILD)/dpi/tb_gve_dpi +yuv=$(MODEL_BUILD)/dpi/frame.yuv; then \

@@ -10,9 +10,11 @@ jobs=${MUTANT_JOBS:-2}
 units=${MUTANT_UNITS:-all}
 ids=${MUTANT_IDS:-all}
 time_limit=${MUTANT_TIME_LIMIT:-5400}
-# C++ optimization of the mutant builds; by default the flags of make test, so
-# that every file a fault leaves alone comes from the compiler cache
-optimize=${MUTANT_OPTIMIZE:-}
+# C++ optimization of the top-level testbench of a mutant copy. A fault renumbers
+# most of the generated C++, so the compiler cache of make test finds little to
+# reuse, and -O0 builds several times as fast. The unit testbenches are always
+# compiled at -O0.
+optimize=${MUTANT_OPTIMIZE:--O0}
 
 # Own tests of each unit; units without a testbench of their own have none
 unit_tests() {
@@ -60,7 +62,7 @@ run_test() {
   local flags=()
   [[ -n $optimize ]] && flags=(OPT_FAST="$optimize" TB_OPTIMIZE="$optimize")
   timeout "$time_limit" make -C "$copy" --no-print-directory "test-$test" BUILD=build COVERAGE=0 UNIT_COVERAGE=0 TB_CASES="$cases" \
-    "${flags[@]}" $shared > "$log" 2>&1
+    TB_BUILD_LOCK="$tb_lock" "${flags[@]}" $shared > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "TIMEOUT"
@@ -75,7 +77,7 @@ run_test() {
 
 # Run one mutant on its own copy of the sources and print one result line
 run_one() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 named=$7
   local copy=$work/$id
   local log=$copy.log
   local start=$SECONDS
@@ -102,11 +104,14 @@ run_one() {
     return
   fi
 
-  # Own tests that compile the mutated file, then the short top-level test
+  # The row's own test first, the shortest that kills it, then the unit's tests
+  # that compile the mutated file and the short top-level test, in case it survives
+  [[ $named =~ ^(unit|common|top)_[a-z0-9_]+$ ]] && tests=" $named"
   for test in $(unit_tests "$unit"); do
+    [[ $test == "$named" ]] && continue
     grep -q "^$test .* $file\( \|$\)" "$work/sources.txt" && tests="$tests $test"
   done
-  tests="$tests $top_test"
+  [[ $top_test == "$named" ]] || tests="$tests $top_test"
 
   for test in $tests; do
     echo "== $test" >> "$log"
@@ -130,7 +135,7 @@ run_one() {
   rm -rf "$copy"
 }
 export -f run_one run_test unit_tests
-export work top_test cases survivors time_limit optimize shared
+export work top_test cases survivors time_limit optimize shared tb_lock
 
 if [[ ! -f $table ]]; then
   echo "FAIL mutants: table $table is missing"
@@ -150,6 +155,10 @@ echo "mutants: sharing the model library $model_lib"
 make --no-print-directory "$model_lib" BUILD="$(dirname "$work")" > "$work/model.log" 2>&1 \
   || { tail -20 "$work/model.log"; echo "FAIL mutants: the model library could not be built"; exit 1; }
 shared="TB_MODEL_LIB=$model_lib INTRA_MODEL_LIB=$model_lib RATE_MODEL_LIB=$model_lib"
+# Take the lock of make test's top-level builds, so that no two run at once
+tb_lock=$(make -s --no-print-directory print-TB_BUILD_LOCK BUILD="$(dirname "$work")")
+mkdir -p "$(dirname "$tb_lock")" || { echo "FAIL mutants: no folder for the lock $tb_lock"; exit 1; }
+tb_lock=$(cd "$(dirname "$tb_lock")" && pwd)/$(basename "$tb_lock")
 
 # Select the rows of the chosen units and ids
 rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units=" $units " -v ids=" $ids " \
@@ -160,11 +169,18 @@ if [[ $count -eq 0 ]]; then
   exit 1
 fi
 
-# Start the rows of units without a testbench of their own first, because each needs a build of the
-# top-level testbench and is the longest
+# Start the rows of the units with the largest testbenches first, and leave the
+# rows that need a top-level build to the end, when make test has built its own
+rank() {
+  case $1 in
+    intra) echo 1 ;;
+    fetch) echo 2 ;;
+    nbr | inv) echo 3 ;;
+    *) [[ -n $(unit_tests "$1") ]] && echo 4 || echo 5 ;;
+  esac
+}
 rows=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit rest; do
-  [[ -z $(unit_tests "$unit") ]] && printf '0\t%s\t%s\t%s\n' "$id" "$unit" "$rest" \
-    || printf '1\t%s\t%s\t%s\n' "$id" "$unit" "$rest"
+  printf '%s\t%s\t%s\t%s\n' "$(rank "$unit")" "$id" "$unit" "$rest"
 done | sort -s -t$'\t' -k1,1 | cut -f2-)
 
 # List the RTL of each unit test, to run only the tests that compile a row's file
@@ -183,9 +199,9 @@ done
 echo "mutants: running $count rows of $table ($jobs at a time, C++ ${optimize:-as in make test}), units: $units, ids: $ids"
 start=$SECONDS
 results=$work/results.txt
-printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line class operator old new _; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
+printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line class operator old new test _; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "${test%% *}"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
 
 # Count the outcomes and check every survivor against the list of reasons
 killed=$(grep -c ' KILLED ' "$results" || true)

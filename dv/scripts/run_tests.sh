@@ -24,14 +24,18 @@ while read -r name reason; do
   known_reason[$name]=${reason:-no reason given}
 done < "$known_issues_file"
 
-# Build what several tests share before they run side by side
-echo "prebuild: model, testbenches and clips"
-if ! ${MAKE:-make} --no-print-directory test-prebuild > "$log_dir/prebuild.log" 2>&1; then
+# Build what several tests share before they run side by side. The top-level
+# testbenches are not among them: the test tb_build makes them while the unit
+# tests run, and a top-level test that starts first waits for its lock.
+echo "prebuild: model, shared unit testbenches and clips, $jobs at a time"
+start=$SECONDS
+if ! ${MAKE:-make} --no-print-directory -j "$jobs" test-prebuild > "$log_dir/prebuild.log" 2>&1; then
   tail -20 "$log_dir/prebuild.log"
   echo "FAIL prebuild, log in $log_dir/prebuild.log"
   echo "0 passed, 1 failed"
   exit 1
 fi
+echo "prebuild: done ($((SECONDS - start)) s)"
 
 # Run one test; it passes when it exits cleanly, reports PASS and reports no FAIL
 run_one() {
@@ -50,8 +54,27 @@ run_one() {
 export -f run_one
 export log_dir MAKE
 
+# Start the tests of this set named in TEST_ORDER first, in that order, and then
+# the others in the registered order
+declare -A registered
+for test in "$@"; do
+  registered[$test]=1
+done
+order=()
+declare -A placed
+for test in ${TEST_ORDER:-}; do
+  [[ -z ${registered[$test]+set} || -n ${placed[$test]+set} ]] && continue
+  order+=("$test")
+  placed[$test]=1
+done
+for test in "$@"; do
+  [[ -n ${placed[$test]+set} ]] || order+=("$test")
+done
+
 echo "running $# tests, $jobs at a time"
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+start=$SECONDS
+printf '%s\n' "${order[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+echo "tests: done ($((SECONDS - start)) s)"
 
 # Run the checks over the results of the others last
 for test in ${FINAL_TESTS:-}; do
@@ -70,6 +93,7 @@ for test in "$@"; do
   else
     result=FAIL
     elapsed=0
+    echo "     no result: $test did not run to its end"
   fi
 
   if [[ $result == PASS ]]; then

@@ -74,7 +74,17 @@ top-carry-chain-mid: $(TB_CASES)/carry_mid_64x64.txt
 
 tb-build: $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim
 
-# Build the testbench with one or two instances of gve_top
+# Build the testbench with one or two instances of gve_top. A build takes a
+# lock and checks the target again inside it, so that tests started side by
+# side build it once, and the mutant copies pass the lock of make test, so
+# that no two top-level builds share the machine's memory.
+TB_BUILD_LOCK ?= $(TB_BUILD)/build.lock
+
+ifeq ($(TB_LOCKED),)
+$(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_DEPS) $(TB_MODEL_LIB)
+	@mkdir -p $(dir $(TB_BUILD_LOCK))
+	@flock $(TB_BUILD_LOCK) $(MAKE) -s --no-print-directory TB_LOCKED=1 $@
+else
 $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_DEPS) $(TB_MODEL_LIB)
 	@mkdir -p $(TB_BUILD)/$*
 	@echo "tb: building the $* instance testbench"
@@ -82,6 +92,7 @@ $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_
 		$(TB_RTL) $(TB_SOURCES) $(TB_C_SOURCES) -LDFLAGS "$(abspath $(TB_MODEL_LIB)) -lm" \
 		> $(TB_BUILD)/$*/build.log 2>&1 \
 		|| { tail -n 40 $(TB_BUILD)/$*/build.log; echo "FAIL tb build ($*): see $(TB_BUILD)/$*/build.log"; exit 1; }
+endif
 
 # Run one test; the simulator prints PASS or FAIL, and anything else is a failure
 TB_TWO_TARGETS := top-two-instances top-two-instances-inter top-presel-slow-two top-abort-repeat-two
