@@ -1843,23 +1843,59 @@ CI time
 
 ``.ci/run`` must finish within 90 minutes on a machine of two processors. It passes one compile job per
 processor to the Verilator builds, and ``make test`` runs half as many tests at a time as there are
-processors, but at least two. Most of its processor time goes to C++ compiles of the Verilator builds and
-to the simulations of the top-level tests. The builds are arranged so that work is done once:
+processors, but at least two. Most of its processor time goes to the simulations of the top-level tests
+and to the C++ compiles of the Verilator builds, so the run is arranged as follows:
 
-* Every Verilator build compiles through ccache, whose cache lives in ``build/ccache``. The mutant copies
-  use the same cache and the same C++ flags as ``make test``, so a mutant's unit testbench recompiles only
-  the files that its fault changes, and Verilator's run-time library is compiled once per set of flags.
+* The prebuild makes only what several tests share and takes little time: the reference model, the
+  register and rate testbenches, the clips and the carry search, as many at a time as tests run. The two
+  top-level testbenches are built by the test ``tb_build``, beside the unit tests and the mutant step.
+* A top-level build holds a lock (``flock`` on ``build/tb/build.lock``) and checks its target again inside
+  it. A top-level test that starts before its testbench exists waits for the lock instead of building a
+  second copy, and the mutant copies take the same lock, so that no two top-level builds share the
+  machine's memory.
+* Tests start longest first, in the order of ``TEST_ORDER`` in the Makefile: the mutant step, then
+  ``tb_build``, then the unit tests, which need no top-level testbench, then the top-level tests. Tests
+  not named there follow in the registered order.
+* The unit testbenches compile at ``-O0``. A unit test runs for seconds but builds for minutes, and some
+  unit makefiles pass ``-O1`` themselves, so the compiler is called through
+  ``dv/scripts/unoptimized_cxx.sh``, which puts ``-O0`` last. The DPI check of the reference model compiles
+  at ``-O0`` too.
 * The top-level testbenches compile the code that runs every cycle at ``TB_OPTIMIZE`` (``-O2``) and the
-  code that runs once (construction, initial state) at ``-O0``. Before, every file was compiled at
-  ``-O2``.
-* Their generated C++ is grouped into a fixed number of files (``TB_OUTPUT_GROUPS``, 8) whatever the
-  number of compile jobs, so that the build of a ``gve_dec`` mutant, which differs in a few files, finds
-  the other groups in the cache.
-* The unit testbenches collect their coverage in the builds and runs of ``make test`` itself.
+  code that runs once at ``-O0``, in a fixed number of files (``TB_OUTPUT_GROUPS``, 8).
+* Every Verilator build compiles through ccache, in ``build/ccache``. A clean clone starts with an empty
+  cache, so in CI the cache only saves the repeated compiles of Verilator's run-time library.
+* The mutant copies compile at ``-O0``, and each row runs its own test first (see Mutants).
 
-No test, mutant row or proof was shortened or left out for time. The one-instance top-level testbench
-took 537 s of processor time to build with these flags and a cold cache (``make build/tb/one/sim
-BUILD_JOBS=2`` on the shared machine, the sources of commit 6420207 with the flags of commit 791a965).
+The two-instance testbench cannot reuse the objects of the one-instance testbench. Verilator 5 writes
+the evaluation functions of each instance of ``gve_top`` separately, even with ``gve_top`` kept as a module
+of its own (``no_inline``), so its C++ is about twice as large (45.3 MB against 24.7 MB). A hierarchical
+build would compile ``gve_top`` once, but it forbids the testbench's references into ``gve_top`` (the
+cycle profile and several tests use about 90), so it was not tried.
+
+No test, mutant row or proof was shortened or left out for time. The reference model's self-test was not
+shortened either. Its checks take about 26 s of processor time, and its DPI check about 28 s to compile at
+``-O0``, so its 1,000 s in an earlier two-processor run were time spent waiting for a processor.
+
+The figures below are processor times (user time) on the shared 8-processor machine, with a cold cache
+and ``BUILD_JOBS=2``, on the sources of the commit that made the change. The machine's load stayed near
+20, so wall times there do not predict a CI machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Step
+     - Before
+     - After
+   * - Compile of the pre-selection testbench, C++ only
+     - 341 s (its ``-O1``)
+     - 152 s (``-O0``)
+   * - DPI check of the reference model, build
+     - 73.5 s (``-O2``)
+     - 28.0 s (``-O0``)
+   * - Mutant row M06, killed
+     - 745 s wall, ``unit_fetch`` (both testbenches)
+     - 139 s wall, ``unit_fetch_src``
 
 Coverage
 ~~~~~~~~
@@ -2048,14 +2084,22 @@ logic.
 For each row the runner copies the sources, finds the old text at the row's line or, if edits above it
 have moved it, at the one line of the same file that holds it, and replaces it with the new text. If the
 old text is no longer in the file, or is there more than once, the row is reported as line gone, which is
-neither a kill nor a pass and fails the run until the row leaves the table. The copy then runs the unit's
-own testbenches that compile the mutated file, then ``top_partial_ctu``, and stops at the first kill. A
-kill is a test that fails, an assertion or the cycle watchdog once the simulator has started. A build
-error, a test that never starts and the wall-clock limit (``MUTANT_TIME_LIMIT``, 5,400 s by default) are
-not kills and fail the run. Mutant builds use the C++ flags of ``make test`` and share its compiler cache
-(ccache, in ``build/ccache``), so that a mutant compiles only the C++ files that its fault changes, and
-they share the clips and the reference model library. ``MUTANT_OPTIMIZE`` sets another optimization level,
-which then misses the cache. ``MUTANT_JOBS`` (2 by default)
+neither a kill nor a pass and fails the run until the row leaves the table. The copy then runs the test
+named in the row's test column, which is the shortest test known to kill it, then the unit's own
+testbenches that compile the mutated file, then ``top_partial_ctu``, and stops at the first kill. So a row
+whose named test no longer kills it still meets every test that ran before. A kill is a test that fails,
+an assertion or the cycle watchdog once the simulator has started. A build error, a test that never starts
+and the wall-clock limit (``MUTANT_TIME_LIMIT``, 5,400 s by default) are not kills and fail the run.
+
+Mutant copies compile at ``-O0``, the unit testbenches as in ``make test`` and the top-level testbench
+through ``MUTANT_OPTIMIZE``. A fault renumbers most of the C++ that Verilator writes, so the compiler cache
+of ``make test`` finds little to reuse: for M14, 48.6 of the 49.8 MB of C++ of the pre-selection
+testbench differed from the build without the fault. The copies share the clips and the reference model
+library. The rows of the pre-selection core, ``gve_fetch``, ``gve_nbr`` and ``gve_inv``, whose testbenches
+are the largest, start first. The rows that need a top-level build start last, when ``make test`` has
+built its own testbenches, and take the lock of its top-level builds. The two fetch testbenches run
+alone as ``unit_fetch_src`` and ``unit_fetch_cand``, so that a row of the source path does not wait for
+the build of the candidate testbench. ``MUTANT_JOBS`` (2 by default)
 sets how many rows run at once. Survivors and their reasons are listed in ``dv/mutants/survivors.txt``, and
 an unlisted survivor fails the run.
 
@@ -2067,7 +2111,7 @@ Rows by where they run
 ``gve_rate``, ``gve_pack`` and ``gve_fetch`` run against the testbenches of their units that compile the
 mutated file. ``gve_dec`` has no testbench of its own, so each of its rows gets its own build of the
 top-level testbench and runs ``top_partial_ctu``, the shortest top-level test that kills M07 (see Results).
-These rows start first, because they take longest. A listed survivor is still applied to a copy, so that
+A listed survivor is still applied to a copy, so that
 its row is reported as gone if its line has gone, and it is otherwise skipped instead of run again.
 
 ``make mutants-top`` runs the rows of ``gve_dec``, ``gve_regs``, ``gve_bin`` and ``gve_pack`` against
