@@ -43,9 +43,11 @@ else
     echo "coverage: no complete data for these sources${newer:+ ($newer changed)}, running $# tests"
     rm -rf "$data" "$stamp"
     mkdir -p "$data"
-    BUILD=$build MAKE=${MAKE:-make} dv/scripts/run_tests.sh "$known_issues_file" "$@" \
-      || echo "coverage: some tests failed, their data is merged as it is"
-    touch "$stamp"
+    if BUILD=$build MAKE=${MAKE:-make} dv/scripts/run_tests.sh "$known_issues_file" "$@"; then
+      touch "$stamp"
+    else
+      fail "tests failed that are not known issues, so their data is incomplete"
+    fi
   else
     echo "coverage: using the data of the last make test"
   fi
@@ -68,6 +70,13 @@ for test in "$@"; do
   done
 done
 [[ ${#files[@]} -gt 0 ]] || { echo "FAIL coverage: no data of these tests in $data"; exit 1; }
+
+# Check every data file before the merge, which drops lines it cannot read
+for file in "${files[@]}"; do
+  bad_line=$(awk 'FNR == 1 && /^# SystemC::Coverage-/ { next } !/^C \047.*\047 [0-9]+$/ { print FNR ": " $0; exit }' "$file")
+  [[ -z $bad_line ]] || { echo "FAIL coverage: unparsed line in $file, line $bad_line"; exit 1; }
+  [[ -s $file ]] || { echo "FAIL coverage: $file is empty"; exit 1; }
+done
 
 # Merge with the standard tool
 echo "coverage: merging ${#files[@]} data files"
@@ -93,6 +102,9 @@ awk -v line_target="$line_target" -v branch_target="$branch_target" '
   function percent(hit, total) { return total ? 100 * hit / total : 100 }
   FNR == NR {
     if ($0 ~ /^#/ || NF == 0) next
+    if ($1 !~ /^rtl\/[^:]*(:[0-9]+(-[0-9]+)?)?$/ || NF < 2) {
+      printf "FAIL coverage: exclusion without an RTL place and a reason: %s\n", $0; bad = 1; next
+    }
     split($1, place, ":")
     rules++
     rule_file[rules] = place[1]
@@ -115,7 +127,8 @@ awk -v line_target="$line_target" -v branch_target="$branch_target" '
     next
   }
   FILENAME ~ /\.dat$/ {
-    if ($0 !~ /^C /) next
+    if (FNR == 1 && $0 ~ /^# SystemC::Coverage-/) next
+    if ($0 !~ /^C \047.*\047 [0-9]+$/) { printf "FAIL coverage: unparsed line in the merged data: %s\n", $0; bad = 1; next }
     key = $0
     hits = key
     sub(/^.*\047 /, "", hits)
@@ -198,11 +211,13 @@ awk -v waivers="$waivers" '
   BEGIN {
     while ((getline entry < waivers) > 0) {
       if (entry ~ /^#/ || entry == "") continue
-      split(entry, word, " ")
+      if (split(entry, word, " ") < 2) { printf "FAIL coverage: waiver without a reason: %s\n", entry; bad = 1; continue }
       waived[word[1]] = 1
     }
   }
-  /^C / {
+  FNR == 1 && /^# SystemC::Coverage-/ { next }
+  !/^C \047.*\047 [0-9]+$/ { printf "FAIL coverage: unparsed line in the merged data: %s\n", $0; bad = 1; next }
+  {
     key = $0
     sub(/^C \047/, "", key)
     count = key
