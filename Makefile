@@ -142,19 +142,26 @@ elab: $(addprefix elab-,$(LINT_TOPS))
 $(addprefix elab-,$(LINT_TOPS)): elab-%:
 	@dv/scripts/elab.sh $* $(BUILD)/elab $(MACRO_LIST) $(RTL_LIST)
 
-# Run every registered test and count the results. A run with coverage
-# marks its data complete, so that make coverage can merge it without a rerun.
+# Run every registered test and count the results. It ends with the coverage
+# check of the tests that ran with coverage: the unit tests' lines and branches
+# (coverage_units), or with COVERAGE=1 all lines, branches and cover points
+# (coverage). A passing run with COVERAGE=1 also marks its data complete, so
+# that make coverage can merge it without a rerun.
 test:
 	@rm -rf $(COVERAGE_DATA) $(COVERAGE_STAMP)
 	@mkdir -p $(COVERAGE_DATA)
-	@BUILD=$(BUILD) MAKE="$(MAKE)" FINAL_TESTS="$(if $(COVERAGE_FLAGS),coverage_units)" \
+	@BUILD=$(BUILD) MAKE="$(MAKE)" FINAL_TESTS="$(if $(TB_COVERAGE_FLAGS),coverage,$(if $(COVERAGE_FLAGS),coverage_units))" \
 		dv/scripts/run_tests.sh $(KNOWN_ISSUES) $(TESTS); status=$$?; \
-		$(if $(TB_COVERAGE_FLAGS),touch $(COVERAGE_STAMP);) exit $$status
+		$(if $(TB_COVERAGE_FLAGS),[ $$status -eq 0 ] && touch $(COVERAGE_STAMP);) exit $$status
 
 # Check the lines and branches that the unit tests of this make test reached
-.PHONY: test-coverage_units
+.PHONY: test-coverage_units test-coverage
 test-coverage_units:
 	@BUILD=$(BUILD) COVERAGE_SCOPE=units dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_UNIT_TESTS)
+
+# Check all lines, branches and cover points that the tests of this make test reached
+test-coverage:
+	@BUILD=$(BUILD) COVERAGE_SCOPE=run dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_TESTS)
 
 # Merge the coverage of the simulated tests, running them first if needed
 COVERAGE_STAMP := $(BUILD)/coverage/complete

@@ -7,7 +7,8 @@ shift
 build=${BUILD:-build}
 data="$build/coverage/data"
 out="$build/coverage"
-# The units scope checks the data that the unit tests of make test left, without a rerun
+# The units scope checks the data that the unit tests of make test left, and the
+# run scope the data of all tests of make test COVERAGE=1, both without a rerun
 scope=${COVERAGE_SCOPE:-all}
 known_name=coverage
 if [[ $scope == units ]]; then
@@ -35,7 +36,9 @@ command -v verilator_coverage > /dev/null || { echo "FAIL coverage: verilator_co
 mkdir -p "$out"
 if [[ $scope == units ]]; then
   echo "coverage: lines and branches of the $# unit tests of this make test"
-else
+elif [[ $scope == run ]]; then
+  echo "coverage: lines, branches and cover points of the $# tests of this make test"
+elif [[ $scope == all ]]; then
   newer=""
   [[ -f $stamp ]] && newer=$(find rtl dv Makefile -type f -newer "$stamp" \( -name '*.sv' -o -name '*.svh' \
     -o -name '*.c' -o -name '*.h' -o -name '*.f' -o -name '*.vlt' -o -name '*.mk' -o -name Makefile \) | head -1)
@@ -51,6 +54,9 @@ else
   else
     echo "coverage: using the data of the last make test"
   fi
+else
+  echo "FAIL coverage: unknown scope $scope"
+  exit 1
 fi
 
 # Every test must have left data, unless it is a known issue
