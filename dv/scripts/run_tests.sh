@@ -24,18 +24,27 @@ while read -r name reason; do
   known_reason[$name]=${reason:-no reason given}
 done < "$known_issues_file"
 
+# Report the user and system time that the bash keyword time wrote
+TIMEFORMAT='%U %S'
+processor_time() {
+  awk 'NF == 2 { total = $1 + $2 } END { printf "%.0f", total }' "$1"
+}
+export TIMEFORMAT
+export -f processor_time
+
 # Build what several tests share before they run side by side. The top-level
 # testbenches are not among them: the test tb_build makes them while the unit
 # tests run, and a top-level test that starts first waits for its lock.
 echo "prebuild: model, shared unit testbenches and clips, $jobs at a time"
 start=$SECONDS
-if ! ${MAKE:-make} --no-print-directory -j "$jobs" test-prebuild > "$log_dir/prebuild.log" 2>&1; then
+{ time ${MAKE:-make} --no-print-directory -j "$jobs" test-prebuild > "$log_dir/prebuild.log" 2>&1; } 2> "$log_dir/prebuild.time"
+if [[ $? -ne 0 ]]; then
   tail -20 "$log_dir/prebuild.log"
   echo "FAIL prebuild, log in $log_dir/prebuild.log"
   echo "0 passed, 1 failed"
   exit 1
 fi
-echo "prebuild: done ($((SECONDS - start)) s)"
+echo "prebuild: done ($((SECONDS - start)) s, $(processor_time "$log_dir/prebuild.time") s of processor time)"
 
 # Run one test; it passes when it exits cleanly, reports PASS and reports no FAIL
 run_one() {
@@ -43,13 +52,16 @@ run_one() {
   local log="$log_dir/$test.log"
   local start=$SECONDS
   local result=FAIL
+  local status cpu
   echo "RUN  $test"
-  if ${MAKE:-make} --no-print-directory "test-$test" > "$log" 2>&1 \
-    && grep -q '^PASS' "$log" && ! grep -q '^FAIL' "$log"; then
+  { time ${MAKE:-make} --no-print-directory "test-$test" > "$log" 2>&1; } 2> "$log_dir/$test.time"
+  status=$?
+  if [[ $status -eq 0 ]] && grep -q '^PASS' "$log" && ! grep -q '^FAIL' "$log"; then
     result=PASS
   fi
-  echo "$result $((SECONDS - start))" > "$log_dir/$test.result"
-  echo "DONE $test: $result ($((SECONDS - start)) s)"
+  cpu=$(processor_time "$log_dir/$test.time")
+  echo "$result $((SECONDS - start)) $cpu" > "$log_dir/$test.result"
+  echo "DONE $test: $result ($((SECONDS - start)) s, $cpu s of processor time)"
 }
 export -f run_one
 export log_dir MAKE
@@ -86,34 +98,38 @@ done
 passed=0
 failed=0
 unexpected=0
+total_cpu=0
 for test in "$@"; do
   log="$log_dir/$test.log"
   if [[ -f "$log_dir/$test.result" ]]; then
-    read -r result elapsed < "$log_dir/$test.result"
+    read -r result elapsed cpu < "$log_dir/$test.result"
   else
     result=FAIL
     elapsed=0
+    cpu=0
     echo "     no result: $test did not run to its end"
   fi
+  total_cpu=$((total_cpu + ${cpu:-0}))
 
   if [[ $result == PASS ]]; then
     passed=$((passed + 1))
     if [[ -n "${known_reason[$test]+set}" ]]; then
-      echo "PASS $test (${elapsed} s), listed as a known issue: ${known_reason[$test]}"
+      echo "PASS $test (${elapsed} s, ${cpu} s of processor time), listed as a known issue: ${known_reason[$test]}"
     else
-      echo "PASS $test (${elapsed} s)"
+      echo "PASS $test (${elapsed} s, ${cpu} s of processor time)"
     fi
   else
     failed=$((failed + 1))
     grep -E '^(FAIL|ERROR)|%Error|Assertion' "$log" 2>/dev/null | head -5 | sed 's/^/     /'
     if [[ -n "${known_reason[$test]+set}" ]]; then
-      echo "FAIL $test (${elapsed} s), known issue: ${known_reason[$test]}"
+      echo "FAIL $test (${elapsed} s, ${cpu} s of processor time), known issue: ${known_reason[$test]}"
     else
-      echo "FAIL $test (${elapsed} s), log in $log"
+      echo "FAIL $test (${elapsed} s, ${cpu} s of processor time), log in $log"
       unexpected=$((unexpected + 1))
     fi
   fi
 done
 
+echo "tests: $total_cpu s of processor time in all"
 echo "$passed passed, $failed failed"
 [[ $unexpected -eq 0 ]]
