@@ -168,7 +168,7 @@ COVERAGE_STAMP := $(BUILD)/coverage/complete
 COVERAGE_TESTS := $(filter-out $(MUTANT_TESTS) $(MODEL_TESTS) $(FORMAL_TESTS) $(TB_BUILD_TESTS),$(TESTS))
 
 coverage:
-	@BUILD=$(BUILD) MAKE="$(MAKE) COVERAGE=1" dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_TESTS)
+	@BUILD=$(BUILD) MAKE="$(MAKE)" COVERAGE=1 dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_TESTS)
 
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	@mkdir -p $(BUILD)/unit/$*
