@@ -1835,8 +1835,11 @@ Later CI targets
 
 ``make test`` runs the formal proofs, the mutants and the line and branch coverage of the unit tests in CI.
 The coverage of the top-level tests and the cover points, which sit in the top-level testbench, stay
-outside CI in ``make coverage``, because a top-level testbench built with coverage takes several times as
-long to build (over 20 minutes each in a ``.ci/run`` on 8 processors), which the CI time cannot hold.
+outside CI in ``make coverage``. A coverage build of the top-level testbench costs little more than a
+plain one, but the top-level simulations with coverage take about 1.8 times the processor time (section
+Coverage). Together with the check, they would add about 1,430 s of processor time to a CI run, about 12
+minutes on two processors. That estimate comes from the parts measured below. ``make test COVERAGE=1`` has
+not been run as a whole on two or on 8 processors, so it is not in CI.
 
 CI time
 ~~~~~~~
@@ -1871,6 +1874,46 @@ the evaluation functions of each instance of ``gve_top`` separately, even with `
 of its own (``no_inline``), so its C++ is about twice as large (45.3 MB against 24.7 MB). A hierarchical
 build would compile ``gve_top`` once, but it forbids the testbench's references into ``gve_top`` (the
 cycle profile and several tests use about 90), so it was not tried.
+
+Confined to two processors, ``.ci/run`` passes within the aim. The run below used a clean clone of
+commit 84799af, an empty HOME and ``taskset -c 0,1``, with processors 0 and 1 otherwise idle and the other
+six running other builds. It took 45 min 38 s and 5,374 s of processor time (5,079 s user and 295 s
+system), and no process used more than 1.5 GB. The test runner prints the processor time of every test,
+and the largest items were these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Step
+     - Wall time
+     - Processor time
+   * - Package installs, lint and elaboration
+     - 47 s
+     - not separated
+   * - Prebuild
+     - 62 s
+     - 120 s
+   * - Mutant step, 27 rows run and 3 listed survivors skipped
+     - 1,551 s
+     - 1,810 s
+   * - Both top-level testbenches (``tb_build``)
+     - 1,387 s
+     - 1,076 s
+   * - Top-level tests, 36 in all
+     - not separated
+     - 1,510 s, of which ``top_intra_dc8`` 253 s
+   * - Unit tests, 22 in all
+     - not separated
+     - 691 s
+   * - Formal proofs
+     - 99 s
+     - 74 s
+
+The mutant step and ``tb_build`` started together, and the unit tests ran beside the mutant step once
+``tb_build`` had ended, 23 minutes into the tests. No 8-processor run of this commit was made. The last
+landing CI, on 8 processors with commit a470cab, took 2,371 s, so the aim of about half an hour on 8
+processors is not shown for the current sources.
 
 No test, mutant row or proof was shortened or left out for time. The reference model's self-test was not
 shortened either. Its checks take about 26 s of processor time, and its DPI check about 28 s to compile at
@@ -1942,16 +1985,20 @@ Concurrent assertions carry no line or branch points in Verilator, so they need 
      - Measured
    * - Lines of the RTL
      - 90 %
-     - 99.2 % (7,030 of 7,084)
+     - 99.3 % (7,163 of 7,217)
    * - Branches of the RTL
      - 90 %
-     - 98.8 % (2,299 of 2,328)
+     - 98.9 % (2,353 of 2,378)
+   * - Cover points
+     - all hit or waived
+     - 243 of 243 hit, none waived
 
-The figures come from the script of ``make coverage`` on the sources of commit 515ed3d, over the data of
-every unit test and every top-level test except ``top_cycles_qp_sweep``, which was stopped before it ended,
-and ``top_presel_slow_two``, whose first run stopped at a clip frame that does not exist. The tests were run by
-hand outside ``make test``. A line is counted once over all tests and instances, and so is a branch.
-Branches are Verilator's if, else and conditional points. Per unit, in lines and then branches:
+The figures come from one ``make coverage`` on commit 84799af, whose tests started on its parent, which
+differs only in the waiver list. It ran the 58 simulated tests two at a time under ``taskset -c 2-5`` on
+the shared machine, with both coverage builds of the top-level testbench made beforehand, and passed in 64
+minutes and 3,558 s of processor time. ``top_cycles_inter`` failed as its known issue (cycles per CTU) and
+its data was merged with the others. A line is counted once over all tests and instances, and so is a
+branch. Branches are Verilator's if, else and conditional points. Per unit, in lines and then branches:
 
 .. list-table::
    :header-rows: 1
@@ -1961,7 +2008,7 @@ Branches are Verilator's if, else and conditional points. Per unit, in lines and
      - Lines
      - Branches
    * - ``bin``
-     - 100.0 % (340 of 340)
+     - 99.7 % (368 of 369)
      - 98.1 % (106 of 108)
    * - ``cabac``
      - 99.6 % (234 of 235)
@@ -1970,37 +2017,66 @@ Branches are Verilator's if, else and conditional points. Per unit, in lines and
      - 100.0 % (86 of 86)
      - 100.0 % (42 of 42)
    * - ``dec``
-     - 99.4 % (894 of 899)
-     - 97.2 % (375 of 386)
+     - 99.5 % (1,009 of 1,014)
+     - 97.7 % (430 of 440)
    * - ``fetch``
-     - 99.5 % (1,094 of 1,100)
-     - 100.0 % (348 of 348)
+     - 99.5 % (1,110 of 1,116)
+     - 99.7 % (355 of 356)
    * - ``intra``
-     - 98.3 % (1,124 of 1,144)
-     - 98.5 % (325 of 330)
+     - 98.5 % (1,127 of 1,144)
+     - 99.4 % (320 of 322)
    * - ``inv``
-     - 96.3 % (492 of 511)
-     - 95.3 % (141 of 148)
+     - 96.3 % (501 of 520)
+     - 95.4 % (145 of 152)
    * - ``nbr``
-     - 100.0 % (690 of 690)
-     - 100.0 % (226 of 226)
+     - 100.0 % (736 of 736)
+     - 100.0 % (234 of 234)
    * - ``pack``
      - 100.0 % (369 of 369)
      - 100.0 % (112 of 112)
    * - ``rate``
-     - 99.7 % (584 of 586)
-     - 98.1 % (202 of 206)
+     - 99.3 % (530 of 534)
+     - 98.5 % (191 of 194)
    * - ``regs``
-     - 99.7 % (350 of 351)
-     - 100.0 % (62 of 62)
+     - 99.7 % (349 of 350)
+     - 100.0 % (60 of 60)
    * - ``xfm``
-     - 100.0 % (773 of 773)
-     - 100.0 % (280 of 280)
+     - 100.0 % (744 of 744)
+     - 100.0 % (278 of 278)
 
 Coverage costs simulation time. On ``unit_rate``, ``unit_bin`` and ``unit_xfm`` the simulator's own CPU time
 grew from 0.87 s, 5.68 s and 2.02 s without coverage to 1.46 s, 9.24 s and 3.49 s with it (1.6 to 1.7 times),
-measured on the same commit with ``COVERAGE=0`` in a separate build folder. The top-level tests, whose model
-and testbench code carries no coverage points, were not measured without coverage.
+measured on the same commit with ``COVERAGE=0`` in a separate build folder. The top-level tests took 2,749 s
+of processor time in the ``make coverage`` above and 1,510 s without coverage in the two-processor CI run of
+the same commit (497 s against 253 s for ``top_intra_dc8``), on different processors and under different
+load. The unit tests, built with coverage in both runs, took 707 s and 691 s there, so the load changed the
+processor times little.
+
+A coverage build of the top-level testbench, alone under ``taskset -c 2-5`` with ``BUILD_JOBS=2`` and an
+empty compiler cache on the shared machine (commit 1143ad0), costs the following. The plain builds of both
+took 1,076 s of processor time in the two-processor CI run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Testbench
+     - Wall time
+     - Processor time
+     - Largest process
+     - Whole build
+   * - One instance
+     - 11 min 12 s
+     - 445 s
+     - 1.0 GB
+     - 2.4 GB
+   * - Two instances
+     - 21 min 50 s
+     - 818 s
+     - 1.0 GB
+     - 2.8 GB
+
+Their generated C++ is 35.2 MB and 53.2 MB, against 24.7 MB and 45.3 MB without coverage.
 
 Cover points
 ~~~~~~~~~~~~
@@ -2057,12 +2133,34 @@ property that was not hit, unless ``dv/coverage/cover_waivers.txt`` lists it wit
      - The stream held for 16 cycles at the first chroma beat of a 32x32 record
      - Candidate-stream source
 
-On the same data, 231 of the 243 points are hit, and 12 are waived because no test of that data reaches
-them. Nine are intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29) that no natural clip makes win,
-the carry bin of 16 to 31 bytes had no input because the carry case gives 33, and no abort landed while W
-beats of an accepted AW were owed, nor a host abort while a write response was owed. ``top_intra32_modes``,
-``top_carry_chain_mid``, ``top_abort_owed_beats`` and ``top_abort_owed_response`` aim at these points, and
-all four pass in ``make test``, but no coverage run includes them yet, so the waivers stay until one does.
+On the data of commit 515ed3d, 231 of the 243 points were hit. The other 12 were nine intra modes at 32x32
+(8, 12, 16, 17, 18, 19, 24, 28 and 29) that no natural clip makes win, the carry bin of 16 to 31 bytes, for
+which the carry case gives 33, an abort while W beats of an accepted AW are owed and a host abort while a
+write response is owed. Four tests aim at them, and a coverage run of these four alone (the first tests of
+a ``make coverage`` on commit 8e9e53f) hits all 12:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - Points hit
+     - Samples
+   * - ``top_intra32_modes``
+     - ``cu32_x_mode`` 8, 12, 16, 17, 18, 19, 24, 28 and 29
+     - 3 to 5 each
+   * - ``top_carry_chain_mid``
+     - ``carry_run.run16``
+     - 1
+   * - ``top_abort_owed_beats``
+     - ``owed_write_beats.owed``
+     - 1
+   * - ``top_abort_owed_response`` and ``top_abort_owed_beats``
+     - ``cause_by_responses.host_x_owed``
+     - 1 in each
+
+``dv/coverage/cover_waivers.txt`` therefore lists no point, and ``make coverage`` fails on any point
+that the whole test set leaves unhit.
 
 Mutants
 ~~~~~~~

@@ -131,8 +131,9 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cell area of `gve_top` at the slow corner, macros included | none | 123,091.0 um2 (115,016.7 without macros), 966,239 cells, 82,661 flip-flops, commit 5352ec5 | `make synth` |
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 367.1 ps, no failing endpoint, commit 5352ec5 | `make synth-timing` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test`, and the candidate buffer checked to depth 24 with no failure in `make formal` (commit a7f9df8) | `make formal` |
+| `.ci/run` confined to two processors, clean clone, empty HOME | at most 90 minutes | 45 min 38 s and 5,374 s of processor time, commit 84799af | `make lint elab test` in `.ci/run` |
 | Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` | `make test-coverage_units` |
-| Line and branch coverage of the RTL, all tests | at least 90% each | 99.2% of lines and 98.8% of branches, 231 of 243 cover points hit and 12 waived with their reasons, commit 515ed3d with tests run one by one | `make coverage` |
+| Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,163 of 7,217) and 98.9% of branches (2,353 of 2,378), all 243 cover points hit and none waived, commit 84799af | `make coverage` |
 
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
@@ -223,15 +224,25 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
 - Coverage. `make test` checks the line and branch coverage of the unit tests (`coverage_units`, 90% of
-  each). The top-level tests' coverage and the cover points stay in `make coverage`, because coverage
-  builds of the top-level testbenches took over 20 minutes each. The figure in the results table comes
-  from tests run one by one on commit 515ed3d, not from one `make coverage`. 12 cover points are waived in
-  `dv/coverage/cover_waivers.txt`: nine intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29), a
-  carry run of 16 to 31 bytes, an abort while W beats of an accepted AW are owed and a host abort while a
-  write response is owed. Tests aimed at each now exist (`top_intra32_modes`, `top_carry_chain_mid`,
-  `top_abort_owed_beats`, `top_abort_owed_response`), and all four pass in `make test`, but no coverage run has
-  included them, so the waivers stay. The abort tests bound the return to idle at 16 cycles after the last owed
-  transfer, a figure of the test, not of the interface specification.
+  each), and the top-level tests' coverage and the cover points stay in `make coverage`, outside CI. A
+  coverage build of the one-instance testbench took 11 min 12 s and 445 s of processor time, and of the
+  two-instance testbench 21 min 50 s and 818 s, each alone under `taskset -c 2-5` with `BUILD_JOBS=2` and
+  an empty ccache on the shared machine (commit 1143ad0). No process used more than 1.0 GB, and each
+  build as a whole at most 2.4 and 2.8 GB. The plain builds of both took 1,076 s of processor time in the
+  two-processor CI run below, so coverage adds about 190 s to the builds. The top-level simulations
+  took 2,749 s of processor time with coverage against 1,510 s in that CI run (497 s against 253 s for
+  `top_intra_dc8`), and the whole check takes 3 s. `make test COVERAGE=1` in `.ci/run` would therefore add
+  about 1,430 s of processor time, or about 12 minutes on two processors, an estimate from these parts.
+  That configuration has not been run as a whole, and no 8-processor time of it exists, so CI keeps
+  `coverage_units`, and the coverage check that the requirements place in CI runs outside it. One `make coverage` on commit 84799af (its tests started on the parent commit, which
+  differs only in the waiver list) passed, with the figures in the results table and per unit in the
+  verification plan. It ran the 58 simulated tests two at a time under `taskset -c 2-5` with the
+  coverage builds already made, in 64 minutes and 3,558 s of processor time. `top_cycles_inter` failed
+  as its known issue and its data was merged. The four tests aimed at the 12 formerly waived cover
+  points (`top_intra32_modes`, `top_carry_chain_mid`, `top_abort_owed_beats` and
+  `top_abort_owed_response`) hit every one of them, so `dv/coverage/cover_waivers.txt` lists none. The
+  abort tests bound the return to idle at 16 cycles after the last owed transfer, a figure of the test,
+  not of the interface specification.
 - Formal. The candidate buffer check reaches only the first allocations within its depth of 24, so its
   frees, the 32x32 chroma hold and the cut sections are checked in simulation only, and it runs in
   `make formal` only. The syntax FIFO is checked to depth 12. Slot ownership and tag order in `gve_dec`
@@ -240,14 +251,12 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   of `gve_dec` against `top_partial_ctu`. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are
   proved equivalent, and no row is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where
   its line moved when the decision tree was split.
-- CI time. `.ci/run` on a clean clone of the merged sources of this README (before the two `gve_dec` mutant
-  rows were moved to the sequencer) with an empty HOME took 71 minutes and 12,607 s of processor time, on 8
-  processors shared with a whole-design synthesis (43 minutes and 14,003 s on commit 8815f63). Since 8815f63 every Verilator build goes through ccache, top-level testbenches compile their
-  run-once code at -O0, and mutant copies share the flags and cache of `make test`. Confined to two
-  processors (`taskset -c 0,1`) on a clean clone of an earlier commit of these changes, `.ci/run` had not
-  finished after 150 minutes, on a machine whose other six processors were overloaded and whose memory was
-  nearly full: the prebuild took 62 minutes, 37 of them for the two-instance testbench. The two-processor
-  figure is not shown to be within the 90-minute aim.
+- CI time. The aim of about half an hour on 8 processors is not shown for the current sources. No
+  8-processor run of commit 84799af was made, and the last landing CI, on 8 processors with commit
+  a470cab, took 2,371 s. Confined to two processors (`taskset -c 0,1`, both otherwise idle while the
+  other six ran other builds), `.ci/run` on a clean clone of 84799af passed in 45 min 38 s. The mutant
+  step (1,551 s, 1,810 s of processor time) and the two top-level builds (`tb_build`, 1,387 s, 1,076 s)
+  took most of it, and the top-level simulations 1,510 s of processor time in all.
 - Layout and netlist simulation. No layout has completed: the layout of `gve_bin` (commit 6420207) was
   stopped in detailed routing with 2 violations left, after clock tree synthesis had given 1,062.8 ps of
   setup and 24.6 ps of hold slack over both corners at 36.1% utilization, and the other units have not been
