@@ -247,8 +247,10 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
   frees, the 32x32 chroma hold and the cut sections are checked in simulation only, and it runs in
   `make formal` only. The syntax FIFO is checked to depth 12. Slot ownership and tag order in `gve_dec`
   have no proof, and the abort chain through `gve_top` is left to the top-level tests.
-- Mutants. All 30 rows run in `make test`: the rows of units with a testbench against it, and the two rows
-  of `gve_dec` against `top_partial_ctu`. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are
+- Mutants. All 30 rows are in `make test`: the rows of units with a testbench run against it, and M07 of
+  `gve_dec` against `top_partial_ctu`. The three listed survivors (M16, M17 and M25) have their lines
+  checked and are not run again there, so the two-processor CI run below killed 27 rows and ran none of
+  the three. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are
   proved equivalent, and no row is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where
   its line moved when the decision tree was split.
 - CI time. The aim of about half an hour on 8 processors is not shown for the current sources. No
