@@ -250,9 +250,9 @@ SYN_TOP=gve_xfm_mac`, 2,789 to 846 flip-flops and 8,296.6 to 7,318.5 um2). The f
 - Mutants. All 30 rows are in `make test`: the rows of units with a testbench run against it, and M07 of
   `gve_dec` against `top_partial_ctu`. The three listed survivors (M16, M17 and M25) have their lines
   checked and are not run again there, so the two-processor CI run below killed 27 rows and ran none of
-  the three. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are
-  proved equivalent, and no row is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where
-  its line moved when the decision tree was split.
+  the three. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
+  is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where its line moved when the
+  decision tree was split.
 - CI time. The aim of about half an hour on 8 processors is not shown for the current sources. No
   8-processor run of commit 84799af was made, and the last landing CI, on 8 processors with commit
   a470cab, took 2,371 s. Confined to two processors (`taskset -c 0,1`, both otherwise idle while the
