@@ -2086,7 +2086,8 @@ taken from the reference model's trace of the same job, and they are sampled onl
 found the block's slice equal to the model's byte for byte, so every sample is also an outcome of the block.
 Port events are counted from the handshakes of the instance's own interfaces. ``get_coverage()`` returns 0
 in Verilator, so ``make coverage`` reads each bin's count from the merged data and fails on any bin or cover
-property that was not hit, unless ``dv/coverage/cover_waivers.txt`` lists it with its reason.
+property that was not hit, unless ``dv/coverage/cover_waivers.txt`` lists it with its reason. It also fails
+on a listed point that is hit, so that a waiver leaves the list once a test reaches its point.
 
 .. list-table::
    :header-rows: 1

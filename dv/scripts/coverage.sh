@@ -205,7 +205,8 @@ case ${PIPESTATUS[0]} in
   *) fail "summary" ;;
 esac
 
-# Cover points: every covergroup bin and cover property must be hit, unless waived.
+# Cover points: every covergroup bin and cover property must be hit, unless waived,
+# and a waived point that is hit fails, so that no stale waiver stays listed.
 # They sit in the top-level testbench, so the units scope has none.
 if [[ $scope == units ]]; then
   echo "coverage: cover points are checked by make coverage, over the top-level tests"
@@ -245,7 +246,10 @@ awk -v waivers="$waivers" '
       seen[hier] = 1
       if (total[hier] > 0) {
         hit++
-        if (hier in waived) printf "coverage: waived point %s is hit (%d)\n", hier, total[hier]
+        if (hier in waived) {
+          printf "FAIL coverage: waived point %s is hit (%d), so its waiver must go\n", hier, total[hier]
+          bad = 1
+        }
         continue
       }
       if (hier in waived) { printf "MISS %s, waived\n", hier; waived_misses++; continue }
@@ -258,7 +262,7 @@ awk -v waivers="$waivers" '
     exit (bad || misses) ? 1 : 0
   }
 ' "$out/merged.dat" | tee "$out/cover_points.txt"
-[[ ${PIPESTATUS[0]} -eq 0 ]] || fail "cover points missed"
+[[ ${PIPESTATUS[0]} -eq 0 ]] || fail "cover points missed or a waiver stale"
 
 [[ $status -eq 0 ]] && echo "PASS coverage" || echo "FAIL coverage, reports in $out"
 exit $status
