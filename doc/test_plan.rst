@@ -1894,31 +1894,110 @@ Later CI targets
 
 ``make test`` runs the formal proofs, the mutants and the line and branch coverage of the unit tests in CI.
 The coverage of the top-level tests and the cover points, which sit in the top-level testbench, stay
-outside CI in ``make coverage``, because a top-level testbench built with coverage takes several times as
-long to build (over 20 minutes each in a ``.ci/run`` on 8 processors), which the CI time cannot hold.
+outside CI in ``make coverage``. A coverage build of the top-level testbench costs little more than a
+plain one, but the top-level simulations with coverage take about 1.8 times the processor time (section
+Coverage). Together with the check, they would add about 1,430 s of processor time to a CI run, about 12
+minutes on two processors. That estimate comes from the parts measured below. ``make test COVERAGE=1`` has
+not been run as a whole on two or on 8 processors, so it is not in CI.
 
 CI time
 ~~~~~~~
 
 ``.ci/run`` must finish within 90 minutes on a machine of two processors. It passes one compile job per
 processor to the Verilator builds, and ``make test`` runs half as many tests at a time as there are
-processors, but at least two. Most of its processor time goes to C++ compiles of the Verilator builds and
-to the simulations of the top-level tests. The builds are arranged so that work is done once:
+processors, but at least two. Most of its processor time goes to the simulations of the top-level tests
+and to the C++ compiles of the Verilator builds, so the run is arranged as follows:
 
-* Every Verilator build compiles through ccache, whose cache lives in ``build/ccache``. The mutant copies
-  use the same cache and the same C++ flags as ``make test``, so a mutant's unit testbench recompiles only
-  the files that its fault changes, and Verilator's run-time library is compiled once per set of flags.
+* The prebuild makes only what several tests share and takes little time: the reference model, the
+  register and rate testbenches, the clips and the carry search, as many at a time as tests run. The two
+  top-level testbenches are built by the test ``tb_build``, beside the unit tests and the mutant step.
+* A top-level build holds a lock (``flock`` on ``build/tb/build.lock``) and checks its target again inside
+  it. A top-level test that starts before its testbench exists waits for the lock instead of building a
+  second copy, and the mutant copies take the same lock, so that no two top-level builds share the
+  machine's memory.
+* Tests start longest first, in the order of ``TEST_ORDER`` in the Makefile: the mutant step, then
+  ``tb_build``, then the unit tests, which need no top-level testbench, then the top-level tests. Tests
+  not named there follow in the registered order.
+* The unit testbenches compile at ``-O0``. A unit test runs for seconds but builds for minutes, and some
+  unit makefiles pass ``-O1`` themselves, so the compiler is called through
+  ``dv/scripts/unoptimized_cxx.sh``, which puts ``-O0`` last. The DPI check of the reference model compiles
+  at ``-O0`` too.
 * The top-level testbenches compile the code that runs every cycle at ``TB_OPTIMIZE`` (``-O2``) and the
-  code that runs once (construction, initial state) at ``-O0``. Before, every file was compiled at
-  ``-O2``.
-* Their generated C++ is grouped into a fixed number of files (``TB_OUTPUT_GROUPS``, 8) whatever the
-  number of compile jobs, so that the build of a ``gve_dec`` mutant, which differs in a few files, finds
-  the other groups in the cache.
-* The unit testbenches collect their coverage in the builds and runs of ``make test`` itself.
+  code that runs once at ``-O0``, in a fixed number of files (``TB_OUTPUT_GROUPS``, 8).
+* Every Verilator build compiles through ccache, in ``build/ccache``. A clean clone starts with an empty
+  cache, so in CI the cache only saves the repeated compiles of Verilator's run-time library.
+* The mutant copies compile at ``-O0``, and each row runs its own test first (see Mutants).
 
-No test, mutant row or proof was shortened or left out for time. The one-instance top-level testbench
-took 537 s of processor time to build with these flags and a cold cache (``make build/tb/one/sim
-BUILD_JOBS=2`` on the shared machine, the sources of commit 6420207 with the flags of commit 791a965).
+The two-instance testbench cannot reuse the objects of the one-instance testbench. Verilator 5 writes
+the evaluation functions of each instance of ``gve_top`` separately, even with ``gve_top`` kept as a module
+of its own (``no_inline``), so its C++ is about twice as large (45.3 MB against 24.7 MB). A hierarchical
+build would compile ``gve_top`` once, but it forbids the testbench's references into ``gve_top`` (the
+cycle profile and several tests use about 90), so it was not tried.
+
+Confined to two processors, ``.ci/run`` passes within the aim. The run below used a clean clone of
+commit 84799af, an empty HOME and ``taskset -c 0,1``, with processors 0 and 1 otherwise idle and the other
+six running other builds. It took 45 min 38 s and 5,374 s of processor time (5,079 s user and 295 s
+system), and no process used more than 1.5 GB. The test runner prints the processor time of every test,
+and the largest items were these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Step
+     - Wall time
+     - Processor time
+   * - Package installs, lint and elaboration
+     - 47 s
+     - not separated
+   * - Prebuild
+     - 62 s
+     - 120 s
+   * - Mutant step, 27 rows run and 3 listed survivors skipped
+     - 1,551 s
+     - 1,810 s
+   * - Both top-level testbenches (``tb_build``)
+     - 1,387 s
+     - 1,076 s
+   * - Top-level tests, 36 in all
+     - not separated
+     - 1,510 s, of which ``top_intra_dc8`` 253 s
+   * - Unit tests, 22 in all
+     - not separated
+     - 691 s
+   * - Formal proofs
+     - 99 s
+     - 74 s
+
+The mutant step and ``tb_build`` started together, and the unit tests ran beside the mutant step once
+``tb_build`` had ended, 23 minutes into the tests. No 8-processor run of this commit was made. The last
+landing CI, on 8 processors with commit a470cab, took 2,371 s, so the aim of about half an hour on 8
+processors is not shown for the current sources.
+
+No test, mutant row or proof was shortened or left out for time. The reference model's self-test was not
+shortened either. Its checks take about 26 s of processor time, and its DPI check about 28 s to compile at
+``-O0``, so its 1,000 s in an earlier two-processor run were time spent waiting for a processor.
+
+The figures below are processor times (user time) on the shared 8-processor machine, with a cold cache
+and ``BUILD_JOBS=2``, on the sources of the commit that made the change. The machine's load stayed near
+20, so wall times there do not predict a CI machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Step
+     - Before
+     - After
+   * - Compile of the pre-selection testbench, C++ only
+     - 341 s (its ``-O1``)
+     - 152 s (``-O0``)
+   * - DPI check of the reference model, build
+     - 73.5 s (``-O2``)
+     - 28.0 s (``-O0``)
+   * - Mutant row M06, killed
+     - 745 s wall, ``unit_fetch`` (both testbenches)
+     - 139 s wall, ``unit_fetch_src``
 
 Coverage
 ~~~~~~~~
@@ -1965,16 +2044,20 @@ Concurrent assertions carry no line or branch points in Verilator, so they need 
      - Measured
    * - Lines of the RTL
      - 90 %
-     - 99.2 % (7,030 of 7,084)
+     - 99.3 % (7,163 of 7,217)
    * - Branches of the RTL
      - 90 %
-     - 98.8 % (2,299 of 2,328)
+     - 98.9 % (2,353 of 2,378)
+   * - Cover points
+     - all hit or waived
+     - 243 of 243 hit, none waived
 
-The figures come from the script of ``make coverage`` on the sources of commit 515ed3d, over the data of
-every unit test and every top-level test except ``top_cycles_qp_sweep``, which was stopped before it ended,
-and ``top_presel_slow_two``, whose first run stopped at a clip frame that does not exist. The tests were run by
-hand outside ``make test``. A line is counted once over all tests and instances, and so is a branch.
-Branches are Verilator's if, else and conditional points. Per unit, in lines and then branches:
+The figures come from one ``make coverage`` on commit 84799af, whose tests started on its parent, which
+differs only in the waiver list. It ran the 58 simulated tests two at a time under ``taskset -c 2-5`` on
+the shared machine, with both coverage builds of the top-level testbench made beforehand, and passed in 64
+minutes and 3,558 s of processor time. ``top_cycles_inter`` failed as its known issue (cycles per CTU) and
+its data was merged with the others. A line is counted once over all tests and instances, and so is a
+branch. Branches are Verilator's if, else and conditional points. Per unit, in lines and then branches:
 
 .. list-table::
    :header-rows: 1
@@ -1984,7 +2067,7 @@ Branches are Verilator's if, else and conditional points. Per unit, in lines and
      - Lines
      - Branches
    * - ``bin``
-     - 100.0 % (340 of 340)
+     - 99.7 % (368 of 369)
      - 98.1 % (106 of 108)
    * - ``cabac``
      - 99.6 % (234 of 235)
@@ -1993,37 +2076,66 @@ Branches are Verilator's if, else and conditional points. Per unit, in lines and
      - 100.0 % (86 of 86)
      - 100.0 % (42 of 42)
    * - ``dec``
-     - 99.4 % (894 of 899)
-     - 97.2 % (375 of 386)
+     - 99.5 % (1,009 of 1,014)
+     - 97.7 % (430 of 440)
    * - ``fetch``
-     - 99.5 % (1,094 of 1,100)
-     - 100.0 % (348 of 348)
+     - 99.5 % (1,110 of 1,116)
+     - 99.7 % (355 of 356)
    * - ``intra``
-     - 98.3 % (1,124 of 1,144)
-     - 98.5 % (325 of 330)
+     - 98.5 % (1,127 of 1,144)
+     - 99.4 % (320 of 322)
    * - ``inv``
-     - 96.3 % (492 of 511)
-     - 95.3 % (141 of 148)
+     - 96.3 % (501 of 520)
+     - 95.4 % (145 of 152)
    * - ``nbr``
-     - 100.0 % (690 of 690)
-     - 100.0 % (226 of 226)
+     - 100.0 % (736 of 736)
+     - 100.0 % (234 of 234)
    * - ``pack``
      - 100.0 % (369 of 369)
      - 100.0 % (112 of 112)
    * - ``rate``
-     - 99.7 % (584 of 586)
-     - 98.1 % (202 of 206)
+     - 99.3 % (530 of 534)
+     - 98.5 % (191 of 194)
    * - ``regs``
-     - 99.7 % (350 of 351)
-     - 100.0 % (62 of 62)
+     - 99.7 % (349 of 350)
+     - 100.0 % (60 of 60)
    * - ``xfm``
-     - 100.0 % (773 of 773)
-     - 100.0 % (280 of 280)
+     - 100.0 % (744 of 744)
+     - 100.0 % (278 of 278)
 
 Coverage costs simulation time. On ``unit_rate``, ``unit_bin`` and ``unit_xfm`` the simulator's own CPU time
 grew from 0.87 s, 5.68 s and 2.02 s without coverage to 1.46 s, 9.24 s and 3.49 s with it (1.6 to 1.7 times),
-measured on the same commit with ``COVERAGE=0`` in a separate build folder. The top-level tests, whose model
-and testbench code carries no coverage points, were not measured without coverage.
+measured on the same commit with ``COVERAGE=0`` in a separate build folder. The top-level tests took 2,749 s
+of processor time in the ``make coverage`` above and 1,510 s without coverage in the two-processor CI run of
+the same commit (497 s against 253 s for ``top_intra_dc8``), on different processors and under different
+load. The unit tests, built with coverage in both runs, took 707 s and 691 s there, so the load changed the
+processor times little.
+
+A coverage build of the top-level testbench, alone under ``taskset -c 2-5`` with ``BUILD_JOBS=2`` and an
+empty compiler cache on the shared machine (commit 1143ad0), costs the following. The plain builds of both
+took 1,076 s of processor time in the two-processor CI run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Testbench
+     - Wall time
+     - Processor time
+     - Largest process
+     - Whole build
+   * - One instance
+     - 11 min 12 s
+     - 445 s
+     - 1.0 GB
+     - 2.4 GB
+   * - Two instances
+     - 21 min 50 s
+     - 818 s
+     - 1.0 GB
+     - 2.8 GB
+
+Their generated C++ is 35.2 MB and 53.2 MB, against 24.7 MB and 45.3 MB without coverage.
 
 Cover points
 ~~~~~~~~~~~~
@@ -2033,7 +2145,8 @@ taken from the reference model's trace of the same job, and they are sampled onl
 found the block's slice equal to the model's byte for byte, so every sample is also an outcome of the block.
 Port events are counted from the handshakes of the instance's own interfaces. ``get_coverage()`` returns 0
 in Verilator, so ``make coverage`` reads each bin's count from the merged data and fails on any bin or cover
-property that was not hit, unless ``dv/coverage/cover_waivers.txt`` lists it with its reason.
+property that was not hit, unless ``dv/coverage/cover_waivers.txt`` lists it with its reason. It also fails
+on a listed point that is hit, so that a waiver leaves the list once a test reaches its point.
 
 .. list-table::
    :header-rows: 1
@@ -2080,13 +2193,34 @@ property that was not hit, unless ``dv/coverage/cover_waivers.txt`` lists it wit
      - The stream held for 16 cycles at the first chroma beat of a 32x32 record
      - Candidate-stream source
 
-On the same data, 231 of the 243 points are hit, and 12 are waived because no test of that data reaches
-them. Nine are intra modes at 32x32 (8, 12, 16, 17, 18, 19, 24, 28 and 29) that no natural clip makes win,
-the carry bin of 16 to 31 bytes had no input because the carry case gives 33, and no abort landed while W
-beats of an accepted AW were owed, nor a host abort while a write response was owed. ``top_intra32_modes``,
-``top_carry_chain_mid``, ``top_abort_owed_beats`` and ``top_abort_owed_response`` aim at these points, and
-all four pass in ``make test`` (CI of commit a470cab), but no coverage run includes them yet, so the 12
-waivers of ``dv/coverage/cover_waivers.txt`` stay until one does.
+On the data of commit 515ed3d, 231 of the 243 points were hit. The other 12 were nine intra modes at 32x32
+(8, 12, 16, 17, 18, 19, 24, 28 and 29) that no natural clip makes win, the carry bin of 16 to 31 bytes, for
+which the carry case gives 33, an abort while W beats of an accepted AW are owed and a host abort while a
+write response is owed. Four tests aim at them, and a coverage run of these four alone (the first tests of
+a ``make coverage`` on commit 8e9e53f) hits all 12:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - Points hit
+     - Samples
+   * - ``top_intra32_modes``
+     - ``cu32_x_mode`` 8, 12, 16, 17, 18, 19, 24, 28 and 29
+     - 3 to 5 each
+   * - ``top_carry_chain_mid``
+     - ``carry_run.run16``
+     - 1
+   * - ``top_abort_owed_beats``
+     - ``owed_write_beats.owed``
+     - 1
+   * - ``top_abort_owed_response`` and ``top_abort_owed_beats``
+     - ``cause_by_responses.host_x_owed``
+     - 1 in each
+
+``dv/coverage/cover_waivers.txt`` therefore lists no point, and ``make coverage`` fails on any point
+that the whole test set leaves unhit.
 
 Mutants
 ~~~~~~~
@@ -2108,14 +2242,22 @@ logic.
 For each row the runner copies the sources, finds the old text at the row's line or, if edits above it
 have moved it, at the one line of the same file that holds it, and replaces it with the new text. If the
 old text is no longer in the file, or is there more than once, the row is reported as line gone, which is
-neither a kill nor a pass and fails the run until the row leaves the table. The copy then runs the unit's
-own testbenches that compile the mutated file, then ``top_partial_ctu``, and stops at the first kill. A
-kill is a test that fails, an assertion or the cycle watchdog once the simulator has started. A build
-error, a test that never starts and the wall-clock limit (``MUTANT_TIME_LIMIT``, 5,400 s by default) are
-not kills and fail the run. Mutant builds use the C++ flags of ``make test`` and share its compiler cache
-(ccache, in ``build/ccache``), so that a mutant compiles only the C++ files that its fault changes, and
-they share the clips and the reference model library. ``MUTANT_OPTIMIZE`` sets another optimization level,
-which then misses the cache. ``MUTANT_JOBS`` (2 by default)
+neither a kill nor a pass and fails the run until the row leaves the table. The copy then runs the test
+named in the row's test column, which is the shortest test known to kill it, then the unit's own
+testbenches that compile the mutated file, then ``top_partial_ctu``, and stops at the first kill. So a row
+whose named test no longer kills it still meets every test that ran before. A kill is a test that fails,
+an assertion or the cycle watchdog once the simulator has started. A build error, a test that never starts
+and the wall-clock limit (``MUTANT_TIME_LIMIT``, 5,400 s by default) are not kills and fail the run.
+
+Mutant copies compile at ``-O0``, the unit testbenches as in ``make test`` and the top-level testbench
+through ``MUTANT_OPTIMIZE``. A fault renumbers most of the C++ that Verilator writes, so the compiler cache
+of ``make test`` finds little to reuse: for M14, 48.6 of the 49.8 MB of C++ of the pre-selection
+testbench differed from the build without the fault. The copies share the clips and the reference model
+library. The rows of the pre-selection core, ``gve_fetch``, ``gve_nbr`` and ``gve_inv``, whose testbenches
+are the largest, start first. The rows that need a top-level build start last, when ``make test`` has
+built its own testbenches, and take the lock of its top-level builds. The two fetch testbenches run
+alone as ``unit_fetch_src`` and ``unit_fetch_cand``, so that a row of the source path does not wait for
+the build of the candidate testbench. ``MUTANT_JOBS`` (2 by default)
 sets how many rows run at once. Survivors and their reasons are listed in ``dv/mutants/survivors.txt``, and
 an unlisted survivor fails the run.
 
@@ -2127,7 +2269,7 @@ Rows by where they run
 ``gve_rate``, ``gve_pack`` and ``gve_fetch`` run against the testbenches of their units that compile the
 mutated file. ``gve_dec`` has no testbench of its own, so each of its rows gets its own build of the
 top-level testbench and runs ``top_partial_ctu``, the shortest top-level test that kills M07 (see Results).
-These rows start first, because they take longest. A listed survivor is still applied to a copy, so that
+A listed survivor is still applied to a copy, so that
 its row is reported as gone if its line has gone, and it is otherwise skipped instead of run again.
 
 ``make mutants-top`` runs the rows of ``gve_dec``, ``gve_regs``, ``gve_bin`` and ``gve_pack`` against

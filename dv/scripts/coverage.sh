@@ -7,7 +7,8 @@ shift
 build=${BUILD:-build}
 data="$build/coverage/data"
 out="$build/coverage"
-# The units scope checks the data that the unit tests of make test left, without a rerun
+# The units scope checks the data that the unit tests of make test left, and the
+# run scope the data of all tests of make test COVERAGE=1, both without a rerun
 scope=${COVERAGE_SCOPE:-all}
 known_name=coverage
 if [[ $scope == units ]]; then
@@ -35,7 +36,9 @@ command -v verilator_coverage > /dev/null || { echo "FAIL coverage: verilator_co
 mkdir -p "$out"
 if [[ $scope == units ]]; then
   echo "coverage: lines and branches of the $# unit tests of this make test"
-else
+elif [[ $scope == run ]]; then
+  echo "coverage: lines, branches and cover points of the $# tests of this make test"
+elif [[ $scope == all ]]; then
   newer=""
   [[ -f $stamp ]] && newer=$(find rtl dv Makefile -type f -newer "$stamp" \( -name '*.sv' -o -name '*.svh' \
     -o -name '*.c' -o -name '*.h' -o -name '*.f' -o -name '*.vlt' -o -name '*.mk' -o -name Makefile \) | head -1)
@@ -43,12 +46,17 @@ else
     echo "coverage: no complete data for these sources${newer:+ ($newer changed)}, running $# tests"
     rm -rf "$data" "$stamp"
     mkdir -p "$data"
-    BUILD=$build MAKE=${MAKE:-make} dv/scripts/run_tests.sh "$known_issues_file" "$@" \
-      || echo "coverage: some tests failed, their data is merged as it is"
-    touch "$stamp"
+    if BUILD=$build MAKE=${MAKE:-make} dv/scripts/run_tests.sh "$known_issues_file" "$@"; then
+      touch "$stamp"
+    else
+      fail "tests failed that are not known issues, so their data is incomplete"
+    fi
   else
     echo "coverage: using the data of the last make test"
   fi
+else
+  echo "FAIL coverage: unknown scope $scope"
+  exit 1
 fi
 
 # Every test must have left data, unless it is a known issue
@@ -68,6 +76,13 @@ for test in "$@"; do
   done
 done
 [[ ${#files[@]} -gt 0 ]] || { echo "FAIL coverage: no data of these tests in $data"; exit 1; }
+
+# Check every data file before the merge, which drops lines it cannot read
+for file in "${files[@]}"; do
+  bad_line=$(awk 'FNR == 1 && /^# SystemC::Coverage-/ { next } !/^C \047.*\047 [0-9]+$/ { print FNR ": " $0; exit }' "$file")
+  [[ -z $bad_line ]] || { echo "FAIL coverage: unparsed line in $file, line $bad_line"; exit 1; }
+  [[ -s $file ]] || { echo "FAIL coverage: $file is empty"; exit 1; }
+done
 
 # Merge with the standard tool
 echo "coverage: merging ${#files[@]} data files"
@@ -93,6 +108,9 @@ awk -v line_target="$line_target" -v branch_target="$branch_target" '
   function percent(hit, total) { return total ? 100 * hit / total : 100 }
   FNR == NR {
     if ($0 ~ /^#/ || NF == 0) next
+    if ($1 !~ /^rtl\/[^:]*(:[0-9]+(-[0-9]+)?)?$/ || NF < 2) {
+      printf "FAIL coverage: exclusion without an RTL place and a reason: %s\n", $0; bad = 1; next
+    }
     split($1, place, ":")
     rules++
     rule_file[rules] = place[1]
@@ -115,7 +133,8 @@ awk -v line_target="$line_target" -v branch_target="$branch_target" '
     next
   }
   FILENAME ~ /\.dat$/ {
-    if ($0 !~ /^C /) next
+    if (FNR == 1 && $0 ~ /^# SystemC::Coverage-/) next
+    if ($0 !~ /^C \047.*\047 [0-9]+$/) { printf "FAIL coverage: unparsed line in the merged data: %s\n", $0; bad = 1; next }
     key = $0
     hits = key
     sub(/^.*\047 /, "", hits)
@@ -186,7 +205,8 @@ case ${PIPESTATUS[0]} in
   *) fail "summary" ;;
 esac
 
-# Cover points: every covergroup bin and cover property must be hit, unless waived.
+# Cover points: every covergroup bin and cover property must be hit, unless waived,
+# and a waived point that is hit fails, so that no stale waiver stays listed.
 # They sit in the top-level testbench, so the units scope has none.
 if [[ $scope == units ]]; then
   echo "coverage: cover points are checked by make coverage, over the top-level tests"
@@ -198,11 +218,13 @@ awk -v waivers="$waivers" '
   BEGIN {
     while ((getline entry < waivers) > 0) {
       if (entry ~ /^#/ || entry == "") continue
-      split(entry, word, " ")
+      if (split(entry, word, " ") < 2) { printf "FAIL coverage: waiver without a reason: %s\n", entry; bad = 1; continue }
       waived[word[1]] = 1
     }
   }
-  /^C / {
+  FNR == 1 && /^# SystemC::Coverage-/ { next }
+  !/^C \047.*\047 [0-9]+$/ { printf "FAIL coverage: unparsed line in the merged data: %s\n", $0; bad = 1; next }
+  {
     key = $0
     sub(/^C \047/, "", key)
     count = key
@@ -224,7 +246,10 @@ awk -v waivers="$waivers" '
       seen[hier] = 1
       if (total[hier] > 0) {
         hit++
-        if (hier in waived) printf "coverage: waived point %s is hit (%d)\n", hier, total[hier]
+        if (hier in waived) {
+          printf "FAIL coverage: waived point %s is hit (%d), so its waiver must go\n", hier, total[hier]
+          bad = 1
+        }
         continue
       }
       if (hier in waived) { printf "MISS %s, waived\n", hier; waived_misses++; continue }
@@ -237,7 +262,7 @@ awk -v waivers="$waivers" '
     exit (bad || misses) ? 1 : 0
   }
 ' "$out/merged.dat" | tee "$out/cover_points.txt"
-[[ ${PIPESTATUS[0]} -eq 0 ]] || fail "cover points missed"
+[[ ${PIPESTATUS[0]} -eq 0 ]] || fail "cover points missed or a waiver stale"
 
 [[ $status -eq 0 ]] && echo "PASS coverage" || echo "FAIL coverage, reports in $out"
 exit $status
