@@ -130,7 +130,8 @@ YUV files, so you can reproduce a test result outside the simulator.
 | SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 3c323e1 | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 94,000.7 um2 (85,926.4 without macros), 692,091 cells, 69,283 flip-flops, commit 3c323e1 | `make synth` |
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 643.4 ps, no failing endpoint, commit 3c323e1 | `make synth-timing` |
-| Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test`, and the candidate buffer checked to depth 24 with no failure in `make formal` (commit a7f9df8) | `make formal` |
+| Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
+| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | 32 min 33 s and 5,518 s of processor time on four processors (`taskset -c 0-3`) while the other four ran other builds, commit 8ad27aa | `make lint elab test` in `.ci/run` |
 | `.ci/run` confined to two processors, clean clone, empty HOME | at most 90 minutes | 45 min 38 s and 5,374 s of processor time, commit 84799af | `make lint elab test` in `.ci/run` |
 | Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` | `make test-coverage_units` |
 | Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,163 of 7,217) and 98.9% of branches (2,353 of 2,378), all 243 cover points hit and none waived, commit 84799af | `make coverage` |
@@ -267,12 +268,14 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   the three. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
   is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where its line moved when the
   decision tree was split.
-- CI time. The aim of about half an hour on 8 processors is not shown for the current sources. No
-  8-processor run of commit 84799af was made, and the last landing CI, on 8 processors with commit
-  a470cab, took 2,371 s. Confined to two processors (`taskset -c 0,1`, both otherwise idle while the
-  other six ran other builds), `.ci/run` on a clean clone of 84799af passed in 45 min 38 s. The mutant
-  step (1,551 s, 1,810 s of processor time) and the two top-level builds (`tb_build`, 1,387 s, 1,076 s)
-  took most of it, and the top-level simulations 1,510 s of processor time in all.
+- CI time. No run on all 8 processors of this machine was made for the current sources. On four of them
+  (`taskset -c 0-3`), with the other four running a second CI run, a netlist simulation and a layout,
+  `.ci/run` on a clean clone of commit 8ad27aa passed in 32 min 33 s, and the last landing CI on 8 shared
+  processors (commit a470cab) took 2,371 s. Confined to two processors (`taskset -c 0,1`, both otherwise
+  idle while the other six ran other builds), `.ci/run` on a clean clone of 84799af passed in 45 min 38 s.
+  The mutant step (1,551 s, 1,810 s of processor time) and the two top-level builds (`tb_build`, 1,387 s,
+  1,076 s) took most of it, and the top-level simulations 1,510 s of processor time in all. The mutant
+  step holds one of the two test slots for about 26 minutes there, and no other order was tried.
 - Layout and netlist simulation. `make pnr` has laid out `gve_bin` and `gve_regs` (commit 648e6fb, whose
   RTL of both units is that of this README) with no DRC error and positive setup and hold slack at both
   corners (`syn/README.rst`, section Layouts). `gve_cabac`, `gve_pack` and `gve_nbr` have not been laid out.
