@@ -1971,8 +1971,10 @@ and the largest items were these:
 
 The mutant step and ``tb_build`` started together, and the unit tests ran beside the mutant step once
 ``tb_build`` had ended, 23 minutes into the tests. No 8-processor run of this commit was made. The last
-landing CI, on 8 processors with commit a470cab, took 2,371 s, so the aim of about half an hour on 8
-processors is not shown for the current sources.
+landing CI, on 8 processors with commit a470cab, took 2,371 s. On four processors (``taskset -c 0-3``),
+while the other four ran a second CI run, a netlist simulation and a layout, ``.ci/run`` on a clean clone
+of commit 8ad27aa passed in 32 min 33 s and 5,518 s of processor time, so the aim of about half an hour on
+this machine is met within a few minutes, but no run on all 8 processors was made.
 
 No test, mutant row or proof was shortened or left out for time. The reference model's self-test was not
 shortened either. Its checks take about 26 s of processor time, and its DPI check about 28 s to compile at
