@@ -282,11 +282,15 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   In the netlist of `make synth SYN_TOP=gve_top` on commit 648e6fb, six units are above the
   50,000 cells of one layout piece and are split by submodule in `syn/README.rst` (section Layout pieces),
   but `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are above that size as their own tops,
-  and the rest of each split unit is no module and so has no layout top. `make gls` passes on that
-  netlist (743,359 cells). The Icarus X check took 205 s and 7.6 GB to compile and 178 s to run, and the
-  intra picture took 43 minutes to build the eleven unit libraries and 129 s to run (seeds 1 and 2). The X
-  check reads only the valid, ready, APB response and interrupt outputs, through reset and 64 idle cycles,
-  and `gls-top` encodes one picture of 6 CTUs, whose 15,918 cycles were the same at both seeds.
+  and the rest of each split unit is no module and so has no layout top. `make gls` passes on the netlist
+  of `make synth SYN_TOP=gve_top` of commit 3c323e1 (692,060 cells), whose RTL is this README's apart from
+  white space, and passed on that of commit 648e6fb. On 3c323e1 the Icarus X check took 78 s and 7.1 GB to
+  compile and 70 s to run, and the intra picture took 38 minutes to build the eleven unit libraries and
+  125 s to run (seed 1). The X check reads only the valid, ready, APB response and interrupt outputs,
+  through reset and 64 idle cycles, and `gls-top` encodes one picture of 6 CTUs. On commit 648e6fb its
+  15,918 cycles were the same at seeds 1 and 2, although the seed sets the random memory timing, and why
+  was not found. The testbench build waives Verilator's circular-logic warning between the unit libraries,
+  which would also hide a real loop between units, so only `make elab` checks for such loops, on the RTL.
 
 ## Layout
 
