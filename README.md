@@ -276,9 +276,10 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   The mutant step (1,551 s, 1,810 s of processor time) and the two top-level builds (`tb_build`, 1,387 s,
   1,076 s) took most of it, and the top-level simulations 1,510 s of processor time in all. The mutant
   step holds one of the two test slots for about 26 minutes there, and no other order was tried.
-- Layout and netlist simulation. `make pnr` has laid out `gve_bin` and `gve_regs` (commit 648e6fb, whose
-  RTL of both units is that of this README) with no DRC error and positive setup and hold slack at both
-  corners (`syn/README.rst`, section Layouts). `gve_cabac`, `gve_pack` and `gve_nbr` have not been laid out.
+- Layout and netlist simulation. `make pnr` has laid out `gve_bin`, `gve_regs` and `gve_cabac` (commit
+  648e6fb, whose RTL of these units is that of this README) with no DRC error and positive setup and hold
+  slack at both corners (`syn/README.rst`, section Layouts). `gve_pack` and `gve_nbr` have not been laid
+  out.
   In the netlist of `make synth SYN_TOP=gve_top` on commit 648e6fb, six units are above the
   50,000 cells of one layout piece and are split by submodule in `syn/README.rst` (section Layout pieces),
   but `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are above that size as their own tops,
