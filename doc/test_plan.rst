@@ -1976,6 +1976,10 @@ while the other four ran a second CI run, a netlist simulation and a layout, ``.
 of commit 8ad27aa passed in 32 min 33 s and 5,518 s of processor time, so the aim of about half an hour on
 this machine is met within a few minutes, but no run on all 8 processors was made.
 
+With ``make test COVERAGE=1``, which ``.ci/run`` now runs, a clean clone of the same commit passed in 52 min
+52 s and 6,723 s of processor time on the other four processors (``taskset -c 4-7``) at the same time, with
+99.3% of lines, 98.9% of branches and 243 of 243 cover points. No two-processor run with coverage was made.
+
 No test, mutant row or proof was shortened or left out for time. The reference model's self-test was not
 shortened either. Its checks take about 26 s of processor time, and its DPI check about 28 s to compile at
 ``-O0``, so its 1,000 s in an earlier two-processor run were time spent waiting for a processor.

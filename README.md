@@ -83,7 +83,7 @@ bitwuzla and yosys-abc, Verible, gcc, Python 3 with NumPy and SciPy, and ffmpeg 
 command:
 
 ```
-make lint elab test
+make lint elab test COVERAGE=1
 ```
 
 `make test` first builds what several tests share (the reference model, the top-level testbenches and the
@@ -95,8 +95,8 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on `gve_top`, waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys `read_slang` of `gve_top`, fails on latches, combinational loops, undriven or multiply driven nets |
-| `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests, the formal proofs (`formal`), all 30 mutant rows and the line and branch coverage of the unit tests (`coverage_units`, at least 90% each) |
-| `make coverage` | outside CI: top-level coverage and the cover points. It runs the simulated tests with line, branch and user coverage (or merges the data of a `make test COVERAGE=1`), and checks 90% of the RTL's lines and branches and the cover points of the verification plan |
+| `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests, the formal proofs (`formal`), all 30 mutant rows and the line and branch coverage of the unit tests (`coverage_units`, at least 90% each); with `COVERAGE=1`, as in `.ci/run`, the top-level testbenches are built with coverage too, and it ends with the whole coverage check (`coverage`) instead |
+| `make coverage` | top-level coverage and the cover points. It runs the simulated tests with line, branch and user coverage (or merges the data of a `make test COVERAGE=1`), and checks 90% of the RTL's lines and branches and the cover points of the verification plan |
 | `make formal` | every SymbiYosys proof and bounded check in `dv/formal/`, one line each with its engine and `proved` or the depth it reached, including the candidate buffer check that `make test` leaves out |
 | `make test-<name>` | one test, for example `make test-top_full_decision` |
 | `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants, a hold-out size or `--intra-only` |
@@ -131,10 +131,10 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cell area of `gve_top` at the slow corner, macros included | none | 94,000.7 um2 (85,926.4 without macros), 692,091 cells, 69,283 flip-flops, commit 3c323e1 | `make synth` |
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 643.4 ps, no failing endpoint, commit 3c323e1 | `make synth-timing` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
-| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | 32 min 33 s and 5,518 s of processor time on four processors (`taskset -c 0-3`) while the other four ran other builds, commit 8ad27aa | `make lint elab test` in `.ci/run` |
-| `.ci/run` confined to two processors, clean clone, empty HOME | at most 90 minutes | 45 min 38 s and 5,374 s of processor time, commit 84799af | `make lint elab test` in `.ci/run` |
-| Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` | `make test-coverage_units` |
-| Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,163 of 7,217) and 98.9% of branches (2,353 of 2,378), all 243 cover points hit and none waived, commit 84799af | `make coverage` |
+| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | with top-level coverage 52 min 52 s and 6,723 s of processor time on four processors (`taskset -c 4-7`); without it 32 min 33 s and 5,518 s on the other four (`taskset -c 0-3`); both at once, beside a netlist simulation and a layout, commit 8ad27aa | `make lint elab test COVERAGE=1` in `.ci/run` |
+| `.ci/run` confined to two processors, clean clone, empty HOME | at most 90 minutes | without top-level coverage 45 min 38 s and 5,374 s of processor time, commit 84799af; with it not measured | `make lint elab test` in `.ci/run` of commit 84799af |
+| Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` without `COVERAGE=1`, where the whole check below takes its place | `make test-coverage_units` |
+| Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,277 of 7,331) and 98.9% of branches (2,378 of 2,404), all 243 cover points hit and none waived, commit 8ad27aa | `make test COVERAGE=1` in `.ci/run` |
 
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
@@ -238,24 +238,20 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   clips once before its tests.
 - The exhaustive search decides bottom-up, so its J is not below the full decision's in every slice (2 of
   80 self-test slices are up to 0.46% above). Its self-test checks the totals and a lone 8x8 CU.
-- Coverage. `make test` checks the line and branch coverage of the unit tests (`coverage_units`, 90% of
-  each), and the top-level tests' coverage and the cover points stay in `make coverage`, outside CI. A
-  coverage build of the one-instance testbench took 11 min 12 s and 445 s of processor time, and of the
-  two-instance testbench 21 min 50 s and 818 s, each alone under `taskset -c 2-5` with `BUILD_JOBS=2` and
-  an empty ccache on the shared machine (commit 1143ad0). No process used more than 1.0 GB, and each
-  build as a whole at most 2.4 and 2.8 GB. The plain builds of both took 1,076 s of processor time in the
-  two-processor CI run below, so coverage adds about 190 s to the builds. The top-level simulations
-  took 2,749 s of processor time with coverage against 1,510 s in that CI run (497 s against 253 s for
-  `top_intra_dc8`), and the whole check takes 3 s. `make test COVERAGE=1` in `.ci/run` would therefore add
-  about 1,430 s of processor time, or about 12 minutes on two processors, an estimate from these parts.
-  That configuration has not been run as a whole, and no 8-processor time of it exists, so CI keeps
-  `coverage_units`, and the coverage check that the requirements place in CI runs outside it. One `make coverage` on commit 84799af (its tests started on the parent commit, which
-  differs only in the waiver list) passed, with the figures in the results table and per unit in the
-  verification plan. It ran the 58 simulated tests two at a time under `taskset -c 2-5` with the
-  coverage builds already made, in 64 minutes and 3,558 s of processor time. `top_cycles_inter` failed
-  as its known issue and its data was merged. The four tests aimed at the 12 formerly waived cover
-  points (`top_intra32_modes`, `top_carry_chain_mid`, `top_abort_owed_beats` and
-  `top_abort_owed_response`) hit every one of them, so `dv/coverage/cover_waivers.txt` lists none. The
+- Coverage. `.ci/run` runs `make test COVERAGE=1`, which builds every testbench with line, branch and user
+  coverage and ends with the whole check of `make coverage`: 90% of the RTL's lines and of its branches
+  and every cover point of the verification plan. On a clean clone of commit 8ad27aa it passed with 99.3%
+  of lines (7,277 of 7,331), 98.9% of branches (2,378 of 2,404) and 243 of 243 cover points, none waived,
+  in a `.ci/run` of 52 min 52 s and 6,723 s of processor time on four processors (`taskset -c 4-7`) that
+  it shared with a netlist simulation and a layout. The only exclusion is `rtl/macros/`, with its reason.
+  A coverage build of the one-instance testbench took 11 min 12 s and 445 s of processor time, and of the
+  two-instance testbench 21 min 50 s and 818 s, each alone under `taskset -c 2-5` with `BUILD_JOBS=2`
+  and an empty ccache (commit 1143ad0). No two-processor time of `.ci/run` with coverage was measured.
+  From the processor times of the two runs (5,374 s without coverage on two processors, 6,723 s with it
+  on four) it would take about an hour on two processors, an estimate, not a measurement. The four tests
+  aimed at the 12 formerly waived cover points (`top_intra32_modes`, `top_carry_chain_mid`,
+  `top_abort_owed_beats` and `top_abort_owed_response`) hit every one of them, so
+  `dv/coverage/cover_waivers.txt` lists none. The
   abort tests bound the return to idle at 16 cycles after the last owed transfer, a figure of the test,
   not of the interface specification.
 - Formal. The candidate buffer check reaches only the first allocations within its depth of 24, so its
@@ -268,11 +264,13 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   the three. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
   is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where its line moved when the
   decision tree was split.
-- CI time. No run on all 8 processors of this machine was made for the current sources. On four of them
-  (`taskset -c 0-3`), with the other four running a second CI run, a netlist simulation and a layout,
-  `.ci/run` on a clean clone of commit 8ad27aa passed in 32 min 33 s, and the last landing CI on 8 shared
-  processors (commit a470cab) took 2,371 s. Confined to two processors (`taskset -c 0,1`, both otherwise
-  idle while the other six ran other builds), `.ci/run` on a clean clone of 84799af passed in 45 min 38 s.
+- CI time. No run on all 8 processors of this machine was made for the current sources. On four of them,
+  with the other four running a second CI run, a netlist simulation and a layout, `.ci/run` on a clean
+  clone of commit 8ad27aa passed in 52 min 52 s with top-level coverage (`taskset -c 4-7`) and in 32 min
+  33 s without it (`taskset -c 0-3`), and the last landing CI on 8 shared processors (commit a470cab, without
+  top-level coverage) took 2,371 s. The half-hour aim is therefore not shown with coverage in CI. Confined to two processors (`taskset -c 0,1`, both otherwise
+  idle while the other six ran other builds), `.ci/run` without top-level coverage on a clean clone of
+  84799af passed in 45 min 38 s. With coverage no two-processor run was made.
   The mutant step (1,551 s, 1,810 s of processor time) and the two top-level builds (`tb_build`, 1,387 s,
   1,076 s) took most of it, and the top-level simulations 1,510 s of processor time in all. The mutant
   step holds one of the two test slots for about 26 minutes there, and no other order was tried.
