@@ -1892,13 +1892,12 @@ luma replay, still waits for the CU's chroma cost.
 Later CI targets
 ----------------
 
-``make test`` runs the formal proofs, the mutants and the line and branch coverage of the unit tests in CI.
-The coverage of the top-level tests and the cover points, which sit in the top-level testbench, stay
-outside CI in ``make coverage``. A coverage build of the top-level testbench costs little more than a
-plain one, but the top-level simulations with coverage take about 1.8 times the processor time (section
-Coverage). Together with the check, they would add about 1,430 s of processor time to a CI run, about 12
-minutes on two processors. That estimate comes from the parts measured below. ``make test COVERAGE=1`` has
-not been run as a whole on two or on 8 processors, so it is not in CI.
+``.ci/run`` runs ``make test COVERAGE=1``: the formal proofs, the mutants, and the line, branch and cover
+point coverage of every simulated test, checked at the end by the same script as ``make coverage``. A
+coverage build of the top-level testbench costs little more than a plain one, but the top-level
+simulations with coverage take about 1.8 times the processor time (section Coverage). A whole run on a
+clean clone of commit 8ad27aa passed, with the figures given at the end of the next section. It has not
+been run confined to two processors.
 
 CI time
 ~~~~~~~
