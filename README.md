@@ -214,7 +214,7 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   the queue depth changes.
 - `o_cand_tready` of the candidate parser stays one gate after its register (`ready_r && !i_stop`), because
   TREADY must be low from the first cycle of an abort, and `o_run_ready` of `gve_pack` is combinational.
-  Both pass the whole-design timing of commit 5352ec5.
+  Both pass the whole-design timing of commits 5352ec5 and 3c323e1, in which no path fails.
 - The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
 - `gve_pack` relies on `i_stop` staying high through the flush of an abort, as `gve_regs` drives it. With
   the stop low in the flush cycle, the packer presents a stale 16-beat bitstream AW in the cycle after the
