@@ -617,6 +617,20 @@ module gve_rate_cost
   a_pipe_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) push0 |-> !valid0_r || move01)
   else $error("cost pipeline item overwritten");
+
+  // Check the counted remainder length against the binarizer's codeword
+  for (genvar k = 0; k < GROUP_SIZE; k++) begin : g_rem_length
+    logic [5:0] counted;
+    logic [5:0] coded;
+
+    assign counted = remainder_length(rem_value2_r[k], rem_rice2_r[k]);
+    assign coded   = remainder_code(rem_value2_r[k], rem_rice2_r[k]).length;
+
+    a_rem_length :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        rem_coded2_r[k] |-> counted == coded)
+    else $error("remainder length differs from the binarizer's codeword");
+  end
 `endif
 
 endmodule
