@@ -288,10 +288,13 @@ test-prebuild:
 	@$(MAKE) --no-print-directory $(MODEL_LIB) $(MODEL_CLI) $(MODEL_SHARED) $(MODEL_TEST_BIN) $(CABAC_MODEL_LIB) \
 		$(REGS_BUILD)/sim $(RATE_BUILD)/sim tb-cases $(TB_CARRY_SEARCH)
 
+# Build both top-level testbenches side by side on four or more processors
+TB_BUILD_PARALLEL := $(shell [ $$(nproc) -ge 4 ] && echo -j2)
+
 .PHONY: test-tb_build
 test-tb_build:
-	@echo "tb_build: building the top-level testbenches"
-	@$(MAKE) --no-print-directory tb-build
+	@echo "tb_build: building the top-level testbenches $(if $(TB_BUILD_PARALLEL),side by side,one after the other)"
+	@$(MAKE) --no-print-directory $(TB_BUILD_PARALLEL) tb-build
 	@echo "PASS tb_build"
 
 # Print a make variable for the scripts

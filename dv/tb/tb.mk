@@ -74,16 +74,18 @@ top-carry-chain-mid: $(TB_CASES)/carry_mid_64x64.txt
 
 tb-build: $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim
 
-# Build the testbench with one or two instances of gve_top. A build takes a
-# lock and checks the target again inside it, so that tests started side by
-# side build it once, and the mutant copies pass the lock of make test, so
-# that no two top-level builds share the machine's memory.
+# Build the testbench with one or two instances of gve_top. A build takes the
+# lock of its testbench and checks the target again inside it, so that tests
+# started side by side build it once, and the mutant copies pass the lock of
+# make test, so that a mutant's one-instance build never runs beside the one
+# of make test. The two testbenches have locks of their own and can build side
+# by side.
 TB_BUILD_LOCK ?= $(TB_BUILD)/build.lock
 
 ifeq ($(TB_LOCKED),)
 $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_DEPS) $(TB_MODEL_LIB)
 	@mkdir -p $(dir $(TB_BUILD_LOCK))
-	@flock $(TB_BUILD_LOCK) $(MAKE) -s --no-print-directory TB_LOCKED=1 $@
+	@flock $(TB_BUILD_LOCK)$(if $(filter two,$*),.two) $(MAKE) -s --no-print-directory TB_LOCKED=1 $@
 else
 $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_DEPS) $(TB_MODEL_LIB)
 	@mkdir -p $(TB_BUILD)/$*
