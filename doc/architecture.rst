@@ -107,6 +107,25 @@ unit holds a private copy of "the current job". The entry is released only after
 is written. This lets the packer read the header fields of a job whose last CTU it is packing while a later
 job is already in decision.
 
+Jobs that follow each other in the queue add no gap of their own. The fetch unit takes the next job and
+locates its first CTU while the job before is still being walked, and it fetches that CTU into the source
+slot that the decision frees, as it would the next CTU of the same job. The decision of any CTU but the
+first after a reset or flush therefore starts at the edge ``max(C + 3, P + 1)``, where ``C`` is the edge of
+the final commit of the CTU before it (``commit_valid`` and ``commit_ready`` with ``commit.kind`` equal to
+``COMMIT_CTU_FINAL``) and ``P`` is the edge at which ``pre_done`` (``u_intra`` to ``u_fetch``) is high for
+the CTU. The start is the edge of ``ctu_valid`` and ``ctu_ready``. The three cycles after the commit are
+the source release, the hand-over of the pre-selection result, which frees the result register for the
+next CTU, and the fetch unit's offer of the CTU.
+
+Between the last CTU of one job and the first CTU of the next, both queued before the first job starts,
+the gap from the final commit (``commit.ctu.last``) to the start of decision (``ctu.first``) is exactly
+3 cycles when the pre-selection of the first CTU has ended by the commit, and longer by the time it still
+needs otherwise. Behind a partial CTU, whose decision is short, the pre-selection can end after the
+commit. Neither the QP, the picture size nor the memory latency enters the figure directly. They
+set only whether the source fetch and the pre-selection of the first CTU, which overlap the decision of the
+last CTU of the job before, end in time, as they must between any two CTUs of one job. The first CTU of a
+slice resets the context banks after its start, which lengthens its decision and not the gap.
+
 Mode decision
 -------------
 
