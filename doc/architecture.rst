@@ -1238,7 +1238,8 @@ sets its sticky bit and ``INT_STATUS.ERROR``, and an abort request during an abo
 
 An error report names a job in flight whose completion report has not been taken. ``gve_fetch`` and
 ``gve_pack`` hold their idle outputs low while a transaction of theirs is outstanding or presented, and from
-cycle 1 on they start no new one. ``gve_pack`` relies on ``o_stop`` staying high in the flush cycle.
+cycle 1 on they start no new one. ``gve_pack`` starts no burst in the flush cycle either, whatever
+``o_stop`` is then.
 
 Ring registers and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -120,8 +120,8 @@ module gve_pack_axi_check (
     if (i_rst_n) begin
       // AXI4 usage: a response only for a burst of its ID whose AW was accepted
       assume (!i_bvalid || response_owed);
-      // Abort: the flush follows the wait for outstanding responses
-      assume (!i_flush || (i_stop && i_idle));
+      // Abort: the flush follows the wait for outstanding responses, with the stop up or down
+      assume (!i_flush || i_idle);
 
       // Relate the RTL's counters and order FIFO to the bursts on the bus
       assert (i_stream_open == stream_owed_r + 3'(i_awvalid && i_awid == ID_STREAM));
@@ -160,7 +160,7 @@ module gve_pack_axi_check (
   else $error("gve_pack_axi_check: write response that the block did not request");
 
   a_flush_after_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> i_stop && i_idle)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> i_idle)
   else $error("gve_pack_axi_check: flush before the writes were drained");
 
   // Drain

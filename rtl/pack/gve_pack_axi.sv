@@ -93,6 +93,7 @@ module gve_pack_axi
   logic [OUTSTANDING_WIDTH-1:0] stream_outstanding_nxt;
   logic [OUTSTANDING_WIDTH-1:0] recon_outstanding_r;
   logic [OUTSTANDING_WIDTH-1:0] recon_outstanding_nxt;
+  logic issue_hold;
   logic stream_eligible;
   logic recon_eligible;
   logic aw_free;
@@ -183,10 +184,14 @@ module gve_pack_axi
   assign space_ok = space_fresh_r && (space_free >= offset_t'(stream_bytes));
 
   // Choose the next burst, alternating when both are ready
+  // The flush holds issue as well, because the stop need not be up in the flush cycle and a burst
+  // taken then would outlive the queues that the flush empties.
+  assign issue_hold = i_stop || i_flush;
   assign aw_free = !aw_valid_r || i_axi_awready;
   assign stream_eligible = i_stream_burst_valid && space_ok
-      && (stream_outstanding_r < MAX_OUTSTANDING) && !i_stop;
-  assign recon_eligible = i_recon_burst_valid && (recon_outstanding_r < MAX_OUTSTANDING) && !i_stop;
+      && (stream_outstanding_r < MAX_OUTSTANDING) && !issue_hold;
+  assign recon_eligible = i_recon_burst_valid && (recon_outstanding_r < MAX_OUTSTANDING)
+      && !issue_hold;
   assign load_stream = aw_free && stream_eligible && (!recon_eligible || last_recon_r);
   assign load_recon = aw_free && recon_eligible && (!stream_eligible || !last_recon_r);
   assign o_stream_burst_ready = load_stream;

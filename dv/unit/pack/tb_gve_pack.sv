@@ -33,14 +33,18 @@ module tb_gve_pack #(
     ROUND_ABORT,
     ROUND_RESET
   } round_e;
-  localparam int ROUNDS = 5;
+  localparam int ROUNDS = 7;
   localparam round_e ROUND_KIND[ROUNDS] = '{
       ROUND_FULL,
       ROUND_ABORT,
       ROUND_FULL,
       ROUND_RESET,
+      ROUND_FULL,
+      ROUND_ABORT,
       ROUND_FULL
   };
+  // Aborts whose stop falls in the flush cycle instead of staying up through it
+  localparam bit STOP_LOW_AT_FLUSH[ROUNDS] = '{0, 0, 0, 0, 0, 1, 0};
   localparam int STOP_LIMIT = 5000;
 
   // Jobs whose last recon beat waits until their slice has been taken
@@ -628,10 +632,17 @@ module tb_gve_pack #(
         $display("tb_gve_pack: cycle %0d, flush after %0d cycles of stop, ring offset %0d", cycle,
                  cycle - stop_cycle, acked_position % RING_SIZE);
         // The coder and the store are flushed by the same pulse, so their beats stay up through it.
-        // The stop stays up through the flush and while the records are written.
+        // The stop stays up through the flush and while the records are written, or falls in the
+        // flush cycle.
         flush <= 1'b1;
         flushing = 1'b1;
-        stop_release = cycle + $urandom_range(1, 9);
+        if (STOP_LOW_AT_FLUSH[round]) begin
+          stop <= 1'b0;
+          stop_release = -1;
+          $display("tb_gve_pack: cycle %0d, stop low in the flush cycle", cycle);
+        end else begin
+          stop_release = cycle + $urandom_range(1, 9);
+        end
         interrupt_at = -1;
         next_round = round + 1;
         next_position = acked_position;
