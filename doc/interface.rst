@@ -974,9 +974,11 @@ responses are matched to bursts in order per ID. The responses of IDs 0 and 1
 may arrive in any order relative to each other.
 
 The block presents an AW only when the whole burst's data is buffered, and it
-presents W beats in AW order, never ahead of their AW handshake and never
-waiting for anything but ``i_axi_wready``. The first W beat of a burst may be
-presented in the cycle of its AW handshake. It issues a read only when it has
+presents W beats in AW order. The first W beat of a burst is presented in the
+cycle after its AW is first presented, or later only while beats of earlier
+bursts are still presented, and every beat then waits for nothing but
+``i_axi_wready``. W beats never wait for ``i_axi_awready``, as AXI4 requires,
+so your interconnect may take them before their AW. It issues a read only when it has
 room for the whole burst, so ``o_axi_rready`` and ``o_axi_bready`` are high in
 each cycle that is not a reset cycle.
 
@@ -1280,7 +1282,7 @@ The sequence is:
 
 1. The block stops issuing new AXI requests and holds ``o_cand_tready`` low. An
    AR or AW that is already presented stays valid until it is accepted, as
-   AXI requires, and each accepted AW still gets all its W beats.
+   AXI requires, and each presented AW still gets all its W beats.
 2. It waits until all outstanding read beats and write responses have been
    accepted. Read data that arrives meanwhile is dropped.
 3. It flushes all units back to idle. Candidate data held in the block is

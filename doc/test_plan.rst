@@ -889,15 +889,17 @@ The units below have testbenches of their own. The other units are tested at the
   specification lays it out and expects the ring to hold the slices back to back with their padding. A
   memory model with random AW and W ready and B responses in random order between the two IDs checks
   every burst as it is written: the next ring position for the bitstream, recon bursts inside one picture
-  row and 4 KB, the strobes, the data, W beats in AW order with no gap but ``WREADY`` after the first, at
-  most four bursts per ID, ``o_ring_wrptr`` after each response and the space left below the host read
+  row and 4 KB, the strobes, the data, W beats in AW order, each burst's first beat in the cycle after its
+  AW is first presented unless earlier beats are still presented, no gap but ``WREADY`` after it, W beats
+  taken before their AW (the run fails if none is), at most four bursts per ID, ``o_ring_wrptr`` after each response and the space left below the host read
   pointer. The host reads the ring behind the write pointer at random. Each completion must come in order
   with its length and offset and only after every byte of its slice and its recon has been answered. In a
   full round the host stops reading until the ring is full and the recon of the last two jobs has been
-  written behind it, and the last recon beat of two jobs waits until their slice has been taken. One round
-  is cut short by a SLVERR or DECERR on a recon burst, which must be reported on ``o_err_write_*`` with its
+  written behind it, and the last recon beat of two jobs waits until their slice has been taken. Two rounds
+  are cut short by a SLVERR or DECERR on a recon burst, which must be reported on ``o_err_write_*`` with its
   job, response and burst address, followed by a stop, the drain of every open burst, ``o_idle`` and a
-  flush. Another is cut short by a reset. Each is followed by a round that must start at the right ring
+  flush. The stop stays high through the flush in the first of them and falls in the flush cycle in the
+  second. Another round is cut short by a reset. Each is followed by a round that must start at the right ring
   offset. The run fails if no recon row is cut at 4 KB, the ring never wraps or no two-beat recon burst
   is seen.
 * ``gve_regs``: every register and field of the register map against a model written from the interface
@@ -1575,11 +1577,13 @@ The proofs assume these rules of their inputs:
      - The memory takes every AR and offers every owed beat at once.
      - A condition of the bound, not a rule
    * - ``pack:axi_drain``
-     - A write response comes only for a burst of its ID whose last W beat has been taken.
+     - A write response comes only for a burst of its ID whose AW has been accepted and whose last W beat
+       has been taken.
      - Interface specification, section AXI4 usage, and the AXI4 rule that a response follows the last
        beat
    * - ``pack:axi_drain``
-     - The flush comes only after the wait for outstanding responses, during the stop.
+     - The flush comes only after the wait for outstanding responses. The stop may be high or low in the
+       flush cycle.
      - Interface specification, section Abort
    * - ``sfifo:regions``
      - A rollback never returns behind the committed beats, to a mark set before the last commit or to

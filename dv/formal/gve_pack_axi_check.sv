@@ -32,6 +32,9 @@ module gve_pack_axi_check (
   localparam logic [1:0] ID_RECON = gve_job_pkg::AXI_ID_RECON;
 
   logic       aw_fire;
+  logic       aw_new;
+  logic       aw_held_r;
+  logic       aw_done;
   logic       last_fire;
   logic       b_fire;
   logic [2:0] stream_owed_r;
@@ -48,14 +51,19 @@ module gve_pack_axi_check (
   logic       done_recon;
 
   assign aw_fire = i_awvalid && i_awready;
+  assign aw_new = i_awvalid && !aw_held_r;
   assign last_fire = i_wvalid && i_wready && i_wlast;
   assign b_fire = i_bvalid && i_bready;
   assign done_recon = id_r[id_head_r];
-  assign response_owed = (i_bid == ID_STREAM) ? (stream_done_r != '0)
-      : (i_bid == ID_RECON) && (recon_done_r != '0);
 
-  // Keep the ID of every burst owed its data, in AW order, and count per ID the bursts whose data
-  // is complete but whose response is owed
+  // The W beats may all be taken before the AW, and that burst is owed no response yet
+  assign aw_done = i_awvalid && !aw_new && (data_owed_r == '0);
+  assign response_owed = (i_bid == ID_STREAM) ?
+      (stream_done_r > 3'(aw_done && i_awid == ID_STREAM)) :
+      (i_bid == ID_RECON) && (recon_done_r > 3'(aw_done && i_awid == ID_RECON));
+
+  // Keep the ID of every burst owed its data, in the order of the first cycle of its AW, and count
+  // per ID the bursts whose data is complete but whose response is owed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       id_head_r <= '0;
@@ -63,7 +71,7 @@ module gve_pack_axi_check (
       stream_done_r <= '0;
       recon_done_r <= '0;
     end else begin
-      id_tail_r <= id_tail_r + 4'(aw_fire);
+      id_tail_r <= id_tail_r + 4'(aw_new);
       id_head_r <= id_head_r + 4'(last_fire);
       stream_done_r <= stream_done_r + 3'(last_fire && !done_recon)
           - 3'(b_fire && i_bid == ID_STREAM);
@@ -72,7 +80,7 @@ module gve_pack_axi_check (
   end
 
   always_ff @(posedge i_clk) begin
-    if (aw_fire) begin
+    if (aw_new) begin
       id_r[id_tail_r] <= (i_awid == ID_RECON);
     end
   end
@@ -93,13 +101,15 @@ module gve_pack_axi_check (
       recon_owed_r  <= '0;
       data_owed_r   <= '0;
       stop_idle_r   <= 1'b0;
+      aw_held_r     <= 1'b0;
     end else begin
       stream_owed_r <= stream_owed_r + 3'(aw_fire && i_awid == ID_STREAM)
           - 3'(b_fire && i_bid == ID_STREAM);
       recon_owed_r <= recon_owed_r + 3'(aw_fire && i_awid == ID_RECON)
           - 3'(b_fire && i_bid == ID_RECON);
-      data_owed_r <= data_owed_r + 4'(aw_fire) - 4'(last_fire);
+      data_owed_r <= data_owed_r + 4'(aw_new) - 4'(last_fire);
       stop_idle_r <= i_stop && !i_awvalid;
+      aw_held_r <= i_awvalid && !i_awready;
     end
   end
 
@@ -126,17 +136,28 @@ module gve_pack_axi_check (
       // Relate the RTL's counters and order FIFO to the bursts on the bus
       assert (i_stream_open == stream_owed_r + 3'(i_awvalid && i_awid == ID_STREAM));
       assert (i_recon_open == recon_owed_r + 3'(i_awvalid && i_awid == ID_RECON));
-      assert (i_order_count + 4'(i_wvalid && i_wlast) == data_owed_r);
+      assert (i_order_count + 4'(i_wvalid && i_wlast) == data_owed_r + 4'(aw_new));
       assert (i_order_read_ptr + i_order_count[2:0] == i_order_write_ptr);
       assert (i_order_count <= 4'd8);
       assert (id_tail_r - id_head_r == data_owed_r);
+      assert (!aw_held_r || i_awvalid);
+      assert (!aw_done || (i_awid == ID_RECON ? recon_done_r != '0 : stream_done_r != '0));
+      assert (!i_awvalid || aw_new || data_owed_r == '0
+              || id_r[id_tail_r-4'd1] == (i_awid == ID_RECON));
       assert (!i_awvalid || i_awid == (i_aw_recon ? ID_RECON : ID_STREAM));
       assert (stream_owed_r <= 3'(MAX_WRITES) && recon_owed_r <= 3'(MAX_WRITES));
-      assert (5'(stream_owed_r) == 5'(stream_done_r) + 5'(stream_waiting));
-      assert (5'(recon_owed_r) == 5'(recon_done_r) + 5'(data_owed_r) - 5'(stream_waiting));
+      assert (5'(stream_owed_r) + 5'(i_awvalid && i_awid == ID_STREAM) == 5'(stream_done_r)
+              + 5'(stream_waiting) + 5'(aw_new && i_awid == ID_STREAM));
+      assert (5'(recon_owed_r) + 5'(i_awvalid && i_awid == ID_RECON) == 5'(recon_done_r)
+              + 5'(data_owed_r) - 5'(stream_waiting) + 5'(aw_new && i_awid == ID_RECON));
       for (int k = 0; k < 8; k++) begin
         if (4'(k) < i_order_count) begin
-          assert (i_order[i_order_read_ptr+3'(k)][4] == id_r[id_head_r+4'(k)+4'(i_wvalid && i_wlast)]);
+          if (4'(k) + 4'(i_wvalid && i_wlast) < data_owed_r) begin
+            assert (i_order[i_order_read_ptr+3'(k)][4] ==
+                    id_r[id_head_r+4'(k)+4'(i_wvalid && i_wlast)]);
+          end else begin
+            assert (i_order[i_order_read_ptr+3'(k)][4] == (i_awid == ID_RECON));
+          end
         end
       end
       assert (i_order_count == '0 ? i_w_beat == '0 : i_w_beat <= i_order_head_len);

@@ -677,7 +677,10 @@ class gve_tb_axi_port;
   function void drive_next(int unsigned cycle, bit force_ready);
     ar_ready_now = (reads.size() < max_reads) && (force_ready || rng.percent(ar_ready_percent));
     aw_ready_now = (writes.size() < max_writes) && (force_ready || rng.percent(aw_ready_percent));
-    w_ready_now  = !reset_point_reached && (force_ready || rng.percent(w_ready_percent));
+    // Take W beats only for an accepted AW, as a subordinate may, since the block presents them
+    // before their AW is taken
+    w_ready_now = !reset_point_reached && (force_ready || rng.percent(w_ready_percent)) &&
+        writes.size() != 0;
     vif.arready <= ar_ready_now;
     vif.awready <= aw_ready_now;
     vif.wready  <= w_ready_now;

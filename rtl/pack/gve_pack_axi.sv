@@ -185,8 +185,9 @@ module gve_pack_axi
 
   // Choose the next burst, alternating when both are ready
   // The flush holds issue as well, because the stop need not be up in the flush cycle and a burst
-  // taken then would outlive the queues that the flush empties.
-  assign issue_hold = i_stop || i_flush;
+  // taken then would outlive the queues that the flush empties. The first cycle after reset holds
+  // it too, because the order queue takes no push in that cycle.
+  assign issue_hold = i_stop || i_flush || !active_r;
   assign aw_free = !aw_valid_r || i_axi_awready;
   assign stream_eligible = i_stream_burst_valid && space_ok
       && (stream_outstanding_r < MAX_OUTSTANDING) && !issue_hold;
@@ -244,11 +245,13 @@ module gve_pack_axi
     end
   end
 
-  // Queue the data owed to each accepted AW
+  // Queue the data owed to each AW as it is loaded
+  // The W beats then follow the AW's presentation and never wait for AWREADY, which AXI4 forbids
+  // because a subordinate may wait for WVALID before it raises AWREADY.
   always_comb begin
     order_entry = '0;
-    order_entry.source = aw_source_r;
-    order_entry.len = aw_len_r;
+    order_entry.source = load_recon ? SOURCE_RECON : SOURCE_STREAM;
+    order_entry.len = load_recon ? STREAM_LEN_WIDTH'(i_recon_burst.len) : i_stream_burst.len;
   end
 
   gve_fifo #(
@@ -258,7 +261,7 @@ module gve_pack_axi
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
-      .i_push_valid(aw_fire),
+      .i_push_valid(load_stream || load_recon),
       .o_push_ready(order_push_ready),
       .i_push_data (order_entry),
       .o_pop_valid (order_valid),
@@ -528,7 +531,7 @@ module gve_pack_axi
   else $error("gve_pack_axi: too many outstanding writes");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      aw_fire |-> order_push_ready && order_count < ORDER_COUNT_WIDTH'(ORDER_DEPTH))
+      load_stream || load_recon |-> order_push_ready && order_count < ORDER_COUNT_WIDTH'(ORDER_DEPTH))
   else $error("gve_pack_axi: write order queue overflow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

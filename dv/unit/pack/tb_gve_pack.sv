@@ -256,6 +256,13 @@ module tb_gve_pack #(
   logic last_wlast;
   logic last_w_held;
 
+  // W beats owed to AWs first presented in earlier cycles, and beats taken ahead of their AW
+  int w_owed;
+  int w_early;
+  logic [63:0] early_data[$];
+  logic [7:0] early_strb[$];
+  logic early_last[$];
+
   function automatic int round8(int value);
     return (value + 7) / 8 * 8;
   endfunction
@@ -505,6 +512,10 @@ module tb_gve_pack #(
     flush <= 1'b0;
     last_aw_held <= 1'b0;
     last_w_held <= 1'b0;
+    w_owed = 0;
+    early_data.delete();
+    early_strb.delete();
+    early_last.delete();
   endtask
 
   initial begin
@@ -652,6 +663,7 @@ module tb_gve_pack #(
 
   // Check the constant fields, the handshake rules and the write pointer
   task automatic check_outputs();
+    bit aw_first;
     if (!bready) fail("o_axi_bready low outside reset");
     if (err_write_valid) begin
       if (!error_sent || error_seen) fail("write error reported without an error response");
@@ -681,6 +693,7 @@ module tb_gve_pack #(
       fail("AW changed before its handshake");
     if (last_w_held && (!wvalid || wdata != last_wdata || wstrb != last_wstrb || wlast != last_wlast))
       fail("W changed before its handshake");
+    aw_first = awvalid && !last_aw_held;
     last_aw_held <= awvalid && !awready;
     last_awid <= awid;
     last_awaddr <= awaddr;
@@ -690,9 +703,13 @@ module tb_gve_pack #(
     last_wstrb <= wstrb;
     last_wlast <= wlast;
 
-    // Allow one cycle from the AW handshake to the first W beat, then no gap but WREADY
-    if (aw_queue.size() != 0 && !wvalid && (aw_queue[0].beat != 0 || aw_queue[0].accepted < cycle - 1))
-      fail("W beat not presented after its AW handshake");
+    // A burst's first W beat comes in the cycle after its AW is first presented, whether or not the
+    // AW has been taken, and every beat owed is presented until WREADY takes it
+    if (wvalid && w_owed == 0) fail("W beat presented before its AW");
+    if (!wvalid && w_owed != 0)
+      fail($sformatf("W beat not presented with %0d beats owed to AWs presented before", w_owed));
+    if (aw_first) w_owed += int'(awlen) + 1;
+    if (wvalid && wready) w_owed--;
   endtask
 
   // Check each AW against the ring position and the recon rows
@@ -764,45 +781,62 @@ module tb_gve_pack #(
         recon_splits++;
     end
     aw_queue.push_back(burst);
+
+    // Hand the beats taken ahead of this AW to its burst
+    while (early_data.size() != 0) begin
+      take_beat(early_data.pop_front(), early_strb.pop_front(), early_last.pop_front());
+    end
   endtask
 
-  // Take W beats in AW order and check their bytes and strobes
+  // Take W beats, keeping those that come ahead of their AW until it is taken
   task automatic write_data();
-    int address;
     if (!(wvalid && wready)) return;
     idle_cycles = 0;
-    if (aw_queue.size() == 0) fail("W beat ahead of its AW");
+    if (aw_queue.size() == 0) begin
+      early_data.push_back(wdata);
+      early_strb.push_back(wstrb);
+      early_last.push_back(wlast);
+      w_early++;
+      return;
+    end
+    take_beat(wdata, wstrb, wlast);
+  endtask
+
+  // Check a W beat against the oldest AW owed data
+  task automatic take_beat(logic [63:0] beat_data, logic [7:0] beat_strb, logic beat_last);
+    int address;
     address = aw_queue[0].addr + 8 * aw_queue[0].beat;
-    if (wlast != (aw_queue[0].beat == aw_queue[0].beats - 1))
-      fail($sformatf("WLAST %0d on beat %0d of %0d", wlast, aw_queue[0].beat, aw_queue[0].beats));
+    if (beat_last != (aw_queue[0].beat == aw_queue[0].beats - 1))
+      fail($sformatf("WLAST %0d on beat %0d of %0d", beat_last, aw_queue[0].beat, aw_queue[0].beats
+           ));
 
     if (aw_queue[0].id == int'(ID_BITSTREAM)) begin
       int position = aw_queue[0].position + 8 * aw_queue[0].beat;
-      if (wstrb != 8'hFF) fail($sformatf("bitstream strobes %b", wstrb));
+      if (beat_strb != 8'hFF) fail($sformatf("bitstream strobes %b", beat_strb));
       for (int lane = 0; lane < lanes; lane++) begin
-        if (wdata[8*lane+:8] != stream[position+lane])
+        if (beat_data[8*lane+:8] != stream[position+lane])
           fail($sformatf(
                "ring byte %0d is %h, expected %h",
                position + lane,
-               wdata[8*lane+:8],
+               beat_data[8*lane+:8],
                stream[position+lane]
                ));
-        memory[address+lane] = wdata[8*lane+:8];
+        memory[address+lane] = beat_data[8*lane+:8];
       end
     end else begin
-      if (wstrb != recon_strobe[address/8])
+      if (beat_strb != recon_strobe[address/8])
         fail($sformatf(
-             "recon strobes %b at %h, expected %b", wstrb, address, recon_strobe[address/8]));
+             "recon strobes %b at %h, expected %b", beat_strb, address, recon_strobe[address/8]));
       for (int lane = 0; lane < lanes; lane++) begin
-        if (!wstrb[lane]) continue;
-        if (wdata[8*lane+:8] != recon_expected[address+lane])
+        if (!beat_strb[lane]) continue;
+        if (beat_data[8*lane+:8] != recon_expected[address+lane])
           fail($sformatf(
                "recon byte at %h is %h, expected %h",
                address + lane,
-               wdata[8*lane+:8],
+               beat_data[8*lane+:8],
                recon_expected[address+lane]
                ));
-        memory[address+lane] = wdata[8*lane+:8];
+        memory[address+lane] = beat_data[8*lane+:8];
         aw_queue[0].bytes++;
       end
     end
@@ -1047,8 +1081,10 @@ module tb_gve_pack #(
         "tb_gve_pack: bitstream bursts of 1, 2 to 15 and 16 beats: %0d %0d %0d, %0d ending at the ring end",
         ring_bursts[0], ring_bursts.sum() - ring_bursts[0] - ring_bursts[15], ring_bursts[15],
         ring_wraps);
+    $display("tb_gve_pack: %0d W beats taken before their AW", w_early);
     if (recon_splits == 0 || ring_wraps == 0 || recon_bursts[1] == 0)
       fail("no recon row cut at 4 KB, no ring wrap or no two-beat recon burst in the run");
+    if (w_early == 0) fail("no W beat taken before its AW in the run");
     $display("PASS tb_gve_pack");
     $finish;
   endtask
