@@ -1115,7 +1115,9 @@ error.
 An AXI error response and a malformed stream packet both start the abort sequence, which ends all jobs in
 flight. ``gve_fetch`` reports a read error response and a malformed packet from a register in the cycle
 after the edge that accepts the failing beat, and ``gve_pack`` reports a write error response in the
-cycle after its B handshake, so every error starts the abort one edge after the failing transfer. The
+cycle after its B handshake, so every error starts the abort one edge after the failing transfer.
+``gve_fetch`` drops a read error report that falls in a flush cycle. The abort sequence never puts one
+there, because the drain ends no earlier than the cycle after the last read beat. The
 parser takes no stream beat after a malformed one. The status written for the job that ran into the error
 names the error. Every other job in flight
 is reported as aborted, and every job still in the queue as discarded. The codes are listed in the interface

@@ -1397,7 +1397,9 @@ pop, for example) cannot meet.
      - The write is refused with ``o_apb_pslverr``.
    * - An AXI error response during an abort
      - Its sticky bit is set. Status codes, ``ERR_JOB`` and ``ERR_ADDR`` do not
-       change.
+       change. This holds for the last R beat or B response owed too, because
+       the error takes effect at the edge after the transfer and the flush
+       comes at least one edge later.
 
 Software sequences
 ------------------

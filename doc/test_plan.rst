@@ -1302,7 +1302,9 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        and gaps in the read data, and an error response on about one burst in 40. It checks every AR
        against the picture rows and the 4 KB rule, each CTU offered to decision in order, every source
        word of each filled slot against memory, and that each error response is reported with its job and
-       burst address in the cycle after its beat.
+       burst address in the cycle after its beat. It then reads one burst under a stop with an error on its
+       last beat twice, flushing in the cycle after the beat, when the report must be dropped, and in the
+       cycle after that, when it must be made.
      - passes in ``make test`` (CI of commit a470cab)
    * - ``unit_nbr``
      - The ``gve_nbr`` testbench: a picture of three by two CTUs, partial at the right and bottom, in two

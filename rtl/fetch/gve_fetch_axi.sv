@@ -248,7 +248,7 @@ module gve_fetch_axi
     end
   end
 
-  // Report an error response in the cycle after its beat
+  // Report an error response in the cycle after its beat, unless a flush falls in either cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
@@ -265,7 +265,8 @@ module gve_fetch_axi
     end
   end
 
-  assign o_err_valid = err_valid_r;
+  // Drop a report that meets a flush, which ends the abort the report would start
+  assign o_err_valid = err_valid_r && !i_flush;
   assign o_err_job = err_job_r;
   assign o_err_resp = err_resp_r;
   assign o_err_addr = {err_addr_r, 3'b000};
@@ -315,7 +316,7 @@ module gve_fetch_axi
   assign oldest_addr = accepted_addr_r[accepted_head_r];
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      r_fire && i_axi_rresp[1] && !i_flush |=> o_err_valid && o_err_addr == $past(
+      r_fire && i_axi_rresp[1] && !i_flush |=> o_err_valid == !i_flush && o_err_addr == $past(
       oldest_addr
   ))
   else $error("gve_fetch_axi: error address is not that of the oldest outstanding read");

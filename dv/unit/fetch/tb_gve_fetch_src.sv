@@ -30,6 +30,9 @@ module tb_gve_fetch_src #(
   always @(posedge clk) cycle <= cycle + 1;
 
   // Design ports
+  logic flush = 1'b0;
+  logic stop = 1'b0;
+  bit force_error = 1'b0;
   job_desc_t job_table[8];
   logic start_valid;
   job_idx_t start_job;
@@ -80,7 +83,7 @@ module tb_gve_fetch_src #(
   gve_fetch_walk u_walk (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_flush      (1'b0),
+      .i_flush      (flush),
       .i_job_table  (job_table),
       .i_start_valid(start_valid),
       .i_start_job  (start_job),
@@ -104,8 +107,8 @@ module tb_gve_fetch_src #(
   gve_fetch_axi u_axi (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_flush      (1'b0),
-      .i_stop       (1'b0),
+      .i_flush      (flush),
+      .i_stop       (stop),
       .i_burst_valid(burst_valid),
       .i_burst      (burst),
       .i_burst_addr (burst_addr),
@@ -154,6 +157,7 @@ module tb_gve_fetch_src #(
 
   // Test state
   int errors;
+  int errors_flushed;
   int ctus_checked;
   int words_checked;
   int bursts;
@@ -299,8 +303,9 @@ module tb_gve_fetch_src #(
         if (!burst_inside(araddr, int'(arlen)))
           fail($sformatf("AR at 0x%08h length %0d outside every picture row", araddr, arlen));
         item.addr = araddr;
-        item.len = int'(arlen);
+        item.len  = int'(arlen);
         item.resp = ($urandom_range(0, 39) == 0) ? 2 + $urandom_range(0, 1) : 0;
+        if (force_error) item.resp = 2;
         item.ready_cycle = cycle + longint'($urandom_range(1, 24));
         ar_queue.push_back(item);
         outstanding++;
@@ -450,7 +455,8 @@ module tb_gve_fetch_src #(
   end
 
   // The CTU on offer must be the next one expected, and an error response is
-  // reported in the cycle after its beat, with the burst's job and address
+  // reported in the cycle after its beat, with the burst's job and address,
+  // unless that cycle is a flush cycle
   initial begin : monitor
     bit error_before;
     int job_before;
@@ -463,8 +469,8 @@ module tb_gve_fetch_src #(
       if (rst_n && ctu_valid && ctu_expect.size() != 0 && ctu != ctu_expect[0])
         fail($sformatf("CTU %p offered, expected %p", ctu, ctu_expect[0]));
       if (rst_n && error_before) begin
-        if (!err_valid || int'(err_job) != job_before || err_resp != resp_before
-            || err_addr != addr_before)
+        if (err_valid == flush || (!flush && (int'(err_job) != job_before
+            || err_resp != resp_before || err_addr != addr_before)))
           fail($sformatf(
                "error response on the burst at 0x%08h of job %0d: report %0d, job %0d, response %0d, address 0x%08h",
                addr_before,
@@ -477,6 +483,7 @@ module tb_gve_fetch_src #(
       end else if (rst_n && err_valid) begin
         fail($sformatf("read error reported for job %0d without an error response", err_job));
       end
+      if (rst_n && error_before && flush) errors_flushed++;
       error_before = rst_n && rvalid && rready && rresp[1];
       if (error_before) begin
         errors_sent++;
@@ -499,6 +506,35 @@ module tb_gve_fetch_src #(
       end
     end
   end
+
+  // Read one burst of a job with an error on its last beat, under a stop, and
+  // flush the cycle after that beat or the cycle after that
+  task automatic error_then_flush(input int job, input int delay);
+    force_error = 1'b1;
+    start(job);
+    forever begin
+      @(negedge clk);
+      #3;
+      if (arvalid) break;
+    end
+    stop = 1'b1;
+    forever begin
+      @(negedge clk);
+      #3;
+      if (rvalid && rready && rlast) break;
+    end
+    force_error = 1'b0;
+    repeat (delay) @(negedge clk);
+    #1;
+    flush = 1'b1;
+    @(negedge clk);
+    #1;
+    flush = 1'b0;
+    stop  = 1'b0;
+    if (ar_queue.size() != 0) fail("a read still outstanding at the flush");
+    $display("tb_gve_fetch_src: error on the last read beat, flush %0d cycles after it", delay);
+    progress();
+  endtask
 
   // Start jobs one after another
   task automatic start(input int job);
@@ -554,6 +590,14 @@ module tb_gve_fetch_src #(
     for (int job = 0; job < JOBS; job++) start(job);
     wait (ctu_expect.size() == 0);
     repeat (50) @(posedge clk);
+
+    // A flush in the cycle of the report drops it, and a later one does not
+    errors_flushed = 0;
+    error_then_flush(0, 1);
+    repeat (20) @(posedge clk);
+    error_then_flush(0, 2);
+    repeat (20) @(posedge clk);
+    if (errors_flushed != 1) fail($sformatf("%0d reports met a flush, expected 1", errors_flushed));
     if (ar_queue.size() != 0) fail($sformatf("%0d bursts still outstanding", ar_queue.size()));
     if (split_bursts == 0) fail("no row segment was split at a 4 KB boundary");
     if (rvalid_gaps == 0) fail("the read data never paused");
