@@ -975,12 +975,12 @@ may arrive in any order relative to each other.
 
 The block presents an AW only when the whole burst's data is buffered, and it
 presents W beats in AW order. The first W beat of a burst is presented in the
-cycle after its AW is first presented, or later only while beats of earlier
-bursts are still presented, and every beat then waits for nothing but
+cycle after its AW is first presented, or later only while W beats of earlier
+bursts have not all been accepted, and every beat then waits for nothing but
 ``i_axi_wready``. W beats never wait for ``i_axi_awready``, as AXI4 requires,
-so your interconnect may take them before their AW. It issues a read only when it has
-room for the whole burst, so ``o_axi_rready`` and ``o_axi_bready`` are high in
-each cycle that is not a reset cycle.
+so your interconnect may take them before their AW. The block issues a read
+only when it has room for the whole burst, so ``o_axi_rready`` and
+``o_axi_bready`` are high in each cycle that is not a reset cycle.
 
 OKAY and EXOKAY responses are success. A SLVERR or DECERR response on any R
 beat or B response is an error and starts the abort sequence (see

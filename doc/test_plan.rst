@@ -883,25 +883,25 @@ The units below have testbenches of their own. The other units are tested at the
   the middle of a slice must leave no bin behind, and the next slice must follow from the first cycle.
   The run fails if any of its coverage items (CU sizes, MPM cases, split increments, motion vector
   difference classes, residual sizes and densities, slice ends) or any of the 93 contexts is never hit.
-* ``gve_pack``: eight jobs per round, each a slice of byte runs (single bytes, runs of pending 0xFF bytes, long
-  zero runs) and the recon of one to three CTUs sent quadrant by quadrant, on pictures with partial CTUs and
-  4-sample chroma segments. The testbench builds each slice's header from the job table as the format
-  specification lays it out and expects the ring to hold the slices back to back with their padding. A
-  memory model with random AW and W ready and B responses in random order between the two IDs checks
-  every burst as it is written: the next ring position for the bitstream, recon bursts inside one picture
-  row and 4 KB, the strobes, the data, W beats in AW order, each burst's first beat in the cycle after its
-  AW is first presented unless earlier beats are still presented, no gap but ``WREADY`` after it, W beats
-  taken before their AW (the run fails if none is), at most four bursts per ID, ``o_ring_wrptr`` after each response and the space left below the host read
-  pointer. The host reads the ring behind the write pointer at random. Each completion must come in order
-  with its length and offset and only after every byte of its slice and its recon has been answered. In a
-  full round the host stops reading until the ring is full and the recon of the last two jobs has been
-  written behind it, and the last recon beat of two jobs waits until their slice has been taken. Two rounds
-  are cut short by a SLVERR or DECERR on a recon burst, which must be reported on ``o_err_write_*`` with its
-  job, response and burst address, followed by a stop, the drain of every open burst, ``o_idle`` and a
-  flush. The stop stays high through the flush in the first of them and falls in the flush cycle in the
-  second. Another round is cut short by a reset. Each is followed by a round that must start at the right ring
-  offset. The run fails if no recon row is cut at 4 KB, the ring never wraps or no two-beat recon burst
-  is seen.
+* ``gve_pack``: eight jobs per round, each a slice of byte runs (single bytes, runs of pending 0xFF bytes,
+  long zero runs) and the recon of one to three CTUs sent quadrant by quadrant, on pictures with partial CTUs
+  and 4-sample chroma segments. The testbench builds each slice's header from the job table as the format
+  specification lays it out and expects the ring to hold the slices back to back with their padding. A memory
+  model with random AW and W ready and B responses in random order between the two IDs checks every burst as
+  it is written: the next ring position for the bitstream, recon bursts inside one picture row and 4 KB, the
+  strobes, the data, W beats in AW order, each burst's first beat in the cycle after its AW is first presented
+  unless beats of earlier bursts are still owed, no gap but ``WREADY`` after it, W beats taken before their AW
+  (the run fails if none is), at most four bursts per ID, ``o_ring_wrptr`` after each response and the space
+  left below the host read pointer. The host reads the ring behind the write pointer at random. Each
+  completion must come in order with its length and offset and only after every byte of its slice and its
+  recon has been answered. In a full round the host stops reading until the ring is full and the recon of the
+  last two jobs has been written behind it, and the last recon beat of two jobs waits until their slice has
+  been taken. Two rounds are cut short by a SLVERR or DECERR on a recon burst, which must be reported on
+  ``o_err_write_*`` with its job, response and burst address, followed by a stop, the drain of every open
+  burst, ``o_idle`` and a flush. The stop stays high through the flush in the first of them and falls in the
+  flush cycle in the second. Another round is cut short by a reset. Each is followed by a round that must
+  start at the right ring offset. The run fails if no recon row is cut at 4 KB, the ring never wraps or no
+  two-beat recon burst is seen.
 * ``gve_regs``: every register and field of the register map against a model written from the interface
   specification, through an APB4 driver that varies the address bits 1:0, ``PPROT`` and the idle gaps and
   also runs back-to-back transfers. It checks reset values, read-only and reserved bits, partial strobes,
