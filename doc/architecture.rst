@@ -556,9 +556,11 @@ buffers in front of its engines.
      - Reason
    * - Level FIFO
      - 2
-     - 217
+     - 211
      - The engine takes a group every second cycle and the FIFO passes a push and a pop in the same cycle,
-       so two entries, the least that the FIFO allows, keep the scan at the engine's rate.
+       so two entries, the least that the FIFO allows, keep the scan at the engine's rate. The group's job
+       tag is left out, because only the cost engine's order check reads it. Simulation keeps the tags in
+       a FIFO of their own, and synthesis passes a zero tag.
    * - Luma and chroma beat FIFOs
      - 4 each
      - 51

@@ -80,13 +80,20 @@ module gve_rate
   );
 
   // Levels
+  // The FIFO stores a group without its job tag, which only the cost engine's
+  // order check reads. Simulation keeps the tags in a FIFO of their own, and
+  // synthesis passes a zero tag.
+  localparam int unsigned LEVEL_PAYLOAD_W = $bits(level_group_t) - TAG_W;
+
   logic level_valid;
   logic level_pop;
   level_group_t level;
+  logic [LEVEL_PAYLOAD_W-1:0] level_payload;
+  tag_t level_tag;
   logic [$clog2(LEVEL_DEPTH+1)-1:0] level_count;
 
   gve_fifo #(
-      .WIDTH($bits(level_group_t)),
+      .WIDTH(LEVEL_PAYLOAD_W),
       .DEPTH(LEVEL_DEPTH)
   ) u_level_fifo (
       .i_clk       (i_clk),
@@ -94,12 +101,14 @@ module gve_rate
       .i_flush     (i_flush),
       .i_push_valid(i_level_push),
       .o_push_ready(o_level_ready),
-      .i_push_data (i_level),
+      .i_push_data (i_level[LEVEL_PAYLOAD_W-1:0]),
       .o_pop_valid (level_valid),
       .i_pop_ready (level_pop),
-      .o_pop_data  (level),
+      .o_pop_data  (level_payload),
       .o_count     (level_count)
   );
+
+  assign level = level_group_t'({level_tag, level_payload});
 
   // Bank channel: gates to the cost engine, operations to each half
   logic gate_push;
@@ -402,7 +411,36 @@ module gve_rate
                            luma_beat_count, chroma_beat_count};
 
   // Assertions
-`ifndef SYNTHESIS
+`ifdef SYNTHESIS
+  assign level_tag = '0;
+`else
+  // Keep the tags of the queued level groups
+  logic level_tag_ready;
+  logic level_tag_valid;
+  logic [$clog2(LEVEL_DEPTH+1)-1:0] level_tag_count;
+
+  gve_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(LEVEL_DEPTH)
+  ) u_level_tag_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(i_level_push),
+      .o_push_ready(level_tag_ready),
+      .i_push_data (i_level.tag),
+      .o_pop_valid (level_tag_valid),
+      .i_pop_ready (level_pop),
+      .o_pop_data  (level_tag),
+      .o_count     (level_tag_count)
+  );
+
+  a_level_tag_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      level_tag_count == level_count && level_tag_ready == o_level_ready &&
+      level_tag_valid == level_valid)
+  else $error("level tag FIFO out of step with the level FIFO");
+
   a_job_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_job_push |-> o_job_ready)
   else $error("RDO job pushed into a full FIFO");
