@@ -543,8 +543,9 @@ and a flag for a zero low byte, and each lane selects the address of its bin's c
 0 the lane complements the address and adds one when the low byte is zero, which gives the address of 32768
 minus the probability.
 
-Apart from the banks and the queues of jobs, gates and bank operations, ``gve_rate`` keeps these flip-flop
-buffers in front of its engines.
+Apart from the banks, ``gve_rate`` keeps these flip-flop buffers in front of its engines. The cycle figures
+below come from ``make test-top_cycles_qp_sweep`` (I frames) and ``make test-top_cycles_inter`` (P frames),
+run on a copy of the RTL in which one FIFO at a time accepts fewer entries.
 
 .. list-table::
    :header-rows: 1
@@ -554,6 +555,24 @@ buffers in front of its engines.
      - Entries
      - Bits each
      - Reason
+   * - Job FIFO
+     - 4
+     - 106
+     - ``gve_dec`` issues only as far ahead of the cost engine as the FIFO holds, and the rest of the pipe
+       idles behind it. Three entries cost 87 to 104 cycles per CTU in decision on scroll P frames at QP 22
+       to 32 (5,362 against 5,258 at QP 22), and two entries 737 on scroll at QP 22.
+   * - Gate FIFO
+     - 4
+     - 16
+     - A gate is pushed and popped with its job, so the FIFO holds as many entries as the job FIFO. When both
+       are full, a bank operation waits for the next job to leave, which costs no cycle in the tests.
+   * - Luma and chroma operation FIFOs
+     - 3 each
+     - 16
+     - A CTU starts with a CTU and a quadrant snapshot, which wait for the replay of the CTU before. Two
+       entries cost up to 110 cycles per CTU in decision (noise I frames at QP 22, 4,829 against 4,719),
+       most likely because the two snapshots fill the FIFO and so hold back the first jobs of the CTU. Three
+       entries lose no cycle.
    * - Level FIFO
      - 2
      - 211
@@ -567,6 +586,25 @@ buffers in front of its engines.
      - The record writer sends beats faster than a lane walks their bins, and two entries cost up to 146
        cycles per CTU in decision (noise at QP 22 in ``make test-top_cycles_qp_sweep``), while three have
        not been tried.
+
+``gve_dec`` pushes a job only while the job FIFO and all three bank FIFOs have room, so these depths must not
+close a cycle of waits in the in-order pipe. A queued job waits only for its own levels, for the records
+and the predictor hand-over that the decisions on jobs ahead of it produce (section Split-path schedule),
+and for bank operations pushed before it, because a pending operation holds back every job. A full job or gate FIFO therefore drains without a new
+push. A bank operation is applied once its lane has replayed the records before it. The operations at the
+start of a CTU and before a regeneration are issued only after every earlier record has been written, so
+they drain without a new job as well. Only the snapshot at the start of quadrants 1 to 3 can wait for a job
+that is not yet issued, the chroma job of the last CU of the quadrant before. No operation follows that
+snapshot before this chroma job, because the next one needs the new quadrant's decision or a drained pipe,
+and the quadrant's first intra candidate is issued only after that chroma job. At most one queued operation
+thus waits for an unissued job, and any depth of two or more leaves room to push it.
+
+With these depths ``make synth SYN_TOP=gve_rate`` gives 8,686 flip-flops and 10,706.5 um2 of cell area, of
+which 3,166.0 um2 are sequential. With the earlier depths (8 gates and 4 operations per half) it gave 8,758
+flip-flops and 10,611.6 um2, of which 3,192.3 um2 were sequential. The gate FIFO went from 98 to 51
+flip-flops and each operation FIFO from 51 to 39. The total area differs by less than the spread of about
+200 um2 between mapping runs. Synthesis had already removed the level FIFO's tag bits, which no logic read,
+so that FIFO keeps 422 flip-flops.
 
 A beat FIFO keeps only what a lane walks. A level is kept as its magnitude saturated at 3, which gives the
 same significance and greater-than flags, and the motion vector difference of a header as its nonzero and

@@ -35,9 +35,13 @@ module gve_rate
     input  mvp_hand_t    i_mvp
 );
 
+  // A gate enters and leaves with its job, so it needs no more entries than
+  // the job FIFO. A quadrant snapshot can wait for the chroma job of the CU
+  // before it, and a job is pushed only while every bank FIFO has room, so an
+  // operation FIFO needs an entry beyond that snapshot.
   localparam int unsigned JOB_DEPTH = 4;
-  localparam int unsigned GATE_DEPTH = 8;
-  localparam int unsigned OP_DEPTH = 4;
+  localparam int unsigned GATE_DEPTH = JOB_DEPTH;
+  localparam int unsigned OP_DEPTH = 3;
   localparam int unsigned LANE_DEPTH = 4;
   localparam int unsigned LEVEL_DEPTH = 2;
 
@@ -53,7 +57,7 @@ module gve_rate
   logic job_pop;
   rdo_job_t job_in;
   rdo_job_t job;
-  logic [2:0] job_count;
+  logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
 
   always_comb begin
     job_in = i_job;
@@ -125,7 +129,7 @@ module gve_rate
 
   logic gate_valid;
   bank_op_t gate;
-  logic [3:0] gate_count;
+  logic [$clog2(GATE_DEPTH+1)-1:0] gate_count;
 
   gve_fifo #(
       .WIDTH($bits(bank_op_t)),
@@ -146,11 +150,11 @@ module gve_rate
   logic luma_op_valid;
   logic luma_op_pop;
   bank_op_t luma_op;
-  logic [2:0] luma_op_count;
+  logic [$clog2(OP_DEPTH+1)-1:0] luma_op_count;
   logic chroma_op_valid;
   logic chroma_op_pop;
   bank_op_t chroma_op;
-  logic [2:0] chroma_op_count;
+  logic [$clog2(OP_DEPTH+1)-1:0] chroma_op_count;
 
   gve_fifo #(
       .WIDTH($bits(bank_op_t)),
