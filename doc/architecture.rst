@@ -583,9 +583,8 @@ run on a copy of the RTL in which one FIFO at a time accepts fewer entries.
    * - Luma and chroma beat FIFOs
      - 4 each
      - 51
-     - The record writer sends beats faster than a lane walks their bins, and two entries cost up to 146
-       cycles per CTU in decision (noise at QP 22 in ``make test-top_cycles_qp_sweep``), while three have
-       not been tried.
+     - The record writer sends beats faster than a lane walks their bins. Three entries cost up to 73 cycles
+       per CTU in decision (noise I frames at QP 22, 4,792 against 4,719), and two entries up to 146.
 
 ``gve_dec`` pushes a job only while the job FIFO and all three bank FIFOs have room, so these depths must not
 close a cycle of waits in the in-order pipe. A queued job waits only for its own levels, for the records
