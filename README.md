@@ -189,10 +189,12 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   commit 3c323e1), the least that keeps 192 cycles per 32x32 block, because it also covers the five cycles
   between a row's reservation and its write. In `gve_fetch` the source prefetch rings of the transform and
   inverse ports keep five 256-bit words each, which a 32-wide strip needs at full rate, and that of the
-  pre-selection port three. In `gve_rate` the job FIFO (4 entries, 424 flip-flops), the gate FIFO (8
-  entries, 128) and the two bank operation FIFOs (4 entries, 44 each) are not in the microarchitecture's
-  list, and their depths have not been shown to be the least that keeps the rate. Its level FIFO still
-  stores the job tag, which only an assertion reads (12 flip-flops). The largest logic left is the product
+  pre-selection port three. In `gve_rate` the job FIFO keeps 4 entries, the gate FIFO 4 and the two bank
+  operation FIFOs 3 each, the least that lose no cycle in `make test-top_cycles_qp_sweep` and `make
+  test-top_cycles_inter` on the decision of commit 9dbdffb, and the microarchitecture gives each depth's
+  reason and why it cannot deadlock. `make synth SYN_TOP=gve_rate` gives 8,686 flip-flops and 10,706.5 um2
+  (8,758 and 10,611.6 um2 with the earlier depths of 4, 8, 4 and 4). The level FIFO stores no job tag in
+  synthesis, which had already removed those bits. The largest logic left is the product
   sums of the two transform datapaths (about 5,570 um2 in `gve_xfm` and 6,600 um2 in `gve_inv`), the
   pre-selection predictor (4,344.0 um2), each intra core's predictor (about 3,240 um2), the pre-selection
   SATD (3,273.8 um2) and the cost engine of `gve_rate` (3,512.1 um2), all from unit runs with kept
@@ -216,20 +218,15 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   TREADY must be low from the first cycle of an abort, and `o_run_ready` of `gve_pack` is combinational.
   Both pass the whole-design timing of commits 5352ec5 and 3c323e1, in which no path fails.
 - The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
-- `gve_pack` relies on `i_stop` staying high through the flush of an abort, as `gve_regs` drives it. With
-  the stop low in the flush cycle, the packer presents a stale 16-beat bitstream AW in the cycle after the
-  flush, and its assertion "write data not buffered for its burst" fires. `make test-unit_pack` therefore
-  keeps the stop up through the flush. It also allows one cycle from an AW handshake to the burst's first W
-  beat, which the packer takes, although the interface specification says that W beats wait for nothing
-  but `i_axi_wready`.
 - After a rollback of the whole CTU, the quadrant mark of the syntax FIFO points past the write position. A
   quadrant rollback without a new quadrant mark would bring rolled-back beats back. `gve_dec` never does
   this, but no assertion checks it.
 - Regeneration costs are not compared with the costs of the first run.
 - Test gaps. `unit_presel` prints its cycles per CTU beside a budget of 3,520 but does not fail above it.
   `top_partial_ctu` runs intra frames at 72x40 and 200x120 only, not the 8x8, 40x24 and inter cases of its
-  row in the verification plan. No test measures the gap between jobs that follow each other in the queue,
-  and no stall counters exist for the buffer ports of `gve_fetch` or for pre-selection.
+  row in the verification plan. The gap between jobs that follow each other in the queue (3 cycles from
+  the last CTU's final commit to the next job's first start of decision, once that CTU's pre-selection has
+  ended) is given in the microarchitecture specification, but no test measures it yet, and no stall counters exist for the buffer ports of `gve_fetch` or for pre-selection.
 - The base lane of the reference window in both intra predictors follows from the mode numbering, and the
   single availability flag per 4 reference samples relies on the neighbor store giving the same
   availability to every group of 4. Only simulation assertions check either.
