@@ -191,7 +191,7 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   inverse ports keep five 256-bit words each, which a 32-wide strip needs at full rate, and that of the
   pre-selection port three. In `gve_rate` the job FIFO keeps 4 entries, the gate FIFO 4 and the two bank
   operation FIFOs 3 each, the least that lose no cycle in `make test-top_cycles_qp_sweep` and `make
-  test-top_cycles_inter` on the decision of commit 9dbdffb, and the microarchitecture gives each depth's
+  test-top_cycles_inter` on the decision of commit 45bd02f, and the microarchitecture gives each depth's
   reason and why it cannot deadlock. `make synth SYN_TOP=gve_rate` gives 8,686 flip-flops and 10,706.5 um2
   (8,758 and 10,611.6 um2 with the earlier depths of 4, 8, 4 and 4). The level FIFO stores no job tag in
   synthesis, which had already removed those bits. The largest logic left is the product
