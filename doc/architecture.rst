@@ -589,6 +589,12 @@ appends the chroma level groups, so the binarizer reads the usual record. The re
 run, and its level groups then pass from the level broadcast straight into the FIFO. The FIFO is
 large enough for the largest possible CTU, so decision can complete a CTU even when the coder has stopped.
 
+The two marks always lie between the commit and write positions. A CTU rollback takes the quadrant mark
+back to the CTU mark, and a commit moves both marks to the new commit position. A rollback that comes
+without a new mark therefore removes the beats written since the last mark, rollback or commit, and never
+brings back beats that were rolled back or committed. ``gve_dec_sfifo`` asserts the order of the marks in
+every cycle.
+
 Each beat takes one 192-bit word of the FIFO's register-file macros, holding either the 16 levels of a
 group or a CU header. The fields that all groups of a block share (coded size, last position and the
 index of the block's first group) are stored once, in the header word next to the header. The read side

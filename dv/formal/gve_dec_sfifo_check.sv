@@ -78,6 +78,8 @@ module gve_dec_sfifo_check
       if (read_fire) begin
         read_r <= read_r + 1'b1;
       end
+      // A CTU rollback takes the quadrant mark back, and a commit takes both
+      // marks along, so a rollback without a new mark never returns old beats
       if (i_region_valid) begin
         case (i_region_op)
           REGION_MARK_CTU: begin
@@ -86,8 +88,15 @@ module gve_dec_sfifo_check
           end
           REGION_MARK_QUAD: mark_quad_r <= write_r;
           REGION_ROLLBACK_QUAD: write_r <= mark_quad_r;
-          REGION_ROLLBACK_CTU: write_r <= mark_ctu_r;
-          REGION_COMMIT: commit_r <= write_r;
+          REGION_ROLLBACK_CTU: begin
+            write_r <= mark_ctu_r;
+            mark_quad_r <= mark_ctu_r;
+          end
+          REGION_COMMIT: begin
+            commit_r <= write_r;
+            mark_ctu_r <= write_r;
+            mark_quad_r <= write_r;
+          end
           default: ;
         endcase
       end
@@ -201,7 +210,7 @@ module gve_dec_sfifo_check
       && (track_beat_r.is_group ? read_group == track_group
       : i_syntax.header == track_beat_r.header);
 
-  // Proof form: the rule on rollbacks and one-expression checks
+  // Proof form: the input rules and one-expression checks
 `ifdef FORMAL
   logic started_r = 1'b0;
 
@@ -214,8 +223,6 @@ module gve_dec_sfifo_check
       assume (!i_rst_n);
     end
     if (i_rst_n && !i_flush) begin
-      // A rollback never returns behind the committed beats
-      assume (!rollback || (rollback_target - commit_r <= write_r - commit_r));
       // A chroma header follows the uncommitted luma header of its CU
       assume (!(i_write_valid && patch) || patch_allowed);
       // Records keep their order
@@ -229,11 +236,6 @@ module gve_dec_sfifo_check
 `elsif SYNTHESIS
 `else
   // Input rule, which the proof assumes
-  a_rollback_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      rollback |-> rollback_target - commit_r <= write_r - commit_r)
-  else $error("gve_dec_sfifo_check: rollback behind the committed beats");
-
   a_patch_after_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) patch_fire |-> patch_allowed)
   else $error("gve_dec_sfifo_check: chroma header without an uncommitted luma header");

@@ -60,8 +60,8 @@ module tb_gve_dec_sfifo #(
   int patches = 0;
   int quad_mark = 0;
   int ctu_mark = 0;
-  logic ctu_open = 1'b0;
-  logic quad_open = 1'b0;
+  logic quad_moved = 1'b0;
+  int moved_rollbacks = 0;
   int errors = 0;
   int writes = 0;
   int reads = 0;
@@ -134,15 +134,15 @@ module tb_gve_dec_sfifo #(
     return wanted.is_group ? actual_group == wanted_group : actual.header == wanted.header;
   endfunction
 
-  // Choose the next region operation, never rolling back behind a commit
-  // A CTU rollback leaves the quadrant mark behind the write position, so the next quadrant rollback
-  // waits for a new quadrant mark.
+  // Choose the next region operation
+  // Any operation may come at any time, so quadrant rollbacks also follow a CTU rollback or a commit
+  // without a new quadrant mark, where the FIFO must have moved the mark.
   function automatic region_op_e choose_op();
     int draw = $urandom_range(99);
-    if (!ctu_open) return REGION_MARK_CTU;
-    if (draw < 25 || !quad_open) return REGION_MARK_QUAD;
-    if (draw < 45) return REGION_ROLLBACK_QUAD;
-    if (draw < 55) return REGION_ROLLBACK_CTU;
+    if (draw < 15) return REGION_MARK_CTU;
+    if (draw < 35) return REGION_MARK_QUAD;
+    if (draw < 55) return REGION_ROLLBACK_QUAD;
+    if (draw < 65) return REGION_ROLLBACK_CTU;
     return REGION_COMMIT;
   endfunction
 
@@ -150,16 +150,16 @@ module tb_gve_dec_sfifo #(
   task automatic apply_op(input region_op_e op);
     case (op)
       REGION_MARK_CTU: begin
-        ctu_mark  = pending.size();
-        quad_mark = pending.size();
-        ctu_open  = 1'b1;
-        quad_open = 1'b1;
+        ctu_mark   = pending.size();
+        quad_mark  = pending.size();
+        quad_moved = 1'b0;
       end
       REGION_MARK_QUAD: begin
-        quad_mark = pending.size();
-        quad_open = 1'b1;
+        quad_mark  = pending.size();
+        quad_moved = 1'b0;
       end
       REGION_ROLLBACK_QUAD: begin
+        if (quad_moved) moved_rollbacks++;
         while (pending.size() > quad_mark) void'(pending.pop_back());
         if (header_index >= pending.size()) header_index = -1;
         rollbacks++;
@@ -167,15 +167,17 @@ module tb_gve_dec_sfifo #(
       REGION_ROLLBACK_CTU: begin
         while (pending.size() > ctu_mark) void'(pending.pop_back());
         if (header_index >= pending.size()) header_index = -1;
-        quad_open = 1'b0;
+        quad_mark  = ctu_mark;
+        quad_moved = 1'b1;
         rollbacks++;
       end
       REGION_COMMIT: begin
         foreach (pending[i]) expected.push_back(pending[i]);
         pending.delete();
         header_index = -1;
-        ctu_open = 1'b0;
-        quad_open = 1'b0;
+        ctu_mark = 0;
+        quad_mark = 0;
+        quad_moved = 1'b1;
         commits++;
       end
       default: ;
@@ -258,8 +260,9 @@ module tb_gve_dec_sfifo #(
         replays.delete();
         replay_parts.delete();
         header_index = -1;
-        ctu_open = 1'b0;
-        quad_open = 1'b0;
+        ctu_mark = 0;
+        quad_mark = 0;
+        quad_moved = 1'b0;
         write_valid = 1'b0;
         plan_beats.delete();
         plan_parts.delete();
@@ -293,7 +296,11 @@ module tb_gve_dec_sfifo #(
     $display(
         "tb_gve_dec_sfifo: %0d writes, %0d header rewrites, %0d reads, %0d commits, %0d rollbacks, %0d flushes, %0d resets",
         writes, patches, reads, commits, rollbacks, flushes, resets);
-    if (errors == 0 && reads > 1000 && rollbacks > 100 && patches > 100 && flushes > 0 && resets > 0) begin
+    $display(
+        "tb_gve_dec_sfifo: %0d quadrant rollbacks to a mark moved by a CTU rollback or a commit",
+        moved_rollbacks);
+    if (errors == 0 && reads > 1000 && rollbacks > 100 && moved_rollbacks > 100 && patches > 100 &&
+        flushes > 0 && resets > 0) begin
       $display("PASS tb_gve_dec_sfifo");
     end else begin
       $display("FAIL tb_gve_dec_sfifo: %0d errors", errors);

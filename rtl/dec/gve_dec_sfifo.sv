@@ -156,6 +156,10 @@ module gve_dec_sfifo
         open_r <= 1'b1;
         header_ptr_r <= write_ptr_r;
       end
+      // Keep both marks between the commit and write positions
+      // A CTU rollback takes the quadrant mark back with it, and a commit takes
+      // both marks along, so that a rollback without a new mark removes only
+      // the beats written since and never returns rolled-back or committed ones.
       if (i_region_valid) begin
         open_r <= 1'b0;
         case (i_region_op)
@@ -165,8 +169,15 @@ module gve_dec_sfifo
           end
           REGION_MARK_QUAD: mark_quad_r <= write_ptr_r;
           REGION_ROLLBACK_QUAD: write_ptr_r <= mark_quad_r;
-          REGION_ROLLBACK_CTU: write_ptr_r <= mark_ctu_r;
-          REGION_COMMIT: commit_ptr_r <= write_ptr_r;
+          REGION_ROLLBACK_CTU: begin
+            write_ptr_r <= mark_ctu_r;
+            mark_quad_r <= mark_ctu_r;
+          end
+          REGION_COMMIT: begin
+            commit_ptr_r <= write_ptr_r;
+            mark_ctu_r   <= write_ptr_r;
+            mark_quad_r  <= write_ptr_r;
+          end
           default: ;
         endcase
       end
@@ -317,11 +328,11 @@ module gve_dec_sfifo
       read_pending_r |-> out_push_ready)
   else $error("syntax FIFO output buffer overflow");
 
-  a_rollback_after_commit :
+  a_marks_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_region_valid && i_region_op == REGION_ROLLBACK_CTU |->
-      (mark_ctu_r - commit_ptr_r) <= (write_ptr_r - commit_ptr_r))
-  else $error("rollback behind the committed region");
+      (mark_ctu_r - commit_ptr_r) <= (mark_quad_r - commit_ptr_r) &&
+      (mark_quad_r - commit_ptr_r) <= (write_ptr_r - commit_ptr_r))
+  else $error("region marks out of order with the commit and write positions");
 
   a_patch_after_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
