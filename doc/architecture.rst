@@ -613,8 +613,12 @@ write port is free for it. A chroma part of an 8x8 CU therefore rewrites the hel
 On the read side, the block fields of the record being read are kept in flip-flops and the group index is
 counted down, so a read still takes one cycle and the binarizer receives the same beats.
 
+A group in the FIFO has no job tag and no empty flag (``syntax_group_t``). Its job is over once its
+record is written, and a record holds no empty block, so ``gve_dec`` drops both fields as it writes the
+group, and neither ``gve_bin`` nor the replay lanes of ``gve_rate`` can read a rebuilt value.
+
 The replay copy of the writes is a two-beat FIFO in front of the rate estimator's lanes. It carries a
-header in the bits of the group fields and leaves out the job tag, which no lane reads.
+header in the bits of the group fields.
 
 Per cycle, ``gve_bin`` emits either one context-coded bin or as many as four bypass bins, each with its
 context index. It holds no neighbor state, because decision stores every neighbor-dependent value in the

@@ -119,7 +119,7 @@ module gve_dec_sfifo_check
   logic                       region_in_order;
 
   always_comb begin
-    group_fields_ok = !i_write.group.empty && (i_write.group.last == (i_write.group.group == '0));
+    group_fields_ok = (i_write.group.last == (i_write.group.group == '0));
     if (!i_write.is_group) begin
       write_in_order = !block_open_r;
     end else if (block_open_r) begin
@@ -195,19 +195,8 @@ module gve_dec_sfifo_check
   end
 
   // Compare the fields that the beat's kind carries
-  // The job tag of a level group does not pass through the FIFO, so it is left out.
-  level_group_t read_group;
-  level_group_t track_group;
-
-  always_comb begin
-    read_group = i_syntax.group;
-    track_group = track_beat_r.group;
-    read_group.tag = '0;
-    track_group.tag = '0;
-  end
-
   assign beat_matches = (i_syntax.is_group == track_beat_r.is_group)
-      && (track_beat_r.is_group ? read_group == track_group
+      && (track_beat_r.is_group ? i_syntax.group == track_beat_r.group
       : i_syntax.header == track_beat_r.header);
 
   // Proof form: the input rules and one-expression checks

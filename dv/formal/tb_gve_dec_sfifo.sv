@@ -100,7 +100,6 @@ module tb_gve_dec_sfifo #(
       beat.is_group = 1'b1;
       beat.group.comp = comp;
       beat.group.coded_size = coded_size;
-      beat.group.empty = 1'b0;
       beat.group.first = (group == int'(top));
       beat.group.last = (group == 0);
       beat.group.group = GROUP_IDX_W'(group);
@@ -122,16 +121,10 @@ module tb_gve_dec_sfifo #(
     end
   endtask
 
-  // Compare the fields that a beat's kind carries, without the job tag of a level group
+  // Compare the fields that a beat's kind carries
   function automatic logic same_beat(input syntax_beat_t actual, input syntax_beat_t wanted);
-    level_group_t actual_group;
-    level_group_t wanted_group;
-    actual_group = actual.group;
-    wanted_group = wanted.group;
-    actual_group.tag = '0;
-    wanted_group.tag = '0;
     if (actual.is_group != wanted.is_group) return 1'b0;
-    return wanted.is_group ? actual_group == wanted_group : actual.header == wanted.header;
+    return wanted.is_group ? actual.group == wanted.group : actual.header == wanted.header;
   endfunction
 
   // Choose the next region operation

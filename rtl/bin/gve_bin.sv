@@ -38,7 +38,7 @@ module gve_bin
   } state_e;
 
   localparam int HEADER_W = $bits(cu_record_t);
-  localparam int GROUP_W = $bits(level_group_t);
+  localparam int GROUP_W = $bits(syntax_group_t);
   localparam int HOLD_W = (HEADER_W > GROUP_W) ? HEADER_W : GROUP_W;
 
   state_e state_r;
@@ -284,7 +284,7 @@ module gve_bin
     if (hold_valid_r) begin
       beat.is_group = hold_is_group_r;
       beat.header = cu_record_t'(hold_bits_r[HEADER_W-1:0]);
-      beat.group = level_group_t'(hold_bits_r[GROUP_W-1:0]);
+      beat.group = syntax_group_t'(hold_bits_r[GROUP_W-1:0]);
     end
   end
 

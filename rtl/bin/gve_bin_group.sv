@@ -4,16 +4,16 @@ module gve_bin_group
   import gve_pkg::*;
   import gve_bin_pkg::*;
 (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  logic         i_flush,
-    input  logic         i_load,
-    input  level_group_t i_group,
-    output logic         o_active,
-    output bin_t         o_bin,
-    output logic         o_group_end,
-    output logic         o_block_end,
-    input  logic         i_take
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic          i_flush,
+    input  logic          i_load,
+    input  syntax_group_t i_group,
+    output logic          o_active,
+    output bin_t          o_bin,
+    output logic          o_group_end,
+    output logic          o_block_end,
+    input  logic          i_take
 );
 
   typedef enum logic [3:0] {
@@ -343,10 +343,6 @@ module gve_bin_group
     if (active_r) csbf_map_nxt[group_raster] = csbf_own;
     if (i_load && i_group.first) csbf_map_nxt = '0;
   end
-
-  // Tag and empty flag are not needed here
-  logic unused_group_fields;
-  assign unused_group_fields = ^{i_group.tag, i_group.empty};
 
   // Take the incoming coefficients in coding order
   coding_order_t in_order;

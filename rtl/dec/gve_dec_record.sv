@@ -163,7 +163,7 @@ module gve_dec_record
     o_write = '0;
     o_write.is_group = (state_r != ST_HEADER);
     o_write.header = cmd.header;
-    o_write.group = (state_r == ST_STREAM) ? i_regen_group : i_read_group;
+    o_write.group = syntax_group((state_r == ST_STREAM) ? i_regen_group : i_read_group);
   end
 
   assign o_write_valid = (state_r == ST_HEADER) || (state_r == ST_LUMA) ||

@@ -33,7 +33,7 @@ module gve_dec_sfifo
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned HEADER_W = $bits(cu_record_t);
   localparam int unsigned BLOCKS_W = $bits(sfifo_blocks_t);
-  localparam int unsigned PAYLOAD_W = $bits(level_group_t) - TAG_W;
+  localparam int unsigned PAYLOAD_W = $bits(syntax_group_t);
   localparam int unsigned REPLAY_W = $bits(record_part_e) + 1 + PAYLOAD_W;
 
   sfifo_ptr_t write_ptr_r;
@@ -275,8 +275,7 @@ module gve_dec_sfifo
   );
 
   // Replay copy
-  // A header travels in the low bits of the group fields, and the job tag of
-  // a group, which no lane reads, is left out.
+  // A header travels in the low bits of the group fields.
   logic [PAYLOAD_W-1:0] replay_payload;
   logic [PAYLOAD_W-1:0] replay_out_payload;
   logic replay_out_is_group;
@@ -305,7 +304,7 @@ module gve_dec_sfifo
     o_replay = '0;
     o_replay.is_group = replay_out_is_group;
     o_replay.header = cu_record_t'(replay_out_payload[HEADER_W-1:0]);
-    o_replay.group = level_group_t'({TAG_W'(0), replay_out_payload});
+    o_replay.group = syntax_group_t'(replay_out_payload);
   end
 
   logic unused_count;
@@ -378,9 +377,9 @@ module gve_dec_sfifo
 
   a_group_in_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      group_write |-> open_r && !i_write.group.empty && i_write.group.comp != 2'd3 &&
+      group_write |-> open_r && i_write.group.comp != 2'd3 &&
       i_write.group.last == (i_write.group.group == '0))
-  else $error("level group outside a record, empty, or with its last flag off group 0");
+  else $error("level group outside a record or with its last flag off group 0");
 
   a_block_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -373,12 +373,41 @@ package gve_pkg;
     logic              ctu_end;
   } cu_record_t;
 
+  // Level group of a CU record. A record holds coded blocks only, and its
+  // groups no longer belong to a job, so the empty flag and the tag stay behind.
+  typedef struct packed {
+    comp_e                              comp;
+    tb_size_e                           coded_size;
+    logic                               first;
+    logic                               last;
+    logic [GROUP_IDX_W-1:0]             group;
+    logic [3:0]                         last_x;
+    logic [3:0]                         last_y;
+    logic [GROUP_SIZE-1:0][LEVEL_W-1:0] levels;
+  } syntax_group_t;
+
+  // Take a level group into a record, without the fields left behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic syntax_group_t syntax_group(input level_group_t group);
+    syntax_group_t kept;
+    kept.comp = group.comp;
+    kept.coded_size = group.coded_size;
+    kept.first = group.first;
+    kept.last = group.last;
+    kept.group = group.group;
+    kept.last_x = group.last_x;
+    kept.last_y = group.last_y;
+    kept.levels = group.levels;
+    return kept;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Syntax FIFO read side: a CU header, then the level groups of its luma, Cb
   // and Cr blocks whose coded block flags are set
   typedef struct packed {
-    logic         is_group;
-    cu_record_t   header;
-    level_group_t group;
+    logic          is_group;
+    cu_record_t    header;
+    syntax_group_t group;
   } syntax_beat_t;
 
   // Binarizer to coder. Bypass bins are MSB aligned: the first bin is in

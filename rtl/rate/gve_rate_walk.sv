@@ -7,15 +7,15 @@ module gve_rate_walk
 #(
     parameter int unsigned BINS = 2
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_flush,
-    input  logic                    i_group_valid,
-    output logic                    o_group_ready,
-    input  level_group_t            i_group,
-    output logic         [BINS-1:0] o_bin_valid,
-    output ctx_bin_t     [BINS-1:0] o_bin,
-    output logic                    o_block_done
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_flush,
+    input  logic                     i_group_valid,
+    output logic                     o_group_ready,
+    input  syntax_group_t            i_group,
+    output logic          [BINS-1:0] o_bin_valid,
+    output ctx_bin_t      [BINS-1:0] o_bin,
+    output logic                     o_block_done
 );
 
   // Held group and its walk
@@ -121,10 +121,9 @@ module gve_rate_walk
     taken.gt2 = in_flags[RESID_GT1_MAX];
   end
 
-  // Tag, empty flag and signs are not needed here
-  logic unused_group_fields;
-  assign unused_group_fields = ^{i_group.tag, i_group.empty, in_order.neg, in_order.sig,
-                               in_order.abs[GROUP_SIZE-1:RESID_GT1_MAX]};
+  // Signs and later magnitudes are not needed here
+  logic unused_order_fields;
+  assign unused_order_fields = ^{in_order.neg, in_order.sig, in_order.abs[GROUP_SIZE-1:RESID_GT1_MAX]};
 
   always_ff @(posedge i_clk) begin
     if (take) held_r <= taken;

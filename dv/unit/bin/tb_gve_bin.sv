@@ -56,10 +56,8 @@ module tb_gve_bin #(
   localparam int F_CBF_CB = 23;
   localparam int F_CBF_CR = 24;
   localparam int F_CTU_END = 25;
-  localparam int G_TAG = 1;
   localparam int G_COMP = 2;
   localparam int G_CODED_SIZE = 3;
-  localparam int G_EMPTY = 4;
   localparam int G_FIRST = 5;
   localparam int G_LAST = 6;
   localparam int G_GROUP = 7;
@@ -355,10 +353,8 @@ module tb_gve_bin #(
     beat = noise_beat();
     beat.is_group = field[F_IS_GROUP][0];
     if (field[F_IS_GROUP] != 0) begin
-      beat.group.tag = tag_t'(field[G_TAG]);
       beat.group.comp = comp_e'(field[G_COMP]);
       beat.group.coded_size = tb_size_e'(field[G_CODED_SIZE]);
-      beat.group.empty = field[G_EMPTY][0];
       beat.group.first = field[G_FIRST][0];
       beat.group.last = field[G_LAST][0];
       beat.group.group = GROUP_IDX_W'(field[G_GROUP]);

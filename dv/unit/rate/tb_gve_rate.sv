@@ -527,7 +527,7 @@ module tb_gve_rate #(
     for (int g = 0; g < field[E_GROUP_COUNT]; g++) begin
       beat = noise_beat();
       beat.is_group = 1'b1;
-      beat.group = make_group(field[E_GROUP_FIRST] + g);
+      beat.group = syntax_group(make_group(field[E_GROUP_FIRST] + g));
       replay_queue.push_back('{beat: beat, part: part});
     end
   endtask

@@ -252,7 +252,7 @@ module tb_gve_rate_lane #(
     for (int g = 0; g < field[R_GROUP_COUNT]; g++) begin
       beat = noise_beat();
       beat.is_group = 1'b1;
-      beat.group = make_group(field[R_GROUP_FIRST] + g);
+      beat.group = syntax_group(make_group(field[R_GROUP_FIRST] + g));
       if (beat.group.comp == COMP_Y) luma_queue.push_back(beat);
       else chroma_queue.push_back(beat);
     end
