@@ -37,12 +37,12 @@ module gve_dec_sfifo_check
   logic         patch_allowed;
   logic         read_fire;
   logic         rollback;
-  logic         pick;
   logic         arm;
   logic         tracking_r;
   sfifo_ptr_t   track_r;
   syntax_beat_t track_beat_r;
   logic         track_read;
+  logic         track_rolled_back;
   logic         beat_matches;
 
   assign write_fire = i_write_valid && i_write_ready;
@@ -159,39 +159,30 @@ module gve_dec_sfifo_check
     end
   end
 
-  // Choose the tracked beat
+  // Choose the tracked beat, and follow a rewrite of its header
+  // The tracked beat is dropped when it is read or rolled back.
   gve_check_pick #(
-      .SEED(16'h5a3c)
+      .WIDTH($bits(syntax_beat_t)),
+      .SEED (16'h5a3c)
   ) u_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_pick (pick)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
+      .i_offer   (append_fire),
+      .i_data    (i_write),
+      .i_update  (patch_fire && track_r == header_r),
+      .i_drop    (track_read || track_rolled_back),
+      .o_arm     (arm),
+      .o_tracking(tracking_r),
+      .o_data    (track_beat_r)
   );
 
-  assign arm = pick && append_fire && !tracking_r;
   assign track_read = tracking_r && read_fire && (read_r == track_r);
-
-  // Drop the tracked beat when it is read or rolled back
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      tracking_r <= 1'b0;
-    end else if (arm) begin
-      tracking_r <= 1'b1;
-    end else if (track_read) begin
-      tracking_r <= 1'b0;
-    end else if (tracking_r && rollback && (track_r - commit_r < write_r - commit_r)
-        && (rollback_target - commit_r <= track_r - commit_r)) begin
-      tracking_r <= 1'b0;
-    end
-  end
+  assign track_rolled_back = tracking_r && rollback && (track_r - commit_r < write_r - commit_r)
+      && (rollback_target - commit_r <= track_r - commit_r);
 
   always_ff @(posedge i_clk) begin
-    if (arm) begin
-      track_r <= write_r;
-      track_beat_r <= i_write;
-    end else if (tracking_r && patch_fire && track_r == header_r) begin
-      track_beat_r <= i_write;
-    end
+    if (arm) track_r <= write_r;
   end
 
   // Compare the fields that the beat's kind carries
@@ -201,16 +192,7 @@ module gve_dec_sfifo_check
 
   // Proof form: the input rules and one-expression checks
 `ifdef FORMAL
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
   always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
     if (i_rst_n && !i_flush) begin
       // A chroma header follows the uncommitted luma header of its CU
       assume (!(i_write_valid && patch) || patch_allowed);

@@ -23,10 +23,8 @@ module gve_order_check #(
 
   logic                   push_fire;
   logic                   pop_fire;
-  logic                   pick;
   logic                   arm;
   logic                   tracking_r;
-  logic                   tracking_nxt;
   logic [MODEL_WIDTH-1:0] ahead_r;
   logic [MODEL_WIDTH-1:0] ahead_nxt;
   logic [      WIDTH-1:0] tracked_data_r;
@@ -39,14 +37,21 @@ module gve_order_check #(
 
   // Choose the tracked item
   gve_check_pick #(
-      .SEED(16'hace1)
+      .WIDTH(WIDTH),
+      .SEED (16'hace1)
   ) u_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_pick (pick)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
+      .i_offer   (push_fire),
+      .i_data    (i_push_data),
+      .i_update  (1'b0),
+      .i_drop    (tracked_pop),
+      .o_arm     (arm),
+      .o_tracking(tracking_r),
+      .o_data    (tracked_data_r)
   );
 
-  assign arm = pick && push_fire && !tracking_r && !i_flush;
   assign tracked_pop = pop_fire && tracking_r && (ahead_r == '0);
 
   // Count the items held and those ahead of the tracked one
@@ -58,56 +63,31 @@ module gve_order_check #(
       held_nxt = held_r - 1'b1;
     end
 
-    tracking_nxt = tracking_r;
     ahead_nxt = ahead_r;
-    if (tracked_pop) begin
-      tracking_nxt = 1'b0;
-    end else if (tracking_r && pop_fire) begin
+    if (tracking_r && pop_fire && !tracked_pop) begin
       ahead_nxt = ahead_r - 1'b1;
     end
     if (arm) begin
-      tracking_nxt = 1'b1;
       ahead_nxt = pop_fire ? held_r - 1'b1 : held_r;
     end
 
     if (i_flush) begin
       held_nxt = '0;
-      tracking_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r <= '0;
-      tracking_r <= 1'b0;
+      held_r  <= '0;
       ahead_r <= '0;
     end else begin
-      held_r <= held_nxt;
-      tracking_r <= tracking_nxt;
+      held_r  <= held_nxt;
       ahead_r <= ahead_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (arm) begin
-      tracked_data_r <= i_push_data;
     end
   end
 
   // Proof form over the registered history
 `ifdef FORMAL
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
-
   always_comb begin
     if (i_rst_n) begin
       assert (!tracked_pop || i_pop_data == tracked_data_r);

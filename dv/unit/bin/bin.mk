@@ -14,14 +14,15 @@ BIN_RTL := \
 
 BIN_TB := dv/unit/bin/tb_gve_bin.sv
 BIN_DPI := dv/unit/bin/tb_gve_bin_dpi.c
+BIN_DPI_HEADER := dv/unit/common/tb_gve_draw.h
 
 .PHONY: unit-bin
 
-$(BIN_BUILD)/sim: $(BIN_RTL) $(BIN_TB) $(BIN_DPI) $(BIN_MODEL_LIB) $(MACRO_LIST)
+$(BIN_BUILD)/sim: $(BIN_RTL) $(BIN_TB) $(BIN_DPI) $(BIN_DPI_HEADER) $(BIN_MODEL_LIB) $(MACRO_LIST)
 	@mkdir -p $(BIN_BUILD)
 	@echo "unit-bin: building"
 	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(BIN_BUILD) -o sim --top-module tb_gve_bin \
-		-CFLAGS "-O1 -I$(CURDIR)/dv/model" -f $(MACRO_LIST) $(BIN_RTL) $(BIN_TB) $(CURDIR)/$(BIN_DPI) \
+		-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/unit/common" -f $(MACRO_LIST) $(BIN_RTL) $(BIN_TB) $(CURDIR)/$(BIN_DPI) \
 		-LDFLAGS "$(abspath $(BIN_MODEL_LIB)) -lm" > $(BIN_BUILD)/build.log 2>&1 \
 		|| { tail -n 40 $(BIN_BUILD)/build.log; echo "FAIL unit-bin: build"; exit 1; }
 

@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "gve_model.h"
+#include "tb_gve_draw.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -189,18 +190,8 @@ static int bin_count;
 static int bin_cap;
 static int current_header;
 static int reset_pending;
-static uint32_t rng = 1;
 static long coverage[COV_COUNT];
 static long ctx_hits[GVE_NUM_CTX][2];
-
-static int draw(int range) {
-  rng ^= rng << 13;
-  rng ^= rng >> 17;
-  rng ^= rng << 5;
-  return (int)(((uint64_t)rng * (uint32_t)range) >> 32);
-}
-
-static int percent(int chance) { return draw(100) < chance; }
 
 static tb_beat *new_beat(void) {
   if (beat_count == beat_cap) {
@@ -568,8 +559,7 @@ int tb_bin_slice(int seed, int width, int height, int first_ctu, int ctu_count, 
   tb_slice slice;
   gve_sink sink;
 
-  rng = (uint32_t)seed * 2654435761u + 0x9E3779B9u;
-  if (rng == 0) rng = 1;
+  seed_draws(seed);
   beat_count = 0;
   bin_count = 0;
   memset(&slice, 0, sizeof(slice));

@@ -18,16 +18,17 @@ RATE_RTL := \
 	rtl/rate/gve_rate.sv
 
 RATE_TB := dv/unit/rate/tb_gve_rate.sv
+RATE_TB_COMMON := dv/unit/rate/tb_gve_rate_common.svh
 RATE_DPI := dv/unit/rate/tb_gve_rate_dpi.c
-RATE_DPI_HEADER := dv/unit/rate/tb_gve_rate_groups.h
+RATE_DPI_HEADER := dv/unit/rate/tb_gve_rate_groups.h dv/unit/common/tb_gve_draw.h
 
 .PHONY: unit-rate unit-rate-inter-ahead
 
-$(RATE_BUILD)/sim: $(RATE_RTL) $(RATE_TB) $(RATE_DPI) $(RATE_DPI_HEADER) $(RATE_MODEL_LIB) $(MACRO_LIST)
+$(RATE_BUILD)/sim: $(RATE_RTL) $(RATE_TB) $(RATE_TB_COMMON) $(RATE_DPI) $(RATE_DPI_HEADER) $(RATE_MODEL_LIB) $(MACRO_LIST)
 	@mkdir -p $(RATE_BUILD)
 	@echo "unit-rate: building"
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(RATE_BUILD) -o sim --top-module tb_gve_rate \
-		-CFLAGS "-O1 -I$(CURDIR)/dv/model" -f $(MACRO_LIST) $(RATE_RTL) $(RATE_TB) $(CURDIR)/$(RATE_DPI) \
+	@$(VERILATOR) $(SIM_FLAGS) -Idv/unit/rate --Mdir $(RATE_BUILD) -o sim --top-module tb_gve_rate \
+		-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/unit/common" -f $(MACRO_LIST) $(RATE_RTL) $(RATE_TB) $(CURDIR)/$(RATE_DPI) \
 		-LDFLAGS "$(abspath $(RATE_MODEL_LIB)) -lm" > $(RATE_BUILD)/build.log 2>&1 \
 		|| { tail -n 40 $(RATE_BUILD)/build.log; echo "FAIL unit-rate: build"; exit 1; }
 
@@ -60,12 +61,12 @@ RATE_LANE_DPI := dv/unit/rate/tb_gve_rate_lane_dpi.c
 
 .PHONY: unit-rate-lane
 
-$(RATE_LANE_BUILD)/sim: $(RATE_LANE_RTL) $(RATE_LANE_TB) $(RATE_LANE_DPI) $(RATE_DPI_HEADER) $(RATE_MODEL_LIB) \
+$(RATE_LANE_BUILD)/sim: $(RATE_LANE_RTL) $(RATE_LANE_TB) $(RATE_TB_COMMON) $(RATE_LANE_DPI) $(RATE_DPI_HEADER) $(RATE_MODEL_LIB) \
 	$(MACRO_LIST)
 	@mkdir -p $(RATE_LANE_BUILD)
 	@echo "unit-rate-lane: building"
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(RATE_LANE_BUILD) -o sim --top-module tb_gve_rate_lane \
-		-CFLAGS "-O1 -I$(CURDIR)/dv/model" -f $(MACRO_LIST) $(RATE_LANE_RTL) $(RATE_LANE_TB) \
+	@$(VERILATOR) $(SIM_FLAGS) -Idv/unit/rate --Mdir $(RATE_LANE_BUILD) -o sim --top-module tb_gve_rate_lane \
+		-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/unit/common" -f $(MACRO_LIST) $(RATE_LANE_RTL) $(RATE_LANE_TB) \
 		$(CURDIR)/$(RATE_LANE_DPI) -LDFLAGS "$(abspath $(RATE_MODEL_LIB)) -lm" > $(RATE_LANE_BUILD)/build.log 2>&1 \
 		|| { tail -n 40 $(RATE_LANE_BUILD)/build.log; echo "FAIL unit-rate-lane: build"; exit 1; }
 

@@ -78,17 +78,6 @@ module tb_gve_rate #(
   localparam int E_RESET = 46;
   localparam int E_PART = 47;
 
-  localparam int G_TAG = 0;
-  localparam int G_COMP = 1;
-  localparam int G_CODED_SIZE = 2;
-  localparam int G_EMPTY = 3;
-  localparam int G_FIRST = 4;
-  localparam int G_LAST = 5;
-  localparam int G_GROUP = 6;
-  localparam int G_LAST_X = 7;
-  localparam int G_LAST_Y = 8;
-  localparam int G_LEVELS = 9;
-
   typedef struct {
     tag_t tag;
     int   rate;
@@ -114,6 +103,8 @@ module tb_gve_rate #(
   logic flush = 1'b0;
 
   always #5 clk = !clk;
+
+  `include "tb_gve_rate_common.svh"
 
   // Design ports
   job_desc_t job_table[8];
@@ -198,23 +189,6 @@ module tb_gve_rate #(
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic syntax_beat_t noise_beat();
-    logic [10*32-1:0] noise;
-    noise = {
-      $urandom,
-      $urandom,
-      $urandom,
-      $urandom,
-      $urandom,
-      $urandom,
-      $urandom,
-      $urandom,
-      $urandom,
-      $urandom
-    };
-    return syntax_beat_t'(noise[$bits(syntax_beat_t)-1:0]);
-  endfunction
 
   // Level source, as gve_xfm sends the groups of every pushed job in issue order
   initial begin : level_source
@@ -393,19 +367,8 @@ module tb_gve_rate #(
 
   function automatic level_group_t make_group(input int index);
     int field[32];
-    level_group_t group;
     tb_rate_group(index, field);
-    group.tag = tag_t'(field[G_TAG]);
-    group.comp = comp_e'(field[G_COMP]);
-    group.coded_size = tb_size_e'(field[G_CODED_SIZE]);
-    group.empty = field[G_EMPTY][0];
-    group.first = field[G_FIRST][0];
-    group.last = field[G_LAST][0];
-    group.group = GROUP_IDX_W'(field[G_GROUP]);
-    group.last_x = 4'(field[G_LAST_X]);
-    group.last_y = 4'(field[G_LAST_Y]);
-    for (int n = 0; n < GROUP_SIZE; n++) group.levels[n] = LEVEL_W'(field[G_LEVELS+n]);
-    return group;
+    return group_from_fields(field);
   endfunction
 
   function automatic ctu_tag_t make_ctu(input int field[64]);
@@ -554,15 +517,7 @@ module tb_gve_rate #(
     replay_queue.delete();
     mvp_queue.delete();
     results = 0;
-    if (reset) begin
-      rst_n = 1'b0;
-      repeat ($urandom_range(1, 4)) @(negedge clk);
-      rst_n = 1'b1;
-    end else begin
-      flush = 1'b1;
-      @(negedge clk);
-      flush = 1'b0;
-    end
+    reset_or_flush(reset);
     quiet = 1'b0;
     progress();
   endtask

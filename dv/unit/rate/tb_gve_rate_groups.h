@@ -8,6 +8,7 @@
 #include <string.h>
 
 #include "gve_model.h"
+#include "tb_gve_draw.h"
 
 #define GROUP_FIELDS 32
 
@@ -21,22 +22,6 @@ typedef struct {
 static tb_group *groups;
 static int group_count;
 static int group_cap;
-static uint32_t rng = 1;
-
-/* Start the draws of one run from its seed */
-static void seed_draws(int seed) {
-  rng = (uint32_t)seed * 2654435761u + 0x9E3779B9u;
-  if (rng == 0) rng = 1;
-}
-
-static int draw(int range) {
-  rng ^= rng << 13;
-  rng ^= rng >> 17;
-  rng ^= rng << 5;
-  return (int)(((uint64_t)rng * (uint32_t)range) >> 32);
-}
-
-static int percent(int chance) { return draw(100) < chance; }
 
 static tb_group *new_group(void) {
   if (group_count == group_cap) {

@@ -51,17 +51,6 @@ module tb_gve_rate_lane #(
   localparam int R_OP_KIND = 19;
   localparam int R_STALL = 20;
 
-  localparam int G_TAG = 0;
-  localparam int G_COMP = 1;
-  localparam int G_CODED_SIZE = 2;
-  localparam int G_EMPTY = 3;
-  localparam int G_FIRST = 4;
-  localparam int G_LAST = 5;
-  localparam int G_GROUP = 6;
-  localparam int G_LAST_X = 7;
-  localparam int G_LAST_Y = 8;
-  localparam int G_LEVELS = 9;
-
   localparam int STYLES = 5;
   localparam string STYLE_NAME[STYLES] = '{"dense", "sparse", "large", "runs", "mixed"};
 
@@ -71,6 +60,8 @@ module tb_gve_rate_lane #(
   logic flush = 1'b0;
 
   always #5 clk = !clk;
+
+  `include "tb_gve_rate_common.svh"
 
   // Lanes and banks
   logic luma_beat_valid;
@@ -194,27 +185,10 @@ module tb_gve_rate_lane #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic syntax_beat_t noise_beat();
-    logic [10*32-1:0] noise;
-    for (int i = 0; i < 10; i++) noise[i*32+:32] = $urandom;
-    return syntax_beat_t'(noise[$bits(syntax_beat_t)-1:0]);
-  endfunction
-
-  function automatic level_group_t make_group(input int index);
+  function automatic syntax_group_t make_group(input int index);
     int field[32];
-    level_group_t group;
     tb_lane_group(index, field);
-    group.tag = tag_t'(field[G_TAG]);
-    group.comp = comp_e'(field[G_COMP]);
-    group.coded_size = tb_size_e'(field[G_CODED_SIZE]);
-    group.empty = field[G_EMPTY][0];
-    group.first = field[G_FIRST][0];
-    group.last = field[G_LAST][0];
-    group.group = GROUP_IDX_W'(field[G_GROUP]);
-    group.last_x = 4'(field[G_LAST_X]);
-    group.last_y = 4'(field[G_LAST_Y]);
-    for (int n = 0; n < GROUP_SIZE; n++) group.levels[n] = LEVEL_W'(field[G_LEVELS+n]);
-    return group;
+    return syntax_group(group_from_fields(field));
   endfunction
 
   // Queue one record: its operation, its header to both lanes, its groups to the lane of their component
@@ -252,7 +226,7 @@ module tb_gve_rate_lane #(
     for (int g = 0; g < field[R_GROUP_COUNT]; g++) begin
       beat = noise_beat();
       beat.is_group = 1'b1;
-      beat.group = syntax_group(make_group(field[R_GROUP_FIRST] + g));
+      beat.group = make_group(field[R_GROUP_FIRST] + g);
       if (beat.group.comp == COMP_Y) luma_queue.push_back(beat);
       else chroma_queue.push_back(beat);
     end
@@ -413,15 +387,7 @@ module tb_gve_rate_lane #(
   // Start a segment after a reset or a flush, with the model's banks at their initial values
   task automatic restart(input logic reset);
     quiet = 1'b1;
-    if (reset) begin
-      rst_n = 1'b0;
-      repeat ($urandom_range(1, 4)) @(negedge clk);
-      rst_n = 1'b1;
-    end else begin
-      flush = 1'b1;
-      @(negedge clk);
-      flush = 1'b0;
-    end
+    reset_or_flush(reset);
     luma_done = 0;
     chroma_done = 0;
     quiet = 1'b0;
