@@ -1359,9 +1359,10 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
      - A small testbench of the syntax FIFO of ``gve_dec`` that carries the concurrent form of
        ``gve_dec_sfifo_check`` (section Formal proofs). It writes random records in the FIFO's record order
        (whole records, and 8x8 records as a luma part and a chroma header rewrite), each block from a random
-       top group down to group 0, under CTU and quadrant marks. It rolls back to either mark, commits,
-       flushes and resets, with random stalls on both outputs, and compares every committed beat and every
-       replay beat with its own model.
+       top group down to group 0, and marks, rolls back and commits in any order, so that quadrant
+       rollbacks also follow a CTU rollback or a commit without a new mark. It flushes and resets, with
+       random stalls on both outputs, and compares every committed beat and every replay beat with its own
+       model. It fails with 100 or fewer quadrant rollbacks to a mark that the FIFO moved (132 on seed 1).
      - passes in ``make test`` (CI of commit a470cab)
    * - ``common_fifo_d5``
      - ``gve_fifo`` at depth 5 against a cycle model in the testbench, with ``gve_order_check`` bound in. A
@@ -1432,6 +1433,8 @@ The order proofs follow one item that the solver picks freely at its push (an ``
 checker) and count the items ahead of it. A wrong, lost or duplicated item then shows as a different value
 when the tracked item is popped, or as a count that differs from the buffer's own. In simulation a 16-bit
 LFSR in the checker picks about one push in four, so that the testbench's random sequence does not change.
+The pick, the tracked item with its data and the assumption that a proof starts in reset are one module,
+``gve_check_pick``, which ``gve_order_check`` and ``gve_dec_sfifo_check`` share.
 The proofs of the job queue and of the read and write channels use k-induction, and their checkers add
 invariants that tie the RTL's pointers, flags, burst records and order FIFO to the checker's model, so that
 induction closes. These invariants name internal registers and must be updated when those registers
@@ -1501,9 +1504,11 @@ as an SMT array, which bitwuzla handles several times faster than yices.
      - proved
    * - ``sfifo:regions``
      - ``gve_dec_sfifo``
-     - Only committed beats are read, in write order and unchanged (the job tag of a level group does not
-       pass through), a committed beat is never rolled back, and ``o_uncommitted`` is high exactly while
-       written beats wait for a commit.
+     - Only committed beats are read, in write order and unchanged, a committed beat is never rolled
+       back, and ``o_uncommitted`` is high exactly while written beats wait for a commit. Region
+       operations come in any order, so a rollback without a new mark (a quadrant rollback after a CTU
+       rollback or a commit, or any rollback after a commit) must remove exactly the beats written since
+       the last mark, rollback or commit.
      - smtbmc bitwuzla
      - no failure to depth 12
    * - ``cand:buf_blocks``
@@ -1531,7 +1536,13 @@ without the two candidate buffer tasks, passed in the landing CI of commit a470c
 Since the syntax FIFO rebuilds the group fields from the record order, the checker of ``sfifo:regions``
 assumes that order, and the proof takes longer. Run alone with ``dv/formal/run_formal.sh`` at a load
 average of about 55, it passed to depth 12 in 689 s, and in a later ``make test-formal`` at a load average
-of about 60 in 447 s.
+of about 60 in 447 s. Since the FIFO moves its marks with a CTU rollback and a commit, the proof no longer
+assumes anything of the rollbacks. At the same depth of 12 it passed in 55 s before that change and in 89 s,
+107 s and 181 s after it, each run with ``dv/formal/run_formal.sh`` beside other builds at a load average
+of about 15 to 30. A one-off copy of ``gve_dec_sfifo`` whose CTU rollback leaves
+the quadrant mark where it was (a deliberate test bug, not kept) fails the proof at step 6 on
+``o_uncommitted``, and ``unit_dec_sfifo`` on the same copy fails on ``a_marks_in_order`` and, with that
+assertion removed, on its own model's uncommitted flag.
 
 The proofs assume these rules of their inputs:
 
@@ -1582,12 +1593,10 @@ The proofs assume these rules of their inputs:
      - The flush comes only after the wait for outstanding responses, during the stop.
      - Interface specification, section Abort
    * - ``sfifo:regions``
-     - A rollback never returns behind the committed beats, to a mark set before the last commit or to
-       a quadrant mark left behind by a CTU rollback. The writes keep the record order, and a region
-       operation falls between records, never inside a block or between the two parts of an 8x8 record.
-     - Microarchitecture document, section Syntax FIFO and coding back end (a rewind returns to the mark
-       of its node, set after the last commit, and the record order), also assertions in
-       ``gve_dec_sfifo``
+     - The writes keep the record order, and a region operation falls between records, never inside a
+       block or between the two parts of an 8x8 record.
+     - Microarchitecture document, section Syntax FIFO and coding back end (the record order), also
+       assertions in ``gve_dec_sfifo``
    * - ``cand:buf_blocks``
      - None beyond the first reset cycle. The stream, the job table, the jobs, frees, winners and
        releases are free.
