@@ -34,7 +34,7 @@ GLS_VERILATOR_FLAGS := --timing --assert --x-assign unique --x-initial unique -j
 	--timescale 1ns/1ps -I$(TB_DIR) -Irtl/pkg $(GLS_DIR)/gls_waivers.vlt
 GLS_UNIT_LIBS := $(foreach unit,$(GLS_UNITS),$(GLS_LIBS)/$(unit)/libgls_$(unit).a)
 
-.PHONY: gls gls-netlist gls-xcheck gls-top
+.PHONY: gls gls-netlist gls-xcheck gls-top gls-rtl
 
 gls: gls-xcheck gls-top
 
@@ -95,11 +95,29 @@ $(GLS_BUILD)/top/sim: $(GLS_UNIT_LIBS) $(GLS_TB_SOURCES) $(TB_DEPS) $(TB_MODEL_L
 		|| { tail -n 40 $(GLS_BUILD)/top/build.log; echo "FAIL gls_intra: build"; exit 1; }
 	@tail -n 1 $(GLS_BUILD)/top/build.log
 
-gls-top: gls-netlist $(GLS_BUILD)/top/sim $(TB_CASES)/done
-	@log=$(GLS_BUILD)/gls_intra.log; echo "gls_intra: running (seed $(GLS_SEED), log $$log)"; \
-	( /usr/bin/time -f "gls_intra: run took %e s, %M KB peak" $(GLS_BUILD)/top/sim +test=gls_intra \
+# Run the picture on a testbench build: the simulator and the log
+gls_picture = log=$(2); echo "gls_intra: running (seed $(GLS_SEED), log $$log)"; \
+	( /usr/bin/time -f "gls_intra: run took %e s, %M KB peak" $(1) +test=gls_intra \
 	    +cases=$(TB_CASES) $(GLS_CLIP) +verilator+seed+$(GLS_SEED) +verilator+rand+reset+2; \
 	  echo "simulator exit $$?" ) 2>&1 | tee $$log; \
 	if grep -q "^PASS gls_intra$$" $$log && grep -q "^simulator exit 0$$" $$log; then exit 0; fi; \
 	grep -q "^FAIL gls_intra" $$log || echo "FAIL gls_intra: no result line"; \
 	exit 1
+
+gls-top: gls-netlist $(GLS_BUILD)/top/sim $(TB_CASES)/done
+	@$(call gls_picture,$(GLS_BUILD)/top/sim,$(GLS_BUILD)/gls_intra.log)
+
+# The netlist testbench on the RTL of gve_top, which checks the testbench
+# and its seed without a netlist
+$(GLS_BUILD)/rtl/sim: $(GLS_TB_SOURCES) $(TB_DEPS) $(TB_RTL_DEPS) $(TB_MODEL_LIB)
+	@mkdir -p $(@D)
+	@echo "gls-rtl: building the netlist testbench on the RTL, log in $(@D)/build.log"
+	@$(TB_VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) \
+		--timescale 1ns/1ps -I$(TB_DIR) --top-module gve_gls_top --Mdir $(@D) -o sim \
+		-CFLAGS "-I$(CURDIR)/dv/model" -MAKEFLAGS OPT_FAST=$(TB_OPTIMIZE) -MAKEFLAGS OPT_SLOW=-O0 \
+		$(TB_RTL) $(GLS_TB_SOURCES) $(TB_C_SOURCES) -LDFLAGS "$(abspath $(TB_MODEL_LIB)) -lm" \
+		> $(@D)/build.log 2>&1 \
+		|| { tail -n 40 $(@D)/build.log; echo "FAIL gls_rtl: build"; exit 1; }
+
+gls-rtl: $(GLS_BUILD)/rtl/sim $(TB_CASES)/done
+	@$(call gls_picture,$(GLS_BUILD)/rtl/sim,$(GLS_BUILD)/gls_rtl_seed$(GLS_SEED).log)

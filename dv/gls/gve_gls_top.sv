@@ -86,6 +86,24 @@ module gve_gls_top;
     reset_cycle <= (apb_if.rst_n !== 1'b1);
   end
 
+  // Count the cycles in which the memory model holds a channel back, and find
+  // the cycle of the done interrupt
+  // The host model polls every 32 cycles or more, so the picture's cycle count
+  // can be equal at two seeds. These counts show that the timing follows the seed.
+  int unsigned stall_ar = 0;
+  int unsigned stall_aw = 0;
+  int unsigned stall_w = 0;
+  int unsigned done_cycle = 0;
+
+  always @(posedge clk) begin
+    if (apb_if.rst_n === 1'b1) begin
+      if (axi_if.arvalid === 1'b1 && axi_if.arready !== 1'b1) stall_ar++;
+      if (axi_if.awvalid === 1'b1 && axi_if.awready !== 1'b1) stall_aw++;
+      if (axi_if.wvalid === 1'b1 && axi_if.wready !== 1'b1) stall_w++;
+      if (apb_if.irq_done === 1'b1 && done_cycle == 0) done_cycle = gve_tb_cycle();
+    end
+  end
+
   // Random memory timing of the top_partial_ctu test
   function automatic void set_random_profile(gve_tb_axi_port port);
     port.read_latency_min  = 1;
@@ -147,6 +165,14 @@ module gve_gls_top;
     gve_tb_log::info(
         $sformatf("%0d CTUs checked in %0d cycles", env.scoreboard.ctus_done, gve_tb_cycle() - start
         ));
+    gve_tb_log::info($sformatf(
+                     "seed %0d: done interrupt after %0d cycles, memory held AR %0d, AW %0d and W %0d cycles",
+                     seed,
+                     done_cycle - start,
+                     stall_ar,
+                     stall_aw,
+                     stall_w
+                     ));
     if (env.scoreboard.ctus_done != picture.ctu_total())
       gve_tb_log::error(
           $sformatf("%0d of %0d CTUs completed", env.scoreboard.ctus_done, picture.ctu_total()));
