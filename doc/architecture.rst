@@ -606,7 +606,9 @@ rebuilds every other group field from the order of the record, so the writes mus
 * A mark, rollback or commit falls between records, never inside a block and never between the two parts
   of an 8x8 record.
 
-``gve_dec_sfifo`` asserts this order on every write. The header of the record being written stays in
+``gve_dec_sfifo`` asserts this order on every write. ``gve_dec_record`` writes no empty group: it passes
+over the empty groups of a regenerated CU's level stream and asserts that every group it reads from a slot
+is coded. The header of the record being written stays in
 flip-flops, because the first group of each block adds that block's fields to it. It is written to its
 word when the next record opens or a region operation arrives. Neither cycle writes a group, so the one
 write port is free for it. A chroma part of an 8x8 CU therefore rewrites the held header and not the RAM.
