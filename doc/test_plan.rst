@@ -1537,9 +1537,10 @@ Since the syntax FIFO rebuilds the group fields from the record order, the check
 assumes that order, and the proof takes longer. Run alone with ``dv/formal/run_formal.sh`` at a load
 average of about 55, it passed to depth 12 in 689 s, and in a later ``make test-formal`` at a load average
 of about 60 in 447 s. Since the FIFO moves its marks with a CTU rollback and a commit, the proof no longer
-assumes anything of the rollbacks. At the same depth of 12 it passed in 55 s before that change and in 89 s,
-107 s and 181 s after it, each run with ``dv/formal/run_formal.sh`` beside other builds at a load average
-of about 15 to 30. A one-off copy of ``gve_dec_sfifo`` whose CTU rollback leaves
+assumes anything of the rollbacks. At the same depth of 12 it passed in 55 s before that change, run alone
+with ``dv/formal/run_formal.sh`` beside other builds at a load average of about 15, and after it in 89 s,
+107 s and 181 s in such runs at a load average of about 15 to 30, and in 61 s in ``make test-formal`` on
+commit 2e463fd, where all 11 proofs passed too. A one-off copy of ``gve_dec_sfifo`` whose CTU rollback leaves
 the quadrant mark where it was (a deliberate test bug, not kept) fails the proof at step 6 on
 ``o_uncommitted``, and ``unit_dec_sfifo`` on the same copy fails on ``a_marks_in_order`` and, with that
 assertion removed, on its own model's uncommitted flag.
