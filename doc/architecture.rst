@@ -647,6 +647,12 @@ appends the chroma level groups, so the binarizer reads the usual record. The re
 run, and its level groups then pass from the level broadcast straight into the FIFO. The FIFO is
 large enough for the largest possible CTU, so decision can complete a CTU even when the coder has stopped.
 
+The two marks always lie between the commit and write positions. A CTU rollback takes the quadrant mark
+back to the CTU mark, and a commit moves both marks to the new commit position. A rollback that comes
+without a new mark therefore removes the beats written since the last mark, rollback or commit, and never
+brings back beats that were rolled back or committed. ``gve_dec_sfifo`` asserts the order of the marks in
+every cycle.
+
 Each beat takes one 192-bit word of the FIFO's register-file macros, holding either the 16 levels of a
 group or a CU header. The fields that all groups of a block share (coded size, last position and the
 index of the block's first group) are stored once, in the header word next to the header. The read side
@@ -658,15 +664,21 @@ rebuilds every other group field from the order of the record, so the writes mus
 * A mark, rollback or commit falls between records, never inside a block and never between the two parts
   of an 8x8 record.
 
-``gve_dec_sfifo`` asserts this order on every write. The header of the record being written stays in
+``gve_dec_sfifo`` asserts this order on every write. ``gve_dec_record`` writes no empty group: it passes
+over the empty groups of a regenerated CU's level stream and asserts that every group it reads from a slot
+is coded. The header of the record being written stays in
 flip-flops, because the first group of each block adds that block's fields to it. It is written to its
 word when the next record opens or a region operation arrives. Neither cycle writes a group, so the one
 write port is free for it. A chroma part of an 8x8 CU therefore rewrites the held header and not the RAM.
 On the read side, the block fields of the record being read are kept in flip-flops and the group index is
 counted down, so a read still takes one cycle and the binarizer receives the same beats.
 
+A group in the FIFO has no job tag and no empty flag (``syntax_group_t``). Its job is over once its
+record is written, and a record holds no empty block, so ``gve_dec`` drops both fields as it writes the
+group, and neither ``gve_bin`` nor the replay lanes of ``gve_rate`` can read a rebuilt value.
+
 The replay copy of the writes is a two-beat FIFO in front of the rate estimator's lanes. It carries a
-header in the bits of the group fields and leaves out the job tag, which no lane reads.
+header in the bits of the group fields.
 
 Per cycle, ``gve_bin`` emits either one context-coded bin or as many as four bypass bins, each with its
 context index. It holds no neighbor state, because decision stores every neighbor-dependent value in the

@@ -37,12 +37,12 @@ module gve_dec_sfifo_check
   logic         patch_allowed;
   logic         read_fire;
   logic         rollback;
-  logic         pick;
   logic         arm;
   logic         tracking_r;
   sfifo_ptr_t   track_r;
   syntax_beat_t track_beat_r;
   logic         track_read;
+  logic         track_rolled_back;
   logic         beat_matches;
 
   assign write_fire = i_write_valid && i_write_ready;
@@ -78,6 +78,8 @@ module gve_dec_sfifo_check
       if (read_fire) begin
         read_r <= read_r + 1'b1;
       end
+      // A CTU rollback takes the quadrant mark back, and a commit takes both
+      // marks along, so a rollback without a new mark never returns old beats
       if (i_region_valid) begin
         case (i_region_op)
           REGION_MARK_CTU: begin
@@ -86,8 +88,15 @@ module gve_dec_sfifo_check
           end
           REGION_MARK_QUAD: mark_quad_r <= write_r;
           REGION_ROLLBACK_QUAD: write_r <= mark_quad_r;
-          REGION_ROLLBACK_CTU: write_r <= mark_ctu_r;
-          REGION_COMMIT: commit_r <= write_r;
+          REGION_ROLLBACK_CTU: begin
+            write_r <= mark_ctu_r;
+            mark_quad_r <= mark_ctu_r;
+          end
+          REGION_COMMIT: begin
+            commit_r <= write_r;
+            mark_ctu_r <= write_r;
+            mark_quad_r <= write_r;
+          end
           default: ;
         endcase
       end
@@ -110,7 +119,7 @@ module gve_dec_sfifo_check
   logic                       region_in_order;
 
   always_comb begin
-    group_fields_ok = !i_write.group.empty && (i_write.group.last == (i_write.group.group == '0));
+    group_fields_ok = (i_write.group.last == (i_write.group.group == '0));
     if (!i_write.is_group) begin
       write_in_order = !block_open_r;
     end else if (block_open_r) begin
@@ -150,72 +159,41 @@ module gve_dec_sfifo_check
     end
   end
 
-  // Choose the tracked beat
+  // Choose the tracked beat, and follow a rewrite of its header
+  // The tracked beat is dropped when it is read or rolled back.
   gve_check_pick #(
-      .SEED(16'h5a3c)
+      .WIDTH($bits(syntax_beat_t)),
+      .SEED (16'h5a3c)
   ) u_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_pick (pick)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
+      .i_offer   (append_fire),
+      .i_data    (i_write),
+      .i_update  (patch_fire && track_r == header_r),
+      .i_drop    (track_read || track_rolled_back),
+      .o_arm     (arm),
+      .o_tracking(tracking_r),
+      .o_data    (track_beat_r)
   );
 
-  assign arm = pick && append_fire && !tracking_r;
   assign track_read = tracking_r && read_fire && (read_r == track_r);
-
-  // Drop the tracked beat when it is read or rolled back
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      tracking_r <= 1'b0;
-    end else if (arm) begin
-      tracking_r <= 1'b1;
-    end else if (track_read) begin
-      tracking_r <= 1'b0;
-    end else if (tracking_r && rollback && (track_r - commit_r < write_r - commit_r)
-        && (rollback_target - commit_r <= track_r - commit_r)) begin
-      tracking_r <= 1'b0;
-    end
-  end
+  assign track_rolled_back = tracking_r && rollback && (track_r - commit_r < write_r - commit_r)
+      && (rollback_target - commit_r <= track_r - commit_r);
 
   always_ff @(posedge i_clk) begin
-    if (arm) begin
-      track_r <= write_r;
-      track_beat_r <= i_write;
-    end else if (tracking_r && patch_fire && track_r == header_r) begin
-      track_beat_r <= i_write;
-    end
+    if (arm) track_r <= write_r;
   end
 
   // Compare the fields that the beat's kind carries
-  // The job tag of a level group does not pass through the FIFO, so it is left out.
-  level_group_t read_group;
-  level_group_t track_group;
-
-  always_comb begin
-    read_group = i_syntax.group;
-    track_group = track_beat_r.group;
-    read_group.tag = '0;
-    track_group.tag = '0;
-  end
-
   assign beat_matches = (i_syntax.is_group == track_beat_r.is_group)
-      && (track_beat_r.is_group ? read_group == track_group
+      && (track_beat_r.is_group ? i_syntax.group == track_beat_r.group
       : i_syntax.header == track_beat_r.header);
 
-  // Proof form: the rule on rollbacks and one-expression checks
+  // Proof form: the input rules and one-expression checks
 `ifdef FORMAL
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
   always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
     if (i_rst_n && !i_flush) begin
-      // A rollback never returns behind the committed beats
-      assume (!rollback || (rollback_target - commit_r <= write_r - commit_r));
       // A chroma header follows the uncommitted luma header of its CU
       assume (!(i_write_valid && patch) || patch_allowed);
       // Records keep their order
@@ -229,11 +207,6 @@ module gve_dec_sfifo_check
 `elsif SYNTHESIS
 `else
   // Input rule, which the proof assumes
-  a_rollback_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      rollback |-> rollback_target - commit_r <= write_r - commit_r)
-  else $error("gve_dec_sfifo_check: rollback behind the committed beats");
-
   a_patch_after_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) patch_fire |-> patch_allowed)
   else $error("gve_dec_sfifo_check: chroma header without an uncommitted luma header");

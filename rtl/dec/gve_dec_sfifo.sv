@@ -33,7 +33,7 @@ module gve_dec_sfifo
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned HEADER_W = $bits(cu_record_t);
   localparam int unsigned BLOCKS_W = $bits(sfifo_blocks_t);
-  localparam int unsigned PAYLOAD_W = $bits(level_group_t) - TAG_W;
+  localparam int unsigned PAYLOAD_W = $bits(syntax_group_t);
   localparam int unsigned REPLAY_W = $bits(record_part_e) + 1 + PAYLOAD_W;
 
   sfifo_ptr_t write_ptr_r;
@@ -156,6 +156,10 @@ module gve_dec_sfifo
         open_r <= 1'b1;
         header_ptr_r <= write_ptr_r;
       end
+      // Keep both marks between the commit and write positions
+      // A CTU rollback takes the quadrant mark back with it, and a commit takes
+      // both marks along, so that a rollback without a new mark removes only
+      // the beats written since and never returns rolled-back or committed ones.
       if (i_region_valid) begin
         open_r <= 1'b0;
         case (i_region_op)
@@ -165,8 +169,15 @@ module gve_dec_sfifo
           end
           REGION_MARK_QUAD: mark_quad_r <= write_ptr_r;
           REGION_ROLLBACK_QUAD: write_ptr_r <= mark_quad_r;
-          REGION_ROLLBACK_CTU: write_ptr_r <= mark_ctu_r;
-          REGION_COMMIT: commit_ptr_r <= write_ptr_r;
+          REGION_ROLLBACK_CTU: begin
+            write_ptr_r <= mark_ctu_r;
+            mark_quad_r <= mark_ctu_r;
+          end
+          REGION_COMMIT: begin
+            commit_ptr_r <= write_ptr_r;
+            mark_ctu_r   <= write_ptr_r;
+            mark_quad_r  <= write_ptr_r;
+          end
           default: ;
         endcase
       end
@@ -264,8 +275,7 @@ module gve_dec_sfifo
   );
 
   // Replay copy
-  // A header travels in the low bits of the group fields, and the job tag of
-  // a group, which no lane reads, is left out.
+  // A header travels in the low bits of the group fields.
   logic [PAYLOAD_W-1:0] replay_payload;
   logic [PAYLOAD_W-1:0] replay_out_payload;
   logic replay_out_is_group;
@@ -294,7 +304,7 @@ module gve_dec_sfifo
     o_replay = '0;
     o_replay.is_group = replay_out_is_group;
     o_replay.header = cu_record_t'(replay_out_payload[HEADER_W-1:0]);
-    o_replay.group = level_group_t'({TAG_W'(0), replay_out_payload});
+    o_replay.group = syntax_group_t'(replay_out_payload);
   end
 
   logic unused_count;
@@ -317,11 +327,11 @@ module gve_dec_sfifo
       read_pending_r |-> out_push_ready)
   else $error("syntax FIFO output buffer overflow");
 
-  a_rollback_after_commit :
+  a_marks_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_region_valid && i_region_op == REGION_ROLLBACK_CTU |->
-      (mark_ctu_r - commit_ptr_r) <= (write_ptr_r - commit_ptr_r))
-  else $error("rollback behind the committed region");
+      (mark_ctu_r - commit_ptr_r) <= (mark_quad_r - commit_ptr_r) &&
+      (mark_quad_r - commit_ptr_r) <= (write_ptr_r - commit_ptr_r))
+  else $error("region marks out of order with the commit and write positions");
 
   a_patch_after_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -367,9 +377,9 @@ module gve_dec_sfifo
 
   a_group_in_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      group_write |-> open_r && !i_write.group.empty && i_write.group.comp != 2'd3 &&
+      group_write |-> open_r && i_write.group.comp != 2'd3 &&
       i_write.group.last == (i_write.group.group == '0))
-  else $error("level group outside a record, empty, or with its last flag off group 0");
+  else $error("level group outside a record or with its last flag off group 0");
 
   a_block_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
