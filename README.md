@@ -203,7 +203,10 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
 - The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
   word and rebuilds the others from the record order, so it relies on the order in which `gve_dec` writes
   records. Its assertions check that order on every write in simulation, and its formal check assumes it.
-  The proof of its regions (`sfifo:regions`) now takes about three times as long as before.
+  Its CTU and quadrant marks stay between the commit and write positions, because a CTU rollback takes the
+  quadrant mark back with it and a commit moves both marks, and `sfifo:regions` checks this with region
+  operations in any order. It reaches depth 12 in 61 s in `make test-formal` (commit 2e463fd), against 55 s
+  before the marks followed rollbacks and commits.
 - The neighbor store's columns in RAM and the shorter reorder buffer of `gve_inv` came with 1 to 4 more
   cycles per CTU in `top_cycles_qp_sweep` and `top_full_decision`. Which of the two costs them was not
   found.
@@ -218,9 +221,6 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   TREADY must be low from the first cycle of an abort, and `o_run_ready` of `gve_pack` is combinational.
   Both pass the whole-design timing of commits 5352ec5 and 3c323e1, in which no path fails.
 - The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
-- After a rollback of the whole CTU, the quadrant mark of the syntax FIFO points past the write position. A
-  quadrant rollback without a new quadrant mark would bring rolled-back beats back. `gve_dec` never does
-  this, but no assertion checks it.
 - Regeneration costs are not compared with the costs of the first run.
 - Test gaps. `unit_presel` prints its cycles per CTU beside a budget of 3,520 but does not fail above it.
   `top_partial_ctu` runs intra frames at 72x40 and 200x120 only, not the 8x8, 40x24 and inter cases of its
