@@ -284,8 +284,11 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   compile and 70 s to run, and the intra picture took 38 minutes to build the eleven unit libraries and
   125 s to run (seed 1). The X check reads only the valid, ready, APB response and interrupt outputs,
   through reset and 64 idle cycles, and `gls-top` encodes one picture of 6 CTUs. On commit 648e6fb its
-  15,918 cycles were the same at seeds 1 and 2, although the seed sets the random memory timing, and why
-  was not found. The testbench build waives Verilator's circular-logic warning between the unit libraries,
+  15,918 cycles were the same at seeds 1 and 2. The seed does reach the memory model, but that count is
+  taken when the host model polls the completion record, every 32 cycles or more. The same testbench on the
+  RTL (`make gls-rtl`, outside CI) took 15,772 cycles at both seeds, with the done interrupt after 15,718
+  and 15,727 cycles and different memory stall counts, which `gls-top` now prints as well. No netlist has
+  run with the testbench that prints them. The testbench build waives Verilator's circular-logic warning between the unit libraries,
   which would also hide a real loop between units, so only `make elab` checks for such loops, on the RTL.
 
 ## Layout
