@@ -83,7 +83,7 @@ nine frames at 96x64 only. Sizes that are not multiples of 32 leave partial CTUs
 
 * 8x8, the smallest picture
 * 32x64 and 64x96, pictures one and two CTUs wide
-* 64x64, 96x64, 72x40 and 200x120
+* 40x24, 64x64, 96x64, 72x40 and 200x120
 * 256x144, the size of the cycle and rate-distortion checks
 
 The ``carry`` input is made from the reference model instead of ffmpeg, by a small search program in the
@@ -1000,10 +1000,14 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        equal the model's and the C decoder rebuilds the recon in memory.
      - passes in ``make test`` (CI of commit a470cab)
    * - ``top_partial_ctu``
-     - Sizes 8x8, 40x24 and 72x40 in intra and inter frames. Implicit splits, no records for CUs outside
-       the picture, unavailable samples past the edge.
-     - passes in ``make test`` (CI of commit a470cab). It runs intra frames at 72x40 and 200x120 only, and none
-       of 8x8, 40x24 or inter frames
+     - Sizes 8x8, 40x24, 72x40 and 200x120 in intra and inter frames, under random memory timing and a
+       stream timing drawn from the seed. Every clip is coded as an intra frame at QP 22 and 32 at the three
+       smaller sizes and once at 200x120, and a frame of scroll at 72x40 in three slices. P frames of scroll
+       and testsrc2 follow at the three smaller sizes, at QP 27 and 37, and one of scroll at 200x120, each
+       from the model's intra frame. Implicit splits, no records for CUs outside the picture, unavailable
+       samples past the edge. The bytes equal the model's and decode to the recon in memory.
+     - passes alone on the merged sources of commit 925205c with this testbench (``make test-top_partial_ctu``,
+       seed 1, 873,672 cycles in 121 s)
    * - ``top_narrow_picture``
      - Sizes 32x64 and 64x96, where pre-selection waits for the CTU above or above-right.
      - planned, not built, so outside ``make test`` and not run

@@ -160,16 +160,24 @@ module gve_tb_top;
     env.check_idle();
   endtask
 
-  // Pictures with partial CTUs at the right and bottom under random memory timing
+  // Pictures with partial CTUs at the right and bottom, in I and P frames,
+  // under random memory and stream timing
   task automatic test_partial_ctu();
     gve_tb_env env = envs[0];
+    int sizes[4][2] = '{'{8, 8}, '{40, 24}, '{72, 40}, '{200, 120}};
+    string inter_clips[2] = '{"scroll", "testsrc2"};
     set_profile(env.port, "random");
-    env.configure();
+    env.configure(32'h0010_0000);
+    void'(env.cand.choose_timing());
+
+    // Intra frames, every clip at 200x120 once over the two QPs
     foreach (qps[q]) begin
       if (q % 2 == 1) continue;
-      for (int s = 2; s < 4; s++) begin
+      foreach (sizes[s]) begin
         foreach (clips[c]) begin
-          gve_tb_picture picture = env.new_picture(clips[c], widths[s], heights[s], q, FRAME_I);
+          gve_tb_picture picture;
+          if (s == 3 && c % 2 != q / 2) continue;
+          picture = env.new_picture(clips[c], sizes[s][0], sizes[s][1], q, FRAME_I);
           env.push_picture(picture, qps[q]);
         end
       end
@@ -178,8 +186,20 @@ module gve_tb_top;
       gve_tb_picture picture = env.new_picture("scroll", 72, 40, 1, FRAME_I);
       env.push_picture(picture, 27, '{1, 2, 3});
     end
+
+    // P frames, the intra frame coded by the model alone
+    foreach (sizes[s]) begin
+      foreach (inter_clips[c]) begin
+        gve_tb_picture pictures[$];
+        if (s == 3 && c == 1) continue;
+        inter_sequence(env, inter_clips[c], sizes[s][0], sizes[s][1], 3, 1, 27, pictures);
+        env.push_picture(pictures[1], 27);
+        if (s < 3) env.push_picture(pictures[2], 37);
+      end
+    end
     env.drain();
     env.check_idle();
+    gve_tb_log::info($sformatf("top_partial_ctu: %s", inter_stats(env)));
   endtask
 
   // Registers as they read in the first cycle after a reset
