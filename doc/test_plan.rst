@@ -186,7 +186,7 @@ Internal events
 ---------------
 
 A few tests observe handshakes between units of instance 0 through hierarchical references into
-``gve_top``. They read only nets of the top level and the two context arrays below.
+``gve_top``. They read only nets of the top level and the arrays and flags below.
 
 .. list-table::
    :header-rows: 1
@@ -207,8 +207,20 @@ A few tests observe handshakes between units of instance 0 through hierarchical 
      - ``u_rate.u_banks.ctu_r``, logged per half (contexts 0 to 57 and 58 to 92) whenever it changes
    * - Coder contexts
      - ``u_cabac.u_ctx.store_r``, sampled at the first bin of every CTU
+   * - Early stop of a quadrant
+     - ``u_dec.quad_stop``, a one-cycle pulse when a quadrant's split path stops early, and
+       ``u_dec.quad_stop_skipped`` (3 bits, valid with it), the number of the quadrant's 8x8 CUs that were
+       never issued (0 to 3)
+   * - Held level and recon slots
+     - ``u_dec.u_tree.slot_busy``, one bit per held slot pair of the five. Every bit must be 0 at the final
+       commit of every CTU.
+   * - Free candidate blocks
+     - ``u_fetch.u_cand.u_buf.free_map_r``, one bit per block of the 48, 1 for a free block. Every bit must
+       be 1 once a job has completed and no candidate is on the stream.
 
-A job's tag is read from ``job_table`` at the queue index that the event carries.
+A job's tag is read from ``job_table`` at the queue index that the event carries. The early stop nets come
+with the early stop itself. The testbench build reads them only when ``gve_dec`` declares them, and a test
+that needs a stop fails with a message that says the nets are not in the build.
 
 Rate-distortion check
 ---------------------
@@ -955,7 +967,25 @@ of their own as well:
 * stale read beats and an unfinished write burst around a reset in mid-traffic
 * pre-selection references under slow fetch
 * a slice start while the previous slice's chroma replay is still running
-* cancel after an early stop, whose test waits until early stop is built
+* an abort while a stopped quadrant drains (``top_stop_abort``)
+
+Early stop
+----------
+
+The reference model does not model the early stop, because the stop never changes the decision. The model's
+trace still tells where a stop may come. For each 16x16 node it gives the full J of each decided 8x8 CU, the
+split and unsplit costs, and so the split flag's cost, and the testbench finds the first number of CUs whose
+J plus the split flag reaches the unsplit cost. The block may stop a quadrant only where 16x16 beats its
+split, and only from that point on, because its 16x16 winner's full J may come later. The stop tests
+(``top_stop_quadrant``, ``top_stop_many_inter32``, ``top_stop_equal_cost`` and ``top_stop_abort``)
+check, on top of the bytes, the decoder and the cycle watchdog:
+
+* no more stops in a CTU than 16x16 nodes that beat their split in the model
+* no stop that skips more 8x8 CUs than remain after the model's first stop point in that CTU
+* every slot free at the final commit of every CTU
+* every candidate block and slot free once the jobs are done and the stream is empty
+
+They count the stops through ``u_dec.quad_stop`` with the slots and blocks held at each.
 
 Tests
 -----
@@ -1207,17 +1237,67 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        decision while replays of the previous slice still run. The bytes equal the model's, and the test
        fails if no replay is seen after the next slice's start.
      - passes in ``make test`` (CI of commit a470cab)
-   * - ``top_early_stop_cancel``
-     - Early stop enabled on inter content with early wins of the unsplit node. No hang, no leaked candidate
-       block, and the same bytes as with early stop off. It can run only once early stop is built.
-     - planned, not built, because early stop is not built, so outside ``make test`` and not run
+   * - ``top_stop_quadrant``
+     - Quadrants that stop with candidates, a chroma job and look-ahead candidates in flight. Intra frames of
+       flat (QP 27) and testsrc2 (QP 37) at 72x40 and gradient at 64x64 (QP 32), then P frames of scroll at
+       72x40 (QP 32 and 37, the second in two slices) and flat at 64x64 (QP 27), under random memory timing
+       and a stream timing drawn from the seed, with the cycle watchdog. On flat content at these QPs every
+       16x16 node beats its split after one or two 8x8 CUs, and at QP 32 and 37 scroll and testsrc2 have
+       such nodes among others, so the next CU's candidates and the last CU's chroma job are in flight when
+       the stop comes. The checks of section Early stop apply. The test fails unless a stop is seen with two
+       or more slots held in an I slice and in a P slice.
+     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. On the merged
+       sources of commit 925205c (``make test-top_stop_quadrant``, seed 1, 127,439 cycles in 34 s) every slice
+       equalled the model and decoded, every slot was free at each of the 32 final commits and every block
+       after the jobs, and the test failed only on its two stop requirements
+   * - ``top_stop_many_inter32``
+     - P frames of flat (QP 32 and 37) and gradient (QP 37) at 64x64, with two candidates on every CU. In the
+       model every quadrant of these CTUs reaches the unsplit cost before its last CU, and their 32x32 inter
+       record follows the four stopped quadrants. The checks of section Early stop apply, the model must code
+       a 32x32 inter CU, and the test fails unless a P CTU has three or more stops.
+     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. Its first run
+       stopped at a clip that a parallel run was still writing, and it has not yet run to its end
+   * - ``top_stop_equal_cost``
+     - A picture on which the split side equals the unsplit cost exactly at the stop point. The test paints
+       64x64 pictures of flat 16x16 luma squares with flat chroma, drawn from seeds 5000 and up, encodes each
+       with the model at QP 22 or 27 in turn and takes the first on which the model's trace shows a 16x16
+       node whose decided 8x8 CUs plus the split flag equal the unsplit cost before its last CU. With no
+       distortion difference this takes equal fractional rates, which occur on about one such picture in 25.
+       The block must code it bit-exactly and stop in that CTU. No searched content made the final
+       comparison itself equal, so a tie of all four CUs against the unsplit side is not tested.
+     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. On the merged
+       sources of commit 925205c (``make test-top_stop_equal_cost``, seed 1, 8 s) the search took picture 25
+       at QP 27, whose node at 16,32 reaches the unsplit cost exactly after its first CU, the slice equalled
+       the model and decoded, and the test failed only on the missing stop in CTU 2
+   * - ``top_stop_abort``
+     - Two rounds, an I job of flat at 200x120 and a P job of flat at 200x120, each followed by an I job of
+       testsrc2 at 72x40 in the queue. The host aborts in the cycle after the third stop, while the stopped
+       quadrant's dropped jobs drain, and the records, registers and a clean job afterwards are checked as in
+       ``top_abort_mid_frame``. After each abort every slot and candidate block must be free. The test fails
+       if no stop came before an abort. Without the stop nets it aborts after the third CTU.
+     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. On the merged
+       sources of commit 925205c (``make test-top_stop_abort``, seed 1, 70,934 cycles in 23 s) both aborts
+       came after the third CTU, the records, registers, slots, blocks and clean jobs were as required, and
+       the test failed only because no stop came before either abort
+   * - ``top_flat_intra``
+     - Flat and single-colour intra frames at QP 22, 27, 32 and 37: the flat clip at 72x40 and a 64x64
+       picture of one colour per QP (luma, Cb and Cr of 128, 128, 128 at QP 22, 255, 255, 255 at QP 27, 16,
+       128, 128 at QP 32 and 100, 90, 160 at QP 37), under random memory timing. The test fails unless every
+       8x8 CU of the model ranks planar and DC first. It prints the fewest modes in a 16x16 list and the
+       16x16 intra candidates costed. The bytes equal the model's and decode to the recon. Stops are counted
+       but not required.
+     - passes alone on the merged sources of commit 925205c (``make test-top_flat_intra``, seed 1, 150,538
+       cycles in 42 s). All 436 8x8 lists ranked planar and DC first, and the 16x16 lists held 2 modes at
+       least. Every 16x16 list held only planar and DC, because this build's model does not add modes 10 and 26
    * - ``top_cycles_qp_sweep``
      - Cycles per CTU of every clip at 256x144, at QP 22, 27, 32 and 37 separately, with AXI ready in every
        cycle, reads at the memory model's minimum latency and a ring that never fills. The figure is the
        span from the start of decision of a slice's first CTU to the commit of its last, over the CTU
        count, printed beside the whole slice from push to record. The limit is 5,200 for each clip and QP.
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
-       result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
+       result latencies and gate waits by job kind, replay lane busy cycles, regenerations, and the stopped
+       quadrants and skipped 8x8 CUs counted through ``u_dec.quad_stop``, or a note that the stop nets are not
+       in the build.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
      - passes in ``make test`` (CI of commit a470cab), so every clip and QP was within 5,200 there. On commit
        8a90878 ``make test-top_cycles_qp_sweep`` (seed 1) passed with a worst figure of 4,719 (noise, QP 22),

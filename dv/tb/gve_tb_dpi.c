@@ -126,6 +126,10 @@ static void count_nodes(const char *text) {
 void gve_tb_cover_begin(void);
 void gve_tb_cover_trace(const char *text);
 
+/* Early stop points, in gve_tb_stop_dpi.c */
+void gve_tb_stop_begin(void);
+void gve_tb_stop_trace(const char *text);
+
 long long gve_tb_encoded_stat(int index) { return (index >= 0 && index < STAT_COUNT) ? encoded_stats[index] : -1; }
 
 int gve_tb_encode(void *src, void *ref, void *recon, int first_ctu, int ctu_count, int frame_type, int qp, int tag,
@@ -155,11 +159,13 @@ int gve_tb_encode(void *src, void *ref, void *recon, int first_ctu, int ctu_coun
     int status;
     options.trace = open_memstream(&trace_text, &trace_size);
     gve_tb_cover_begin();
+    gve_tb_stop_begin();
     status = gve_encode_slice(&job, source, (const gve_frame *)ref, (gve_frame *)recon, &options, &encoded);
     if (options.trace) fclose(options.trace);
     if (status == 0 && trace_text) {
       count_nodes(trace_text);
       gve_tb_cover_trace(trace_text);
+      gve_tb_stop_trace(trace_text);
     }
     free(trace_text);
     if (status) return -1;

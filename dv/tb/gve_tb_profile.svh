@@ -82,6 +82,8 @@ int unsigned luma_lane_records;
 int unsigned regen_quad_count;
 int unsigned regen_ctu_count;
 int unsigned regen_cycles;
+int unsigned profile_stops;
+int unsigned profile_stop_skipped;
 int unsigned issue_wait_cycles;
 int unsigned issue_block_pipe;
 int unsigned issue_block_cost_only;
@@ -124,6 +126,8 @@ function automatic void profile_reset();
   regen_quad_count = 0;
   regen_ctu_count = 0;
   regen_cycles = 0;
+  profile_stops = 0;
+  profile_stop_skipped = 0;
   issue_wait_cycles = 0;
   issue_block_pipe = 0;
   issue_block_cost_only = 0;
@@ -251,6 +255,12 @@ function automatic void profile_sample();
     else regen_ctu_count++;
   end
 
+  // Early stops of quadrants
+  if (stop_pulse === 1'b1) begin
+    profile_stops++;
+    profile_stop_skipped += int'(stop_skipped);
+  end
+
   // 8x8 candidates waiting to issue, and why
   if (state == 9 && !g_instance[0].u_top.u_dec.u_tree.req_take[2]) begin
     issue_wait_cycles++;
@@ -371,6 +381,16 @@ function automatic void profile_report(string label);
         slot_wait_chroma / profile_ctus,
         real'(ahead_issued) / profile_ctus,
         ahead_gate_wait / profile_ctus
+    )
+  };
+  text = {
+    text,
+    $sformatf(
+        "\n  stopped quadrants %0d (%0.2f per CTU), 8x8 CUs skipped %0d%s",
+        profile_stops,
+        real'(profile_stops) / profile_ctus,
+        profile_stop_skipped,
+        STOP_IN_BUILD ? "" : " (u_dec.quad_stop is not in this build)"
     )
   };
   text = {text, "\n  sequencer states (cycles per CTU):"};

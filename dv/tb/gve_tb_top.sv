@@ -810,6 +810,7 @@ module gve_tb_top;
   `include "gve_tb_tests_inter.svh"
   `include "gve_tb_tests_review.svh"
   `include "gve_tb_tests_cover.svh"
+  `include "gve_tb_tests_stop.svh"
   `include "gve_tb_profile.svh"
   `include "gve_tb_cover.svh"
 
@@ -893,6 +894,11 @@ module gve_tb_top;
       "top_carry_chain_mid": test_carry_chain_mid();
       "top_abort_owed_beats": test_abort_owed_beats();
       "top_abort_owed_response": test_abort_owed_response();
+      "top_stop_quadrant": test_stop_quadrant();
+      "top_stop_many_inter32": test_stop_many_inter32();
+      "top_stop_equal_cost": test_stop_equal_cost();
+      "top_stop_abort": test_stop_abort();
+      "top_flat_intra": test_flat_intra();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

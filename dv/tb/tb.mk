@@ -22,10 +22,13 @@ TB_SOURCES := \
 	$(TB_DIR)/gve_tb_pkg.sv \
 	$(TB_DIR)/gve_tb_top.sv
 TB_C_SOURCES := $(CURDIR)/$(TB_DIR)/gve_tb_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_full_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_inter_dpi.c \
-	$(CURDIR)/$(TB_DIR)/gve_tb_cover_dpi.c
+	$(CURDIR)/$(TB_DIR)/gve_tb_cover_dpi.c $(CURDIR)/$(TB_DIR)/gve_tb_stop_dpi.c
 TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(TB_C_SOURCES) dv/model/gve_model.h dv/coverage/testbench.vlt
 
-TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) $(TB_COVERAGE_FLAGS) \
+# Read the early stop nets only where gve_dec has them
+TB_STOP_DEFINE := $(if $(shell grep -ls 'quad_stop_skipped' rtl/dec/*.sv),+define+GVE_TB_QUAD_STOP)
+
+TB_FLAGS := $(TB_STOP_DEFINE) --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) $(TB_COVERAGE_FLAGS) \
 	--timescale 1ns/1ps --output-groups $(TB_OUTPUT_GROUPS) \
 	--top-module gve_tb_top -I$(TB_DIR) -CFLAGS "-I$(CURDIR)/dv/model" \
 	-MAKEFLAGS OPT_FAST=$(TB_OPTIMIZE) -MAKEFLAGS OPT_GLOBAL=$(TB_OPTIMIZE) -MAKEFLAGS OPT_SLOW=-O0
@@ -42,6 +45,7 @@ TB_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inter
 TB_TESTS += top_two_instances_inter top_ring_full_inter
 TB_TESTS += top_presel_slow_two top_abort_repeat_two
 TB_TESTS += top_intra32_modes top_carry_chain_mid top_abort_owed_beats top_abort_owed_response
+TB_TESTS += top_stop_quadrant top_stop_many_inter32 top_stop_equal_cost top_stop_abort top_flat_intra
 TB_TARGETS := $(subst _,-,$(TB_TESTS))
 
 .PHONY: tb-build tb-cases $(TB_TARGETS)
