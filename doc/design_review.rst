@@ -227,9 +227,8 @@ fixes.
      - high
      - A cancel releases the held jobs, whose results ``gve_dec`` drops by tag, and ``gve_fetch`` frees the
        skipped CUs' blocks and drops their later records. The first release leaves early stop off.
-     - Open. Early stop and the cancel are not built (microarchitecture document, section Early stop), and the
-       README lists early stop among the remedies not built for the missed cycle target of P frames (Known
-       issues). ``top_early_stop_cancel`` is planned
+     - Open. Early stop and the cancel are not in this build. ``top_stop_quadrant`` and ``top_stop_abort``
+       require stops and fail until they are, listed in ``dv/known_issues.txt``
 
 Look-ahead of the split path
 ----------------------------
@@ -321,3 +320,71 @@ that takes them up.
        with the inter candidates by luma J alone.
      - Not built. The model's variant ``estimate`` follows this rule, and the P-frame figures of
        ``make rd-check`` include it
+
+Three intra candidates, early 16x16 issue and early stop
+--------------------------------------------------------
+
+I slices keep three intra candidates at 16x16 and 32x32, each costed with its chroma, the 16x16 jobs of a
+P-slice quadrant are issued early, and a quadrant's split path stops as soon as it cannot win. A reviewer
+who had no part in this change read it against the requirements. The microarchitecture document contains
+the fixes. The early stop is not in this build, so every test below that needs a stop fails and is listed in
+``dv/known_issues.txt``. Its bit-exact, slot and block checks pass on this build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 8 26 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - State
+   * - Jobs in flight at a stop
+     - A quadrant stops after CU 0's chroma cost while CU 1's three candidates are in the pipe. Decided,
+       they leave the record of a CU that does not exist behind the rollback. Ignored, they never free their
+       three slot pairs, and the next quadrant waits forever. In P slices the blocks of CU 1's inter
+       candidates are never freed, and after a few stops the 32x32 record cannot enter.
+     - high
+     - Every issued job of the stopped split path that has not returned is dropped. It frees its slot pair
+       when it leaves the pipe and writes no record part and no cost. The working bank is restored only
+       after the last dropped job has passed ``gve_rate``, and the blocks of skipped entries are freed once
+       the entry has arrived and its last job, if any, has returned.
+     - Open, the stop is not in this build. ``top_stop_quadrant`` (I and P slices, random stream and memory
+       timing, a stop with two or more slots held in each) and ``top_stop_many_inter32`` (a P CTU with three
+       or more stops before its 32x32 record) check every slice against the model, every slot free at each
+       final commit and every block free after the jobs
+   * - Chroma of the 16x16 winner in P slices
+     - The stop compares full J, so it needs the 16x16 winner's chroma cost. As a cost-only job it may not
+       follow the waiting look-ahead candidates of CU 2 and CU 3, so it returns only after CU 3, and the stop
+       never skips a CU.
+     - medium
+     - The winner's chroma job is issued before the look-ahead candidates of the quadrant's third CU.
+     - Open, the stop is not in this build. ``top_cycles_inter`` with ``+cycle_profile`` prints the stopped
+       quadrants and the skipped 8x8 CUs of each slice
+   * - Two modes on flat content
+     - On flat content every 8x8 child keeps planar and DC first, so the 16x16 list holds planar and DC only,
+       and three candidates cannot be kept.
+     - medium
+     - In I slices the 16x16 list always holds modes 10 and 26 as well, so at least four distinct modes are
+       ranked. Pre-selection grows to at most 480 SATD blocks.
+     - ``top_flat_intra`` codes flat and single-colour I frames at QP 22, 27, 32 and 37, bit-exact with the
+       model, and fails unless every 8x8 list ranks planar and DC first. It prints the fewest modes of a
+       16x16 list
+   * - Added I-slice work
+     - The added I-slice work is 5 luma and 10 chroma jobs per CTU, about 960 transform cycles each way.
+       The 32x32 jobs are longer than any gap of the 8x8 chain, so each delays the next CU's candidates in the
+       in-order pipe, and the I-slice chain on noise at QP 22 grows by hundreds of cycles.
+     - medium
+     - I-slice 32x32 jobs are issued in the latencies at the quadrant boundaries and the 16x16 jobs right
+       after the luma candidates of the quadrant's first CU. The chain on noise at QP 22 is a measured budget
+       item.
+     - ``top_cycles_qp_sweep`` measures every clip at QP 22, 27, 32 and 37, and with ``+cycle_profile`` it
+       prints the profile of each slice, with its stops
+   * - Stop on equal costs
+     - If the stop fired on equal costs while the final comparison let the split win ties, the block and
+       the model would decide differently.
+     - low
+     - The stop uses the final comparison's own rule, in which the split wins only when strictly cheaper.
+     - Open, the stop is not in this build. ``top_stop_equal_cost`` codes a picture on which the split side
+       equals the unsplit cost exactly at the stop point, bit-exact with the model, and requires a stop in
+       that CTU
