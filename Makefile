@@ -79,6 +79,7 @@ TOP_TESTS += top_two_instances_inter top_ring_full_inter
 TOP_TESTS += top_presel_slow_two top_abort_repeat_two
 TOP_TESTS += top_intra32_modes top_carry_chain_mid top_abort_owed_beats top_abort_owed_response
 TOP_TESTS += top_stop_quadrant top_stop_many_inter32 top_stop_equal_cost top_stop_abort top_flat_intra
+TOP_TESTS += top_job_gap
 MUTANT_TESTS := mutants_units
 COVERAGE_UNIT_TESTS := $(UNIT_TESTS) $(HARD_UNIT_TESTS)
 FORMAL_TESTS := formal

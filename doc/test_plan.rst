@@ -207,6 +207,8 @@ A few tests observe handshakes between units of instance 0 through hierarchical 
      - ``u_rate.u_banks.ctu_r``, logged per half (contexts 0 to 57 and 58 to 92) whenever it changes
    * - Coder contexts
      - ``u_cabac.u_ctx.store_r``, sampled at the first bin of every CTU
+   * - Pre-selection of a CTU done
+     - ``pre_done`` (``u_intra`` to ``u_fetch``), the first edge at which it is high for the CTU
    * - Early stop of a quadrant
      - ``u_dec.quad_stop``, a one-cycle pulse when a quadrant's split path stops early, and
        ``u_dec.quad_stop_skipped`` (3 bits, valid with it), the number of the quadrant's 8x8 CUs that were
@@ -1255,14 +1257,16 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        model every quadrant of these CTUs reaches the unsplit cost before its last CU, and their 32x32 inter
        record follows the four stopped quadrants. The checks of section Early stop apply, the model must code
        a 32x32 inter CU, and the test fails unless a P CTU has three or more stops.
-     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. Its first run
-       stopped at a clip that a parallel run was still writing, and it has not yet run to its end
+     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. On the merged
+       sources of commit 925205c (``make test-top_stop_many_inter32``, seed 1, 85,243 cycles in 11 s) all 12
+       CTUs were coded as 32x32 inter CUs equal to the model's, slots and blocks were free where required, and
+       the test failed only on its stop requirement
    * - ``top_stop_equal_cost``
      - A picture on which the split side equals the unsplit cost exactly at the stop point. The test paints
        64x64 pictures of flat 16x16 luma squares with flat chroma, drawn from seeds 5000 and up, encodes each
        with the model at QP 22 or 27 in turn and takes the first on which the model's trace shows a 16x16
        node whose decided 8x8 CUs plus the split flag equal the unsplit cost before its last CU. With no
-       distortion difference this takes equal fractional rates, which occur on about one such picture in 25.
+       distortion difference this takes equal fractional rates, and the first such picture is number 25.
        The block must code it bit-exactly and stop in that CTU. No searched content made the final
        comparison itself equal, so a tie of all four CUs against the unsplit side is not tested.
      - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. On the merged
@@ -1289,6 +1293,20 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
      - passes alone on the merged sources of commit 925205c (``make test-top_flat_intra``, seed 1, 150,538
        cycles in 42 s). All 436 8x8 lists ranked planar and DC first, and the 16x16 lists held 2 modes at
        least. Every 16x16 list held only planar and DC, because this build's model does not add modes 10 and 26
+   * - ``top_job_gap``
+     - Queues of eight jobs (intra and P frames at 40x24, 64x64 and 72x40, QP 22 to 37, one frame in two
+       slices), pushed while ``CTRL.ENABLE`` is 0 so that each is queued before the first starts, once
+       with zero-stall memory and once with random memory. Every start of decision but the first of a round,
+       which waits for the host, must come at the edge ``max(C + 3, P + 1)`` of the microarchitecture document (section CTU pipeline),
+       where ``C`` is the final commit of the CTU before and ``P`` the first edge of ``pre_done`` for the CTU.
+       Between jobs the gap from the final commit to the start must be exactly 3 cycles where the
+       pre-selection ended by the commit, and the test fails if no job boundary has that case. A result ready
+       before the commit is handed over two edges after it, and ``pre_done`` is seen then. The test prints
+       every job boundary with its edges, the boundaries of each kind and the longest gap.
+     - passes alone on the merged sources of commit 925205c (``make test-top_job_gap``, seed 1, 239,278
+       cycles in 26 s). All 54 checked starts came at the edge of the rule. Of the 14 job boundaries, 8 had
+       the pre-selection done by the commit and a gap of exactly 3 cycles, and 6, each behind a partial CTU
+       of 72x40 or 40x24, waited 1,488 to 3,562 cycles for it
    * - ``top_cycles_qp_sweep``
      - Cycles per CTU of every clip at 256x144, at QP 22, 27, 32 and 37 separately, with AXI ready in every
        cycle, reads at the memory model's minimum latency and a ring that never fills. The figure is the
