@@ -223,10 +223,12 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
 - The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
 - Regeneration costs are not compared with the costs of the first run.
 - Test gaps. `unit_presel` prints its cycles per CTU beside a budget of 3,520 but does not fail above it.
-  `top_partial_ctu` runs intra frames at 72x40 and 200x120 only, not the 8x8, 40x24 and inter cases of its
-  row in the verification plan. The gap between jobs that follow each other in the queue (3 cycles from
-  the last CTU's final commit to the next job's first start of decision, once that CTU's pre-selection has
-  ended) is given in the microarchitecture specification, but no test measures it yet, and no stall counters exist for the buffer ports of `gve_fetch` or for pre-selection.
+  No stall counters exist for the buffer ports of `gve_fetch` or for pre-selection. `top_stop_quadrant`,
+  `top_stop_many_inter32`, `top_stop_equal_cost` and `top_stop_abort` fail because the early stop is not in
+  this build. Each is bit-exact with the model, with every slot free at each final commit and every
+  candidate block free after the jobs, and fails only because no stop is seen. `top_stop_equal_cost` makes
+  the split side equal the unsplit cost at a stop point, but no content was found that makes the final
+  comparison of all four CUs a tie.
 - The base lane of the reference window in both intra predictors follows from the mode numbering, and the
   single availability flag per 4 reference samples relies on the neighbor store giving the same
   availability to every group of 4. Only simulation assertions check either.
