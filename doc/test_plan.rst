@@ -1158,6 +1158,17 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. It runs no P
        slice, so the banks around inter regenerations are not compared.
      - passes in ``make test`` (CI of commit a470cab), intra slices only
+   * - ``top_regen_cost_check``
+     - The content of ``top_full_decision`` with the two assertions of ``gve_dec_choice`` switched on that
+       compare a regenerated 16x16 or 32x32 winner with its cost-only run: its luma J and its chroma J must be
+       exactly those of the first run, since both are costed against the same snapshot of the context banks.
+       The testbench sets ``regen_cost_check`` in ``gve_dec_choice`` for this test only, and every other test
+       leaves the two assertions off.
+     - fails, listed in ``dv/known_issues.txt``. On the first commit with the check, the first 16x16
+       regeneration that differs (noise 64x96, frame 1, QP 32) costs 58,840 in chroma against 67,666 in its
+       cost-only run, and with the three I-slice candidates a regenerated 16x16 luma J of 250,070 was seen
+       against 254,483. The bitstreams of the same runs equal the model's, so the levels agree and only the
+       cost differs. Whether the bank or the references differ has not been found
    * - ``top_slow_fetch_preselect``
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is

@@ -35,7 +35,7 @@ TB_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_tr
 	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write \
 	top_coder_rate top_carry_chain top_reset_mid_read top_reset_mid_write
 TB_TESTS += top_full_decision top_cycles_qp_sweep top_slow_fetch_preselect top_slice_start_reset \
-	top_bank_snapshot_check
+	top_bank_snapshot_check top_regen_cost_check
 TB_TESTS += top_inter_basic top_inter_decision top_inter_latency_sweep top_inter_stream_timing \
 	top_inter_regen_quadrant top_cycles_inter top_queued_packet_held top_abort_during_hold \
 	top_reset_mid_packet top_malformed_packet

@@ -33,6 +33,9 @@ module gve_dec_choice
     input  logic                                  i_quad_coded,
     input  logic         [       2:0]             i_quad_cus,
     input  logic                                  i_quad_close,
+    // Regeneration of the quadrant (i_regen_quad) or CTU winner
+    input  logic                                  i_regen_start,
+    input  logic                                  i_regen_quad,
     // Result events
     output logic                                  o_decide8,
     output logic                                  o_chroma8,
@@ -358,6 +361,44 @@ module gve_dec_choice
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       quad_add_r |-> !i_quad_close && !i_ctu_start)
   else $error("quadrant total added while another quadrant closes or the CTU starts");
+
+  // Node of the regeneration in flight
+  logic regen_node_quad_r;
+
+  // The two checks below are off unless the testbench sets this bit, because
+  // a regenerated winner does not yet always cost what its cost-only run cost
+  bit   regen_cost_check;
+
+  initial regen_cost_check = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_regen_start) regen_node_quad_r <= i_regen_quad;
+  end
+
+  // A regenerated winner must cost what its cost-only run cost, since it is
+  // costed against a bank restored from the same snapshot
+  a_regen_luma_cost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || !regen_cost_check)
+      cost_take && i_result.kind == RESULT_REGEN && i_result.index == 2'd0 |->
+      cost == (regen_node_quad_r ? best16_cost_r : best32_cost_r))
+  else
+    $error(
+        "regenerated %0s luma cost %0d differs from its cost-only run, %0d",
+        regen_node_quad_r ? "16x16" : "32x32",
+        cost,
+        regen_node_quad_r ? best16_cost_r : best32_cost_r
+    );
+
+  a_regen_chroma_cost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || !regen_cost_check)
+      o_regen_chroma |-> cost == (regen_node_quad_r ? chroma16_cost_r : chroma32_cost_r))
+  else
+    $error(
+        "regenerated %0s chroma cost %0d differs from its cost-only run, %0d",
+        regen_node_quad_r ? "16x16" : "32x32",
+        cost,
+        regen_node_quad_r ? chroma16_cost_r : chroma32_cost_r
+    );
 
   a_record_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_chroma8 |-> pend_valid_r)

@@ -586,6 +586,8 @@ module gve_dec_tree
       .i_quad_coded  (quad_coded),
       .i_quad_cus    (quad_cus),
       .i_quad_close  (quad_close),
+      .i_regen_start (regen_start),
+      .i_regen_quad  (regen_quad),
       .o_decide8     (decide8),
       .o_chroma8     (take_chroma8),
       .o_regen_chroma(take_regen_chroma),
