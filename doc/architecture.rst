@@ -224,6 +224,14 @@ an 8x8 CU waits for the CU's candidate entry, which tells whether it is the CU's
 the second intra candidate of a 16x16 or 32x32 CU. In an I slice every CU counts as having an entry with no
 candidates.
 
+In a P slice a cost-only job would therefore find no gap in the quadrant until its last CU, so the 16x16
+candidates of the quadrant are issued as soon as every luma job of its first 8x8 CU has been issued, and the
+look-ahead candidates of the second CU are held until the last 16x16 candidate has been issued. The 16x16
+winner's chroma job goes out as soon as the last 16x16 luma cost is back, and the look-ahead candidates of
+the third and fourth CU are held until it has been issued, so that the winner's full J is known early in the
+quadrant. A held candidate loses nothing but its head start: at the latest it is issued after the intra
+modes of its own CU. The hold takes three flip-flops in the sequencer and leaves ``gve_rate`` unchanged.
+
 The pipe is in order, so a job stuck in it blocks every job behind it. Three rules prevent a cycle of such
 waits. If you change the scheduler, keep all three.
 
@@ -238,6 +246,10 @@ waits. If you change the scheduler, keep all three.
   the CU's chroma cost, and with it the chroma part of its record, comes back before the next decision.
   Inter candidates of the next CU may go ahead of that chroma job. They wait in ``gve_rate`` only for the
   luma replay and the hand-over, both of which follow from the decision alone, so no wait closes a cycle.
+
+The hold of look-ahead candidates adds no wait to these rules. The jobs it waits for (the 16x16 candidates
+and the 16x16 winner's chroma) wait only for the quadrant bank and for frees that have already left
+``gve_dec``, and nothing behind them in the pipe is older than they are.
 
 Candidate data that a job reads may still be on the stream, and the stream may be waiting for room that
 the frees of earlier CUs make. ``gve_fetch`` applies a free only after the jobs pushed before it, so

@@ -28,6 +28,7 @@ module gve_dec_request
     input  logic         [          1:0]             i_inter8,
     input  logic         [          1:0]             i_ahead,
     input  logic                                     i_ahead_valid,
+    input  logic                                     i_first_issued,
     input  logic         [          1:0]             i_ahead_out,
     input  logic         [ PRESEL_8-1:0][MODE_W-1:0] i_modes8,
     input  logic         [          2:0][MODE_W-1:0] i_cu_mpm,
@@ -137,8 +138,11 @@ module gve_dec_request
     end
 
     // Cost-only jobs stay behind no inter candidate issued ahead, so that the
-    // chroma job of the CU in decision does not wait for its luma replay
+    // chroma job of the CU in decision does not wait for its luma replay. In
+    // a P slice the 16x16 jobs follow the luma jobs of the quadrant's first CU
+    // and go ahead of its look-ahead jobs.
     o_req_valid[REQ_CAND_16] = i_active16 && i_mpm_ready && (i_ahead_out == 2'd0) &&
+        (!i_inter_slice || i_first_issued) &&
         (i_issued16 == 3'd0 || (i_quad_known && i_issued16 < total16));
     o_req[REQ_CAND_16].first = (i_issued16 == 3'd0);
     o_req[REQ_CAND_16].kind = RESULT_LUMA_16;

@@ -49,10 +49,13 @@ module gve_dec_seq
     input  logic         [ REQUESTS-1:0]             i_req_take,
     input  logic                                     i_cand8_last,
     input  logic                                     i_inter8_last,
+    input  logic                                     i_cand16_last,
+    input  logic                                     i_chroma16_take,
     input  logic                                     i_next_known,
     input  logic         [          1:0]             i_next_count,
     input  logic                                     i_mpm_ready,
     output logic                                     o_ahead8_valid,
+    output logic                                     o_first_issued,
     // Bank operations, ahead of every job
     output logic                                     o_op_valid,
     output bank_op_t                                 o_op,
@@ -147,6 +150,9 @@ module gve_dec_seq
   logic [2:0] issued32_r;
   logic active16_r;
   logic active32_r;
+  logic first_issued_r;
+  logic luma16_issued_r;
+  logic chroma16_issued_r;
 
   always_comb begin
     next_zidx = zidx_r;
@@ -180,8 +186,15 @@ module gve_dec_seq
   // The next CU's inter candidates may go ahead once every luma job of this
   // CU is issued, never past the quadrant. They wait in the rate estimator
   // for this CU's luma replay and the predictor hand-over at its decision.
+  // Hold them behind the quadrant's 16x16 luma jobs, and those of the third
+  // and fourth CU also behind the 16x16 winner's chroma job, because a
+  // cost-only job behind a waiting look-ahead job finds no gap.
+  logic ahead_held;
+
+  assign ahead_held = active16_r &&
+      (!luma16_issued_r || (next_zidx[1:0] >= 2'd2 && !chroma16_issued_r));
   assign o_ahead8_valid = (state_r == ST_CU_WAIT) && i_inter_slice && more_in_quad &&
-      i_next_known && (ahead_r < i_next_count);
+      i_next_known && (ahead_r < i_next_count) && !ahead_held;
 
   // Bank operations
   always_comb begin
@@ -326,6 +339,9 @@ module gve_dec_seq
       issued32_r <= '0;
       active16_r <= 1'b0;
       active32_r <= 1'b0;
+      first_issued_r <= 1'b0;
+      luma16_issued_r <= 1'b0;
+      chroma16_issued_r <= 1'b0;
       regen_valid_r <= 1'b0;
       regen_out_r <= 1'b0;
       o_src_release <= 1'b0;
@@ -359,6 +375,17 @@ module gve_dec_seq
         zidx_r <= {quad_r, 2'b00};
         active16_r <= coded16_r[quad_r];
         issued16_r <= '0;
+      end
+
+      // Issue milestones of the quadrant
+      if (state_r == ST_MARK_QUAD) begin
+        first_issued_r <= 1'b0;
+        luma16_issued_r <= 1'b0;
+        chroma16_issued_r <= 1'b0;
+      end else begin
+        if (state_r == ST_CU_WAIT) first_issued_r <= 1'b1;
+        if (i_req_take[REQ_CAND_16] && i_cand16_last) luma16_issued_r <= 1'b1;
+        if (i_chroma16_take) chroma16_issued_r <= 1'b1;
       end
       if (state_r == ST_CU_START && state_nxt == ST_CU_ISSUE) begin
         cu_seq_r <= alloc_seq_r;
@@ -460,6 +487,7 @@ module gve_dec_seq
   assign o_issued16 = issued16_r;
   assign o_active32 = active32_r;
   assign o_issued32 = issued32_r;
+  assign o_first_issued = first_issued_r;
   assign o_ctu_seq = ctu_seq_r;
   assign o_quad_seq = quad_seq_r;
   assign o_cu_seq = cu_seq_r;
@@ -512,6 +540,12 @@ module gve_dec_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_req_take[REQ_CAND_16] || i_req_take[REQ_CAND_32] |-> ahead_out_r == 2'd0)
   else $error("cost-only job issued behind an inter candidate issued ahead");
+
+  a_ahead_after_luma16 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_req_take[REQ_INTER_8] && state_r == ST_CU_WAIT && active16_r |-> luma16_issued_r &&
+      (next_zidx[1:0] < 2'd2 || chroma16_issued_r))
+  else $error("look-ahead job issued before the 16x16 jobs of its quadrant");
 
   a_ahead_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -102,6 +102,7 @@ module gve_dec_tree
   seq_t quad_seq_r;
   seq_t cu_seq_r;
   logic ahead8_valid;
+  logic first_issued;
   logic mark_wait;
 
   assign job = i_job_table[ctu_r.job];
@@ -349,10 +350,13 @@ module gve_dec_tree
       .i_req_take         (req_take),
       .i_cand8_last       (req[REQ_CAND_8].last),
       .i_inter8_last      (req[REQ_INTER_8].last),
+      .i_cand16_last      (req[REQ_CAND_16].last),
+      .i_chroma16_take    (req_take[REQ_CHROMA] && chroma_head.kind == RESULT_CHROMA_16),
       .i_next_known       (next_cands.known),
       .i_next_count       (next_cands.count),
       .i_mpm_ready        (mpm_ready),
       .o_ahead8_valid     (ahead8_valid),
+      .o_first_issued     (first_issued),
       .o_op_valid         (op_valid),
       .o_op               (op),
       .i_op_take          (op_take),
@@ -490,6 +494,7 @@ module gve_dec_tree
       .i_inter8        (inter8_r),
       .i_ahead         (ahead_r),
       .i_ahead_valid   (ahead8_valid),
+      .i_first_issued  (first_issued),
       .i_ahead_out     (ahead_out_r),
       .i_modes8        (i_presel.modes_8[zidx_r]),
       .i_cu_mpm        (cu_mpm),
