@@ -1219,31 +1219,24 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        block, and the same bytes as with early stop off. It can run only once early stop is built.
      - planned, not built, because early stop is not built, so outside ``make test`` and not run
    * - ``top_cycles_qp_sweep``
-     - Cycles per CTU of every clip at 256x144, at QP 22, 27, 32 and 37 separately, with AXI ready in every
-       cycle, reads at the memory model's minimum latency and a ring that never fills. The figure is the
-       span from the start of decision of a slice's first CTU to the commit of its last, over the CTU
-       count, printed beside the whole slice from push to record. The limit is 5,200 for each clip and QP.
-       With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
-       result latencies and gate waits by job kind, replay lane busy cycles and regenerations.
-       ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - passes in ``make test`` (CI of commit a470cab), so every clip and QP was within 5,200 there. On commit
-       8a90878 ``make test-top_cycles_qp_sweep`` (seed 1) passed with a worst figure of 4,719 (noise, QP 22),
-       and on commit 648e6fb with 4,743.
-       The worst was 4,907 (noise, QP 22) on commit 8815f63 and 4,781 with the fifth slot pair and the deferred
-       quadrant mark of commit b3374ee. Section Cycle profile gives the profiles of the changes that brought it
-       below the limit
+     - Cycles per CTU of every clip at QP 22, 27, 32 and 37 separately, with AXI ready in every cycle, reads
+       at the memory model's minimum latency and a ring that never fills. The limit of 5,200 is judged for
+       each clip and QP at 256x160, where every CTU is of full height, and the figures at 256x144, whose last
+       CTU row is 16 lines high, are printed beside it. The figure is the span from the start of decision of
+       a slice's first CTU to the commit of its last, over the CTU count, printed beside the whole slice from
+       push to record. Every slice is also compared with the model's bytes. With ``+cycle_profile`` the test
+       also prints, per slice, the sequencer's cycles by state, issue to result latencies and gate waits by
+       job kind, replay lane busy cycles and regenerations. ``+sweep_clip`` and ``+sweep_qp`` restrict the run
+       to one clip or QP.
+     - fails, listed in ``dv/known_issues.txt``. On the commit that moves the judged size to 256x160, ``make test-top_cycles_qp_sweep`` (seed 1) gave slices equal to the model's and 4,460 (scroll, QP 32) to 5,324 (noise, QP 22) cycles per CTU at 256x160, above 5,200 for gradient at QP 22 (5,223) and noise at QP 22, 27 and 32 (5,324, 5,314 and 5,238). At 256x144 the same run gave 3,830 to 4,718, as on commit 8a90878 (worst 4,719). Earlier figures at 256x144 only: 4,743 on commit 648e6fb, 4,907 on commit 8815f63 and 4,781 on commit b3374ee. Section Cycle profile gives the profiles of the changes that brought 256x144 below the limit
    * - ``top_cycles_inter``
-     - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
-       22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
+     - Cycles per CTU of P frames of scroll and testsrc2 with two candidates on every CU, at QP 22, 27, 32 and
+       37, judged at 256x160 and printed at 256x144 as in ``top_cycles_qp_sweep``. The limit is 5,200. With
        ``+cycle_profile`` it prints the profile of each slice, which adds the cycles per CTU in which a luma
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - fails, listed in ``dv/known_issues.txt``. On commit 8a90878 ``make test-top_cycles_inter`` (seed 1) gave
-       P slices equal to the model's, but 5,225 to 5,495 cycles per CTU (worst scroll at QP 32, and 5,258 for
-       scroll and 5,290 for testsrc2 at QP 22). Commit 648e6fb gave 5,261 to 5,540, commit b3374ee 5,302 to
-       5,581, commit 8815f63 5,441 to
-       5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile gives where the cycles go
+     - fails, listed in ``dv/known_issues.txt``. On the commit that moves the judged size to 256x160, ``make test-top_cycles_inter`` (seed 1, run with ``+cycle_profile``) gave P slices equal to the model's but 5,710 to 6,066 cycles per CTU at 256x160 (worst scroll at QP 32) and 5,032 to 5,310 at 256x144. At 256x144 commit 8a90878 gave 5,225 to 5,495, commit 648e6fb 5,261 to 5,540, commit b3374ee 5,302 to 5,581, commit 8815f63 5,441 to 5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile gives where the cycles go
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.

@@ -242,7 +242,35 @@ task automatic test_full_decision();
                    ));
 endtask
 
-// Cycles per CTU at each QP with no memory stalls
+// Cycles per CTU at each QP with no memory stalls. The limit is judged at
+// 256x160, where every CTU is of full height, and the 256x144 figure, whose
+// last CTU row is 16 lines high, is reported beside it.
+localparam int CYCLE_SIZES[2][2] = '{'{256, 160}, '{256, 144}};
+
+// Code one slice and return its cycles per CTU in decision and as a whole
+task automatic cycles_slice(gve_tb_env env, gve_tb_picture picture, int qp, string label,
+                            output int unsigned decision_cycles, output int unsigned whole_cycles);
+  gve_tb_job job;
+  decision_cycles = 0;
+  whole_cycles = 0;
+  env.push(picture, 0, picture.ctu_total(), qp, job);
+  env.drain();
+  if (!spans.exists(job.tag) || !spans[job.tag].ended) begin
+    gve_tb_log::error($sformatf("%s: no decision span observed", label));
+    return;
+  end
+  if (spans[job.tag].ctus_started != job.ctu_count)
+    gve_tb_log::error($sformatf(
+                      "%s: %0d CTUs started decision, expected %0d",
+                      label,
+                      spans[job.tag].ctus_started,
+                      job.ctu_count
+                      ));
+  decision_cycles = (spans[job.tag].end_cycle - spans[job.tag].start_cycle) / job.ctu_count;
+  whole_cycles = (env.scoreboard.last_record_cycle - job.push_cycle) / job.ctu_count;
+  profile_report(label);
+endtask
+
 task automatic test_cycles_qp_sweep();
   gve_tb_env env = envs[0];
   int unsigned worst = 0;
@@ -259,54 +287,44 @@ task automatic test_cycles_qp_sweep();
   if (!$value$plusargs("sweep_qp=%d", only_qp)) only_qp = 0;
   foreach (clips[c]) begin
     foreach (qps[q]) begin
-      gve_tb_picture picture;
-      gve_tb_job job;
-      int unsigned decision_cycles;
-      int unsigned whole_cycles;
+      int unsigned decision_cycles[2];
+      int unsigned whole_cycles[2];
       if ((only_clip != "" && only_clip != clips[c]) || (only_qp != 0 && only_qp != qps[q]))
         continue;
-      picture = env.new_picture(clips[c], 256, 144, 0, FRAME_I);
-      env.push(picture, 0, picture.ctu_total(), qps[q], job);
-      env.drain();
-      if (!spans.exists(job.tag) || !spans[job.tag].ended) begin
-        gve_tb_log::error($sformatf("%s QP %0d: no decision span observed", clips[c], qps[q]));
-        continue;
+      foreach (CYCLE_SIZES[s]) begin
+        gve_tb_picture picture = env.new_picture(
+            clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 0, FRAME_I
+        );
+        cycles_slice(env, picture, qps[q],
+                     $sformatf("%s %0dx%0d QP %0d", clips[c], CYCLE_SIZES[s][0],
+                               CYCLE_SIZES[s][1], qps[q]), decision_cycles[s], whole_cycles[s]);
       end
-      if (spans[job.tag].ctus_started != job.ctu_count)
-        gve_tb_log::error($sformatf(
-                          "%s QP %0d: %0d CTUs started decision, expected %0d",
-                          clips[c],
-                          qps[q],
-                          spans[job.tag].ctus_started,
-                          job.ctu_count
-                          ));
-      decision_cycles = (spans[job.tag].end_cycle - spans[job.tag].start_cycle) / job.ctu_count;
-      whole_cycles = (env.scoreboard.last_record_cycle - job.push_cycle) / job.ctu_count;
-      if (decision_cycles > worst) worst = decision_cycles;
-      profile_report($sformatf("%s QP %0d", clips[c], qps[q]));
+      if (decision_cycles[0] > worst) worst = decision_cycles[0];
       summary = {
         summary,
         $sformatf(
-            "\n  %-9s QP %0d: %5d cycles/CTU in decision, %5d whole slice, %0d CTUs",
+            "\n  %-9s QP %0d: %5d cycles/CTU in decision, %5d whole slice; 256x144 %5d and %5d",
             clips[c],
             qps[q],
-            decision_cycles,
-            whole_cycles,
-            job.ctu_count
+            decision_cycles[0],
+            whole_cycles[0],
+            decision_cycles[1],
+            whole_cycles[1]
         )
       };
-      if (decision_cycles > FULL_CYCLE_LIMIT)
+      if (decision_cycles[0] > FULL_CYCLE_LIMIT)
         gve_tb_log::error($sformatf(
-                          "%s QP %0d: %0d cycles per CTU, limit %0d",
+                          "%s QP %0d: %0d cycles per CTU at 256x160, limit %0d",
                           clips[c],
                           qps[q],
-                          decision_cycles,
+                          decision_cycles[0],
                           FULL_CYCLE_LIMIT
                           ));
     end
   end
-  gve_tb_log::info($sformatf("top_cycles_qp_sweep: cycles per CTU at 256x144%s", summary));
-  gve_tb_log::info($sformatf("top_cycles_qp_sweep: worst %0d, limit %0d", worst, FULL_CYCLE_LIMIT));
+  gve_tb_log::info($sformatf("top_cycles_qp_sweep: cycles per CTU at 256x160%s", summary));
+  gve_tb_log::info($sformatf("top_cycles_qp_sweep: worst %0d at 256x160, limit %0d", worst,
+                             FULL_CYCLE_LIMIT));
 
   // No memory stall: the ring never filled and every AXI channel was ready
   if (env.max_unread > env.ring_size / 2)

@@ -286,7 +286,8 @@ task automatic test_inter_regen_quadrant();
   inter_fast_and_slow("scroll", 200, 120, 32, 1);
 endtask
 
-// Cycles per CTU of P frames with two candidates on every CU
+// Cycles per CTU of P frames with two candidates on every CU, judged at
+// 256x160 and reported at 256x144 as in top_cycles_qp_sweep
 task automatic test_cycles_inter();
   gve_tb_env env = envs[0];
   string inter_clips[2] = '{"scroll", "testsrc2"};
@@ -296,48 +297,49 @@ task automatic test_cycles_inter();
   env.configure(32'h0010_0000);
   env.cand.set_timing("back_to_back");
   inter_memory(env.port, "zero");
-  arm_inter_watchdog(2 * 4 * 40);
+  arm_inter_watchdog(2 * 4 * 40 + 2 * 4 * 40);
   gve_tb_log::info(
       "top_cycles_inter: decision span as in top_cycles_qp_sweep; pre-selection and buffer port stall counters are not built");
   foreach (inter_clips[c]) begin
-    gve_tb_picture pictures[$];
-    inter_sequence(env, inter_clips[c], 256, 144, 2, 1, 27, pictures);
+    gve_tb_picture coded[2];
+    foreach (CYCLE_SIZES[s]) begin
+      gve_tb_picture pictures[$];
+      inter_sequence(env, inter_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 2, 1, 27,
+                     pictures);
+      coded[s] = pictures[1];
+    end
     foreach (qps[q]) begin
-      gve_tb_job   job;
-      int unsigned decision_cycles;
-      env.push(pictures[1], 0, pictures[1].ctu_total(), qps[q], job);
-      env.drain();
-      if (!spans.exists(job.tag) || !spans[job.tag].ended) begin
-        gve_tb_log::error($sformatf("%s QP %0d: no decision span observed", inter_clips[c], qps[q]
-                          ));
-        continue;
-      end
-      decision_cycles = (spans[job.tag].end_cycle - spans[job.tag].start_cycle) / job.ctu_count;
-      profile_report($sformatf("%s P QP %0d", inter_clips[c], qps[q]));
-      if (decision_cycles > worst) worst = decision_cycles;
+      int unsigned decision_cycles[2];
+      int unsigned whole_cycles[2];
+      foreach (CYCLE_SIZES[s])
+        cycles_slice(env, coded[s], qps[q],
+                     $sformatf("%s %0dx%0d P QP %0d", inter_clips[c], CYCLE_SIZES[s][0],
+                               CYCLE_SIZES[s][1], qps[q]), decision_cycles[s], whole_cycles[s]);
+      if (decision_cycles[0] > worst) worst = decision_cycles[0];
       summary = {
         summary,
         $sformatf(
-            "\n  %-9s P QP %0d: %5d cycles/CTU in decision, %0d CTUs",
+            "\n  %-9s P QP %0d: %5d cycles/CTU in decision; 256x144 %5d",
             inter_clips[c],
             qps[q],
-            decision_cycles,
-            job.ctu_count
+            decision_cycles[0],
+            decision_cycles[1]
         )
       };
-      if (decision_cycles > INTER_CYCLE_LIMIT)
+      if (decision_cycles[0] > INTER_CYCLE_LIMIT)
         gve_tb_log::error($sformatf(
-                          "%s P QP %0d: %0d cycles per CTU, limit %0d",
+                          "%s P QP %0d: %0d cycles per CTU at 256x160, limit %0d",
                           inter_clips[c],
                           qps[q],
-                          decision_cycles,
+                          decision_cycles[0],
                           INTER_CYCLE_LIMIT
                           ));
     end
   end
   env.check_idle();
-  gve_tb_log::info($sformatf("top_cycles_inter: cycles per CTU at 256x144%s", summary));
-  gve_tb_log::info($sformatf("top_cycles_inter: worst %0d, limit %0d", worst, INTER_CYCLE_LIMIT));
+  gve_tb_log::info($sformatf("top_cycles_inter: cycles per CTU at 256x160%s", summary));
+  gve_tb_log::info($sformatf("top_cycles_inter: worst %0d at 256x160, limit %0d", worst,
+                             INTER_CYCLE_LIMIT));
 endtask
 
 // A P job's first packet offered while the job is queued

@@ -9,7 +9,7 @@ set -euo pipefail
 out_dir=${1:?usage: gen_cases.sh OUTPUT_DIR}
 frames=3
 rate=25
-sizes="64x64 96x64 72x40 200x120 8x8 32x64 64x96 256x144"
+sizes="64x64 96x64 72x40 200x120 8x8 32x64 64x96 256x144 256x160"
 
 if ! command -v ffmpeg > /dev/null; then
   echo "gen_cases: ffmpeg not found" >&2
