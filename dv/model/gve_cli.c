@@ -11,7 +11,7 @@ static void usage(void) {
           "usage: gve_model encode -i in.yuv -w W -h H -q QP [-t I|P] [--first N --count N]\n"
           "                        [--slice-ctus N] [--mode restricted|full|exhaustive] [--tag N]\n"
           "                        [--me none|zero|search] [--me-count N] [--ref prev.yuv]\n"
-          "                        [--trace decisions.txt] [--variant keep16=3,rank32=1,...]\n"
+          "                        [--trace decisions.txt] [--variant keep16=3,I:rank32=1,...]\n"
           "                        [--stats 0|1]\n"
           "                        -o out.bin [-r recon.yuv]\n"
           "       gve_model decode -i out.bin -w W -h H -o recon.yuv [--ref prev.yuv]\n");

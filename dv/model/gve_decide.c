@@ -20,15 +20,27 @@ static void presel_distinct(gve_encoder *encoder, presel_list *list, int log2siz
 
 /* Decision variants */
 
+/* Both slice types pre-select alike. I slices keep three modes at 16x16 and
+   32x32 and cost each with its chroma, P slices keep two and cost the chroma
+   of the winner only. */
 void gve_variant_default(gve_decision_variant *variant) {
   memset(variant, 0, sizeof(*variant));
-  variant->keep[0] = 3;
-  variant->keep[1] = 2;
-  variant->keep[2] = 2;
-  variant->children[1] = 2;
-  variant->children[2] = 2;
+  for (int type = GVE_FRAME_I; type <= GVE_FRAME_P; type++) {
+    gve_decision_rule *rule = &variant->slice[type];
+    rule->keep[0] = 3;
+    rule->keep[1] = type == GVE_FRAME_I ? 3 : 2;
+    rule->keep[2] = type == GVE_FRAME_I ? 3 : 2;
+    rule->children[1] = 2;
+    rule->children[2] = 2;
+    rule->axes[1] = 1;
+    rule->axes[2] = 1;
+    rule->whole_rank[1] = type == GVE_FRAME_I;
+    rule->whole_rank[2] = type == GVE_FRAME_I;
+  }
 }
 
+/* A field such as keep16=2 sets both slice types, and I:keep16=2 or
+   P:keep16=2 sets one */
 int gve_variant_parse(gve_decision_variant *variant, const char *text) {
   static const char *const names[] = {"keep",   "children", "angular", "axes",  "rank",     "search", "chroma", "estimate",
                                        "oracle", "refs",     "late",    "fine",  "above",    "distinct", "energy"};
@@ -41,32 +53,33 @@ int gve_variant_parse(gve_decision_variant *variant, const char *text) {
     int value;
     int used = 0;
     int field = -1;
-    int *fields[FIELDS];
+    int first_type = GVE_FRAME_I;
+    int last_type = GVE_FRAME_P;
+    if ((cursor[0] == 'I' || cursor[0] == 'P') && cursor[1] == ':') {
+      first_type = last_type = cursor[0] == 'I' ? GVE_FRAME_I : GVE_FRAME_P;
+      cursor += 2;
+    }
     if (sscanf(cursor, "%15[a-z]%d=%d%n", key, &size, &value, &used) != 3 || used == 0) return -1;
-    fields[0] = variant->keep;
-    fields[1] = variant->children;
-    fields[2] = variant->child_angular;
-    fields[3] = variant->axes;
-    fields[4] = variant->whole_rank;
-    fields[5] = variant->search;
-    fields[6] = variant->chroma;
-    fields[7] = variant->estimate;
-    fields[8] = variant->oracle;
-    fields[9] = variant->recon_refs;
-    fields[10] = variant->late;
-    fields[11] = variant->fine;
-    fields[12] = variant->above;
-    fields[13] = variant->distinct;
-    fields[14] = variant->energy;
     for (int i = 0; i < FIELDS; i++) {
       if (!strcmp(key, names[i])) field = i;
     }
     if (field < 0 || (size != 8 && size != 16 && size != 32) || value < 0 || value > MAX_LIST) return -1;
-    fields[field][size == 8 ? 0 : size == 16 ? 1 : 2] = value;
+    for (int type = first_type; type <= last_type; type++) {
+      gve_decision_rule *rule = &variant->slice[type];
+      int *fields[FIELDS] = {rule->keep,   rule->children,   rule->child_angular, rule->axes,   rule->whole_rank,
+                             rule->search, rule->chroma,     rule->estimate,      rule->oracle, rule->recon_refs,
+                             rule->late,   rule->fine,       rule->above,         rule->distinct, rule->energy};
+      fields[field][size == 8 ? 0 : size == 16 ? 1 : 2] = value;
+    }
     cursor += used;
     if (*cursor == ',') cursor++;
   }
   return 0;
+}
+
+/* Rule of the slice being coded */
+static const gve_decision_rule *slice_rule(const gve_encoder *encoder) {
+  return &encoder->opt.variant.slice[encoder->job.frame_type == GVE_FRAME_P ? GVE_FRAME_P : GVE_FRAME_I];
 }
 
 static void zorder_position(int z, int *bx, int *by) {
@@ -245,7 +258,7 @@ static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, i
   int step = n == 32 && !encoder->presel_full ? 2 : 1;
   int size = n / step;
   int bits = mode < 2 ? 2 : 6;
-  int energy = encoder->opt.variant.energy[log2size - 3];
+  int energy = slice_rule(encoder)->energy[log2size - 3];
   int64_t lambda = gve_lambda(encoder->job.qp);
 
   source.upper = encoder->recon->plane[0];
@@ -272,7 +285,7 @@ static int64_t presel_cost(gve_encoder *encoder, int x0, int y0, int log2size, i
   encoder->presel_blocks += (size / 8) * (size / 8);
 
   /* Cost the mode of the CU above as a most probable mode where the top line holds it */
-  if (encoder->opt.variant.above[log2size - 3] && y0 == encoder->ctu_y &&
+  if (slice_rule(encoder)->above[log2size - 3] && y0 == encoder->ctu_y &&
       gve_available(&encoder->state.geom, x0, y0 - 1, x0, y0)) {
     int index = ((y0 - 1) >> 3) * encoder->state.blocks_w + (x0 >> 3);
     if (!encoder->state.inter[index] && encoder->state.mode[index] == mode) bits = 2;
@@ -290,7 +303,7 @@ static int64_t presel_chroma_cost(gve_encoder *encoder, int x0, int y0, int log2
   int step = n == 16 ? 2 : 1;
   int diff[64];
   int64_t satd = 0;
-  int energy = encoder->opt.variant.energy[log2size - 3];
+  int energy = slice_rule(encoder)->energy[log2size - 3];
   int64_t lambda = gve_lambda(encoder->job.qp);
 
   memset(diff, 0, sizeof(diff));
@@ -361,7 +374,7 @@ static void presel_rank(presel_list *list) {
 /* Add the chroma SATD to the first modes of a ranked list, and rank those
    again by the sum when the shortlist variant asks for it */
 static void presel_shortlist(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size) {
-  const gve_decision_variant *variant = &encoder->opt.variant;
+  const gve_decision_rule *variant = slice_rule(encoder);
   int level = log2size - 3;
   int count = variant->chroma[level];
 
@@ -433,8 +446,8 @@ static void presel_8(gve_encoder *encoder, int x0, int y0, presel_list *list) {
   presel_distinct(encoder, list, 3);
   presel_shortlist(encoder, list, x0, y0, 3);
   trace_presel(encoder, x0, y0, 3, list);
-  if (encoder->opt.variant.oracle[0] == 3) return;
-  if (list->count > encoder->opt.variant.keep[0]) list->count = encoder->opt.variant.keep[0];
+  if (slice_rule(encoder)->oracle[0] == 3) return;
+  if (list->count > slice_rule(encoder)->keep[0]) list->count = slice_rule(encoder)->keep[0];
 }
 
 /* Keep a mode only when it lies far enough from every mode kept before it,
@@ -445,8 +458,8 @@ static int presel_close(int mode_a, int mode_b, int distance) {
 }
 
 static void presel_distinct(gve_encoder *encoder, presel_list *list, int log2size) {
-  int distance = encoder->opt.variant.distinct[log2size - 3];
-  int keep = encoder->opt.variant.keep[log2size - 3];
+  int distance = slice_rule(encoder)->distinct[log2size - 3];
+  int keep = slice_rule(encoder)->keep[log2size - 3];
   presel_list order;
   int used[MAX_LIST] = {0};
 
@@ -476,7 +489,7 @@ static void presel_distinct(gve_encoder *encoder, presel_list *list, int log2siz
 /* Cost the first modes of a 32x32 list again on every sample and rank them again */
 static void presel_refine(gve_encoder *encoder, presel_list *list, int x0, int y0, int log2size) {
   presel_list head;
-  int count = encoder->opt.variant.fine[log2size - 3];
+  int count = slice_rule(encoder)->fine[log2size - 3];
 
   if (log2size != 5 || !count) return;
   if (count > list->count) count = list->count;
@@ -497,7 +510,7 @@ static void presel_refine(gve_encoder *encoder, presel_list *list, int x0, int y
 /* A 16x16 or 32x32 list from planar, DC and the modes of the four children */
 static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, const presel_list *children,
                          presel_list *list) {
-  const gve_decision_variant *variant = &encoder->opt.variant;
+  const gve_decision_rule *variant = slice_rule(encoder);
   int level = log2size - 3;
 
   list->count = 0;
@@ -533,7 +546,7 @@ static void presel_large(gve_encoder *encoder, int x0, int y0, int log2size, con
    The clipped Hadamard energy is already 64 times a squared error, so it
    takes the factor 2^13 / 64. */
 static int64_t chroma_estimate(const gve_encoder *encoder, int log2size, int64_t chroma) {
-  if (encoder->opt.variant.energy[log2size - 3]) return chroma * 128;
+  if (slice_rule(encoder)->energy[log2size - 3]) return chroma * 128;
   return chroma * gve_lambda_s(encoder->job.qp) * 32;
 }
 
@@ -546,18 +559,18 @@ static void oracle_list(gve_encoder *encoder, gve_context *bank, int x0, int y0,
   static gve_cu_result trial;
   int level = log2size - 3;
 
-  if (encoder->opt.variant.oracle[level] == 3) {
+  if (slice_rule(encoder)->oracle[level] == 3) {
     *list = *searched;
   } else {
     all_modes(list);
   }
-  if (encoder->opt.variant.oracle[level] == 2) return;
+  if (slice_rule(encoder)->oracle[level] == 2) return;
   for (int i = 0; i < list->count; i++) {
     eval_luma(encoder, &trial, bank, x0, y0, log2size, 0, list->mode[i], 0, 0);
     list->cost[i] = trial.luma_cost;
   }
   presel_rank(list);
-  if (list->count > encoder->opt.variant.keep[level]) list->count = encoder->opt.variant.keep[level];
+  if (list->count > slice_rule(encoder)->keep[level]) list->count = slice_rule(encoder)->keep[level];
 }
 
 static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, int log2size, const presel_list *intra,
@@ -570,10 +583,10 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
   int best_intra = 0;
   int evaluated = 0;
   int level = log2size - 3;
-  int oracle = encoder->opt.decision != GVE_DECIDE_EXHAUSTIVE ? encoder->opt.variant.oracle[level] : 0;
-  int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE || encoder->opt.variant.whole_rank[level] || oracle == 2;
-  int late = !whole && encoder->opt.variant.late[level];
-  int estimate = !whole && (encoder->opt.variant.estimate[level] || late);
+  int oracle = encoder->opt.decision != GVE_DECIDE_EXHAUSTIVE ? slice_rule(encoder)->oracle[level] : 0;
+  int whole = encoder->opt.decision == GVE_DECIDE_EXHAUSTIVE || slice_rule(encoder)->whole_rank[level] || oracle == 2;
+  int late = !whole && slice_rule(encoder)->late[level];
+  int estimate = !whole && (slice_rule(encoder)->estimate[level] || late);
   presel_list replaced;
 
   if (oracle) {
@@ -601,9 +614,9 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
   }
 
   /* Cost every luma candidate, earlier wins on a tie. The exhaustive search,
-     and a variant that asks for it, ranks each candidate by its whole CU cost,
-     chroma included, because the chroma follows the luma mode and can outweigh
-     a small luma gain. The estimate variant ranks the intra candidates by luma
+     the 16x16 and 32x32 CUs of I slices and a variant that asks for it rank
+     each candidate by its whole CU cost, chroma included, because the chroma
+     follows the luma mode and can outweigh a small luma gain. The estimate variant ranks the intra candidates by luma
      J plus their chroma estimate, and the best of them meets the inter
      candidates, which have no estimate, by luma J alone. */
   for (int i = 0; i < intra->count + cands.count; i++) {
@@ -641,8 +654,8 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
     evaluated++;
   }
 
-  /* Check the chosen cost against every candidate, intra candidates by their
-     rank when the estimate variant ranks them */
+  /* Check the chosen cost against every candidate on the measure that ranked
+     them, intra candidates by their rank when the estimate variant ranks them */
   for (int i = 0; i < evaluated; i++) {
     if (estimate && i < intra->count) {
       if (ranks[best_intra] > ranks[i]) encoder->cost_violations++;
@@ -656,6 +669,11 @@ static void decide_cu(gve_encoder *encoder, gve_context *bank, int x0, int y0, i
     encoder->chroma_jobs[level]++;
   }
   trace_winner(encoder, winner);
+}
+
+/* Count a CU cost that reaches a split comparison without its chroma */
+static void check_full_cost(gve_encoder *encoder, const gve_cu_result *result) {
+  if (result->cost != result->luma_cost + result->chroma_cost) encoder->cost_violations++;
 }
 
 static int64_t split_flag_cost(gve_encoder *encoder, gve_context *bank, int x0, int y0, int depth, int split) {
@@ -752,7 +770,7 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
       int x2 = x1 + (i & 1) * 8;
       int y2 = y1 + (i >> 1) * 8;
       if (!inside(encoder, x2, y2)) continue;
-      if (!exhaustive && encoder->opt.variant.recon_refs[0]) {
+      if (!exhaustive && slice_rule(encoder)->recon_refs[0]) {
         encoder->presel_recon = 1;
         presel_8(encoder, x2, y2, &list8[q * 4 + i]);
         encoder->presel_recon = 0;
@@ -760,6 +778,7 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
       decide_cu(encoder, encoder->work, x2, y2, 3, &list8[q * 4 + i], &result);
       gve_commit_result(encoder, &result);
       update_cu(encoder, encoder->work, &result.cu);
+      check_full_cost(encoder, &result);
       sum8 += result.cost;
       encoder->cus++;
     }
@@ -769,12 +788,13 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     if (coded16[q]) {
       int64_t split_cost = sum8 + split_flag_cost(encoder, quad_bank, x1, y1, 1, 1);
       int64_t whole_cost;
-      if (!exhaustive && encoder->opt.variant.recon_refs[1]) {
+      if (!exhaustive && slice_rule(encoder)->recon_refs[1]) {
         encoder->presel_recon = 1;
         presel_large(encoder, x1, y1, 4, &list8[q * 4], &list16[q]);
         encoder->presel_recon = 0;
       }
       decide_cu(encoder, quad_bank, x1, y1, 4, &list16[q], &alternative);
+      check_full_cost(encoder, &alternative);
       whole_cost = alternative.cost + split_flag_cost(encoder, quad_bank, x1, y1, 1, 0);
       trace_split(encoder, x1, y1, 16, split_cost, whole_cost);
       if (split_cost < whole_cost) {
@@ -803,11 +823,12 @@ static void decide_tree(gve_encoder *encoder, int exhaustive) {
     if (exhaustive) {
       all_modes(&list32);
     } else {
-      encoder->presel_recon = encoder->opt.variant.recon_refs[2];
+      encoder->presel_recon = slice_rule(encoder)->recon_refs[2];
       presel_large(encoder, cx, cy, 5, list16, &list32);
       encoder->presel_recon = 0;
     }
     decide_cu(encoder, ctu_bank, cx, cy, 5, &list32, &alternative);
+    check_full_cost(encoder, &alternative);
     whole_cost = alternative.cost + split_flag_cost(encoder, ctu_bank, cx, cy, 0, 0);
     trace_split(encoder, cx, cy, 32, split_cost, whole_cost);
     encoder->decision_cost += split_cost < whole_cost ? split_cost : whole_cost;

@@ -268,7 +268,7 @@ typedef void (*gve_cand_fn)(void *user, int x0, int y0, int log2size, gve_inter_
 /* Called at every CTU start with the coder's contexts, which equal the CTU bank */
 typedef void (*gve_ctu_fn)(void *user, int ctu_addr, const gve_context *contexts);
 
-/* Candidate lists of the full decision, indexed by CU size (8x8, 16x16, 32x32) */
+/* Candidate lists of the full decision in one slice type, indexed by CU size (8x8, 16x16, 32x32) */
 typedef struct {
   int keep[3];          /* pre-selected modes kept */
   int children[3];      /* kept modes taken from each child's list */
@@ -285,6 +285,11 @@ typedef struct {
   int distinct[3];      /* kept modes after the first at least this far from the modes kept before them */
   int energy[3];        /* rank by Hadamard energy, each coefficient clipped at lambda, instead of SATD */
   int above[3];         /* the mode of the CU above, from the top line, costed as a most probable mode */
+} gve_decision_rule;
+
+/* Rules of I and P slices, indexed by GVE_FRAME_I and GVE_FRAME_P */
+typedef struct {
+  gve_decision_rule slice[2];
 } gve_decision_variant;
 
 void gve_variant_default(gve_decision_variant *variant);

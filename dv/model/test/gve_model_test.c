@@ -677,6 +677,83 @@ static void test_slice_isolation(void) {
   gve_frame_free(&recon_b);
 }
 
+/* Default decision */
+
+static void test_default_decision(void) {
+  static const int qps[2] = {22, 37};
+  gve_frame src;
+  gve_frame ref;
+  gve_frame recon;
+  gve_decision_variant variant;
+  int ok;
+
+  printf("default decision\n");
+  gve_frame_alloc(&src, 64, 64);
+  gve_frame_alloc(&ref, 64, 64);
+  gve_frame_alloc(&recon, 64, 64);
+
+  /* Count the jobs of four whole CTUs on every pattern, flat ones included */
+  for (int pattern = 0; pattern < 5; pattern++) {
+    for (int q = 0; q < 2; q++) {
+      for (int type = GVE_FRAME_I; type <= GVE_FRAME_P; type++) {
+        for (int inter = 0; inter <= type; inter++) {
+          gve_job job = {64, 64, 0, 4, type, qps[q], 0, 0};
+          gve_enc_options opt;
+          gve_slice_out out;
+          char name[128];
+          gve_enc_options_default(&opt);
+          opt.decision = GVE_DECIDE_FULL;
+          opt.cands = inter ? test_candidates : NULL;
+          make_frame(&src, pattern, 40 + (uint64_t)pattern);
+          make_frame(&ref, pattern, 80 + (uint64_t)pattern);
+          gve_frame_fill(&recon, 0);
+          ok = gve_encode_slice(&job, &src, type == GVE_FRAME_P ? &ref : NULL, &recon, &opt, &out) == 0;
+          ok &= out.cost_violations == 0 && out.presel_blocks <= 4 * 480;
+          ok &= out.luma_jobs[0] >= 4 * 16 * 3 && out.chroma_jobs[0] == 4 * 16;
+          if (type == GVE_FRAME_I) {
+            ok &= out.luma_jobs[0] == 4 * 16 * 3;
+            ok &= out.luma_jobs[1] == 4 * 4 * 3 && out.chroma_jobs[1] == 4 * 4 * 3;
+            ok &= out.luma_jobs[2] == 4 * 3 && out.chroma_jobs[2] == 4 * 3;
+          } else {
+            ok &= out.luma_jobs[1] >= 4 * 4 * 2 && out.chroma_jobs[1] == 4 * 4;
+            ok &= out.luma_jobs[2] >= 4 * 2 && out.chroma_jobs[2] == 4;
+            if (!inter) ok &= out.luma_jobs[1] == 4 * 4 * 2 && out.luma_jobs[2] == 4 * 2;
+          }
+          snprintf(name, sizeof(name), "pattern %d QP %d %c%s: jobs of the default decision", pattern, qps[q],
+                   type == GVE_FRAME_I ? 'I' : 'P', inter ? " with inter candidates" : "");
+          check(ok, name);
+          if (!ok) {
+            printf("  luma jobs %lld/%lld/%lld, chroma jobs %lld/%lld/%lld, %lld SATD blocks, %lld violations\n",
+                   (long long)out.luma_jobs[0], (long long)out.luma_jobs[1], (long long)out.luma_jobs[2],
+                   (long long)out.chroma_jobs[0], (long long)out.chroma_jobs[1], (long long)out.chroma_jobs[2],
+                   (long long)out.presel_blocks, (long long)out.cost_violations);
+          }
+          gve_slice_out_free(&out);
+        }
+      }
+    }
+  }
+
+  /* Apply a variant field to both slice types or to one */
+  gve_variant_default(&variant);
+  ok = variant.slice[GVE_FRAME_I].keep[1] == 3 && variant.slice[GVE_FRAME_P].keep[1] == 2;
+  ok &= variant.slice[GVE_FRAME_I].whole_rank[2] == 1 && variant.slice[GVE_FRAME_P].whole_rank[2] == 0;
+  ok &= variant.slice[GVE_FRAME_I].axes[1] == 1 && variant.slice[GVE_FRAME_P].axes[2] == 1;
+  check(ok, "default variant differs by slice type in keep and rank only");
+  ok = gve_variant_parse(&variant, "axes16=0,I:keep32=2,P:rank16=1") == 0;
+  ok &= variant.slice[GVE_FRAME_I].axes[1] == 0 && variant.slice[GVE_FRAME_P].axes[1] == 0;
+  ok &= variant.slice[GVE_FRAME_I].keep[2] == 2 && variant.slice[GVE_FRAME_P].keep[2] == 2;
+  ok &= variant.slice[GVE_FRAME_I].whole_rank[1] == 1 && variant.slice[GVE_FRAME_P].whole_rank[1] == 1;
+  ok &= variant.slice[GVE_FRAME_I].keep[1] == 3 && variant.slice[GVE_FRAME_P].whole_rank[2] == 0;
+  check(ok, "variant fields set both slice types, or one with a prefix");
+  check(gve_variant_parse(&variant, "B:keep16=2") != 0 && gve_variant_parse(&variant, "keep12=2") != 0,
+        "variant with an unknown slice type or CU size is refused");
+
+  gve_frame_free(&src);
+  gve_frame_free(&ref);
+  gve_frame_free(&recon);
+}
+
 /* Malformed input */
 
 static void test_errors(void) {
@@ -719,6 +796,7 @@ int main(void) {
   check(full_sizes[0] > 0 && full_sizes[1] > 0 && full_sizes[2] > 0 && full_inter > 0,
         "full decision reaches every CU size and inter");
   test_exhaustive();
+  test_default_decision();
   test_ctu_hook();
   test_slice_isolation();
   test_errors();
