@@ -94,7 +94,8 @@ xfm-scipy-check:
 	fi
 
 # Full decision against the exhaustive search on the 256x144 clips, outside make test.
-# RD_ARGS passes variants or a hold-out size, for example RD_ARGS="--size 200x120 --hold-out"
+# RD_ARGS passes variants, a hold-out size or the second clip set, for example
+# RD_ARGS="--size 200x120 --hold-out" or RD_ARGS="--second-set"
 rd-check:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MODEL_CLI) tb-cases BUILD=$(BUILD) \
 	  || { echo "FAIL rd-check: build error"; exit 1; }

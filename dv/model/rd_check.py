@@ -10,6 +10,15 @@ import tempfile
 import time
 
 CLIPS = ["testsrc2", "gradient", "noise", "scroll"]
+# Clips of the second set, made at run time, on which no decision variant was chosen
+SECOND_CLIPS = {
+    "mandelbrot": "mandelbrot=size={size}:rate=25",
+    "smptehdbars": "smptehdbars=size={size}:rate=25",
+    "life": "life=size={size}:rate=25:seed=7:ratio=0.35:mold=16:life_color=0xE0C060:death_color=0x203048:"
+            "mold_color=0x70A050",
+    "zoneplate": "zoneplate=size={size}:rate=25:kx2=40:ky2=40:kt=4",
+}
+SECOND_FRAMES = 3
 QPS = [22, 27, 32, 37]
 LIMIT = 1.04
 P_FRAMES = [1, 2]
@@ -69,6 +78,27 @@ def write_frame(source, index, size, target):
         handle.write(data)
 
 
+def make_second_set(target, size):
+    """Write the clips of the second set with ffmpeg into the work folder"""
+    text = f"{size[0]}x{size[1]}"
+    for clip, graph in SECOND_CLIPS.items():
+        path = clip_path(target, clip, size)
+        command = ["ffmpeg", "-hide_banner", "-loglevel", "error", "-nostdin", "-y", "-f", "lavfi",
+                   "-i", graph.format(size=text), "-frames:v", str(SECOND_FRAMES), "-pix_fmt", "yuv420p",
+                   "-f", "rawvideo", path]
+        try:
+            result = subprocess.run(command, capture_output=True, text=True, check=False)
+        except FileNotFoundError as error:
+            raise RuntimeError(f"cannot run ffmpeg for the second set: {error}") from error
+        if result.returncode != 0:
+            raise RuntimeError(f"ffmpeg failed for {clip} at {text}: {result.stderr.strip()}")
+        with open(path, "rb") as handle:
+            length = len(handle.read())
+        if length != SECOND_FRAMES * frame_bytes(size):
+            raise RuntimeError(f"{path} has {length} bytes, expected {SECOND_FRAMES * frame_bytes(size)}")
+        print(f"rd-check: made {clip} at {text} ({SECOND_FRAMES} frames)", flush=True)
+
+
 def run_chain(tool, cases, work, clip, size, qp):
     """Encode the clip as an intra frame and P frames with the default full decision, and keep each P frame's
     source and reference in files of their own, so that every P encode after it sees the same inputs"""
@@ -126,7 +156,7 @@ def summarize(full_parts, exhaustive_parts):
 def report(variant, frame_type, results, cases, size):
     """Print the table of one variant and frame type and return its mean ratio"""
     print(f"rd-check: variant '{variant or 'default'}', {frame_type} frames")
-    print(f"{'clip':10} {'QP':>3} {'slices':>6} {'full bytes':>10} {'exh. bytes':>10} {'inter CUs':>11} "
+    print(f"{'clip':12} {'QP':>3} {'slices':>6} {'full bytes':>10} {'exh. bytes':>10} {'inter CUs':>11} "
           f"{'J full':>16} {'J exhaustive':>16} {'ratio':>7}")
     ratios = []
     counts = [0] * 7
@@ -138,7 +168,7 @@ def report(variant, frame_type, results, cases, size):
         counts = [total + value for total, value in zip(counts, result["counts"])]
         ctus += result["ctus"]
         inter = f"{result['full_inter']}/{result['exhaustive_inter']}"
-        print(f"{clip:10} {qp:>3} {result['slices']:>6} {result['full_bytes']:>10} {result['exhaustive_bytes']:>10} "
+        print(f"{clip:12} {qp:>3} {result['slices']:>6} {result['full_bytes']:>10} {result['exhaustive_bytes']:>10} "
               f"{inter:>11} {result['full']:>16} {result['exhaustive']:>16} {ratio:>7.4f}")
     mean = sum(ratios) / len(ratios)
     worst_clip, worst_qp = cases[ratios.index(max(ratios))]
@@ -171,11 +201,15 @@ def main():
     parser.add_argument("--size", default="256x144")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--variant", action="append",
-                        help="decision variant of the full encode, repeatable (see gve_model --variant)")
+                        help="decision variant of the full encode, repeatable; a field sets both slice types, "
+                             "or one with an I: or P: prefix (see gve_model --variant)")
     parser.add_argument("--hold-out", action="store_true",
                         help="report another picture size, which is not the size of the target")
     parser.add_argument("--intra-only", action="store_true",
                         help="encode the intra frames only, to screen variants, and give no verdict")
+    parser.add_argument("--second-set", action="store_true",
+                        help="encode the second clip set (" + ", ".join(SECOND_CLIPS) + "), made with ffmpeg "
+                             "at run time, and give no verdict")
     args = parser.parse_args()
     size = tuple(int(value) for value in args.size.split("x"))
     variants = args.variant or [""]
@@ -198,13 +232,19 @@ def main():
     print("rd-check: motion search (plus or minus 8 samples, full pel, SAD) against that reference")
     print("rd-check: inter CUs: inter CUs coded by the full decision / by the exhaustive search")
 
-    cases = [(clip, qp) for clip in CLIPS for qp in QPS]
+    clips = list(SECOND_CLIPS) if args.second_set else CLIPS
+    cases = [(clip, qp) for clip in clips for qp in QPS]
     exhaustive = {}
     full = {variant: {} for variant in variants}
     seconds = 0.0
     try:
         with tempfile.TemporaryDirectory(prefix="rd_check_") as work, \
                 concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            # Make the second set's clips beside the encodes
+            if args.second_set:
+                make_second_set(work, size)
+                args.cases = work
+
             # Code the reference chains of the P frames
             chains = {}
             futures = [] if args.intra_only else \
@@ -269,6 +309,9 @@ def main():
         if sum(r["full_inter"] for r in p_results) == 0 or sum(r["exhaustive_inter"] for r in p_results) == 0:
             print(f"FAIL rd-check: variant '{variant or 'default'}' coded no inter CU in its P frames")
             return 1
+    if args.second_set:
+        print("rd-check: the second clip set is reported only, so no verdict on the target is given")
+        return 0
     if args.hold_out:
         print(f"rd-check: {args.size} is a hold-out size, so no verdict on the target is given")
         return 0
