@@ -253,13 +253,313 @@ and 26 (``axes``), ranking by luma plus chroma cost (``rank``), the coarse-to-fi
 clipped Hadamard energy in place of the SATD (``energy``), a second costing of the first 32x32 modes at full
 resolution (``fine``), the mode above costed as a most probable mode (``above``), kept modes spread apart
 (``distinct``), and the oracle variants ``oracle``, ``refs`` and ``late``. The format specification,
-section Pre-selection variants, gives the rules from ``search`` on. Fields that a variant does not
-name keep their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,children32=2``. For each variant the check
+section Pre-selection variants, gives the rules from ``search`` on. A field sets both slice types, and the
+prefix ``I:`` or ``P:`` sets one of them (``--variant I:keep16=2``). Fields that a variant does not name
+keep their default, which is
+``keep8=3,keep16=3,keep32=3,children16=2,children32=2,axes16=1,axes32=1,rank16=1,rank32=1`` in I slices
+and the same with ``keep16=2,keep32=2`` and without ``rank`` in P slices. For each variant the check
 also prints, per CTU, the 8x8 SATD blocks of pre-selection (eight core cycles each), the luma and chroma
 cost jobs, and the forward transform cycles of those jobs without regenerations.
 
-The full decision of the format specification gives these ratios at 256x144 (``make rd-check``, commit
-648e6fb):
+``RD_ARGS="--second-set"`` encodes a second set of clips instead, which ``rd_check.py`` makes with ffmpeg at
+run time from the ``mandelbrot``, ``smptehdbars``, ``life`` and ``zoneplate`` sources (three frames each,
+their parameters in the script). No decision variant was chosen on these clips. The second set is reported
+and not judged.
+
+Default decision
+~~~~~~~~~~~~~~~~
+
+The default decision of the format specification, section Candidates and decision, gives these ratios at
+256x144 (``make rd-check``, commit 89fb327):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Frames
+     - QP 22
+     - QP 27
+     - QP 32
+     - QP 37
+   * - testsrc2
+     - I
+     - 1.0337
+     - 1.0379
+     - 1.0462
+     - 1.0416
+   * - testsrc2
+     - P
+     - 1.0232
+     - 1.0258
+     - 1.0411
+     - 1.0336
+   * - gradient
+     - I
+     - 1.0105
+     - 1.0440
+     - 1.0277
+     - 1.1297
+   * - gradient
+     - P
+     - 1.0228
+     - 1.0257
+     - 1.0294
+     - 1.0481
+   * - noise
+     - I
+     - 1.0090
+     - 1.0016
+     - 1.0015
+     - 1.0013
+   * - noise
+     - P
+     - 1.0131
+     - 1.0033
+     - 1.0044
+     - 1.0029
+   * - scroll
+     - I
+     - 1.0238
+     - 1.0269
+     - 1.0315
+     - 1.0194
+   * - scroll
+     - P
+     - 1.0081
+     - 1.0067
+     - 1.0037
+     - 1.0015
+
+The mean is 1.0304 on I frames and 1.0183 on P frames, both within the limit of 1.04, so
+``make rd-check`` passes. The worst pair is gradient at QP 37 on both frame types. Per CTU the decision
+takes these jobs, averaged over the clips at 256x144, where the bottom CTU row is partial:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames
+     - SATD blocks
+     - Luma jobs
+     - Chroma jobs
+     - Forward transform cycles
+   * - I
+     - 308.9
+     - 56.40
+     - 27.60
+     - 2,611
+   * - P
+     - 308.3
+     - 89.60
+     - 18.80
+     - 3,021
+
+The SATD blocks are the 8x8 blocks of pre-selection (eight core cycles each), at most 480 in one CTU. The
+forward transform cycles count the luma and chroma cost jobs without regenerations. A whole CTU of an I
+slice takes 63 luma jobs (48 at 8x8, 12 at 16x16 and 3 at 32x32) and 31 chroma jobs (16, 12 and 3).
+
+At 200x120, which is not the target's size (``make rd-check RD_ARGS="--size 200x120 --hold-out"``, commit
+89fb327), the ratios are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Frames
+     - QP 22
+     - QP 27
+     - QP 32
+     - QP 37
+   * - testsrc2
+     - I
+     - 1.0310
+     - 1.0375
+     - 1.0460
+     - 1.0633
+   * - testsrc2
+     - P
+     - 1.0324
+     - 1.0207
+     - 1.0338
+     - 1.0374
+   * - gradient
+     - I
+     - 1.0741
+     - 1.0783
+     - 1.0383
+     - 1.0922
+   * - gradient
+     - P
+     - 1.0116
+     - 1.0647
+     - 1.0261
+     - 1.0343
+   * - noise
+     - I
+     - 1.0100
+     - 1.0038
+     - 1.0037
+     - 1.0056
+   * - noise
+     - P
+     - 1.0139
+     - 1.0046
+     - 1.0064
+     - 1.0069
+   * - scroll
+     - I
+     - 1.0313
+     - 1.0281
+     - 1.0358
+     - 1.0409
+   * - scroll
+     - P
+     - 1.0076
+     - 1.0074
+     - 1.0071
+     - 1.0076
+
+The mean is 1.0388 on I frames and 1.0202 on P frames, with the worst pairs gradient at QP 37 on I
+frames (1.0922) and gradient at QP 27 on P frames (1.0647). Per CTU the I frames take 280.2 SATD
+blocks, 51.11 luma and 24.32 chroma jobs, and the P frames 280.4 SATD blocks, 81.54 luma and 17.04
+chroma jobs.
+
+On the second set at 256x144 (``make rd-check RD_ARGS="--second-set"``, commit 01266cf, whose reference
+model is that of commit 89fb327) the ratios are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Frames
+     - QP 22
+     - QP 27
+     - QP 32
+     - QP 37
+   * - mandelbrot
+     - I
+     - 1.0276
+     - 1.0318
+     - 1.0556
+     - 1.0665
+   * - mandelbrot
+     - P
+     - 1.0062
+     - 1.0080
+     - 1.0066
+     - 1.0089
+   * - smptehdbars
+     - I
+     - 1.0109
+     - 1.0315
+     - 1.1170
+     - 1.0807
+   * - smptehdbars
+     - P
+     - 1.0013
+     - 1.0099
+     - 1.0294
+     - 1.0376
+   * - life
+     - I
+     - 1.0177
+     - 1.0024
+     - 1.0029
+     - 1.0055
+   * - life
+     - P
+     - 1.0170
+     - 1.0028
+     - 1.0079
+     - 1.0067
+   * - zoneplate
+     - I
+     - 1.0546
+     - 1.0431
+     - 1.0233
+     - 1.0469
+   * - zoneplate
+     - P
+     - 1.0307
+     - 1.0366
+     - 1.0262
+     - 1.0258
+
+The mean is 1.0386 on I frames and 1.0164 on P frames. The worst pair is smptehdbars at QP 32 on I
+frames (1.1170), whose bars are static, so its P frames repeat the intra frame. Per CTU the I frames take
+326.0 SATD blocks and the P frames 327.3, with the same cost jobs as the first set, because the jobs depend only on
+the picture size and the inter candidates.
+
+Cheaper rule sets
+~~~~~~~~~~~~~~~~~
+
+Three rule sets that cost less than the default were measured beside it with ``make rd-check
+RD_ARGS="--variant axes16=0 --variant I:keep16=2 --variant I:rank16=0"`` and with the same variants and
+``--size 200x120 --hold-out``, on commit 01266cf. ``axes16=0`` leaves modes 10 and 26 out of the 16x16 list
+in both slice types, ``I:keep16=2`` keeps two 16x16 candidates in I slices, each still costed with its
+chroma, and ``I:rank16=0`` ranks the three 16x16 candidates of I slices by luma cost and costs the chroma
+of the winner only. SATD blocks and cost jobs are per CTU of the I frames at 256x144. The P frames take
+the default's jobs in every set, and ``axes16=0`` takes 282.7 SATD blocks per CTU there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 10 10 10 9 9
+
+   * - Rule set
+     - I frames
+     - P frames
+     - I, 200x120
+     - P, 200x120
+     - SATD blocks
+     - Luma jobs
+     - Chroma jobs
+   * - **default**
+     - **1.0304**
+     - **1.0183**
+     - **1.0388**
+     - **1.0202**
+     - **308.9**
+     - **56.40**
+     - **27.60**
+   * - ``axes16=0``
+     - 1.0328
+     - 1.0182
+     - 1.0390
+     - 1.0202
+     - 283.4
+     - 55.59
+     - 26.79
+   * - ``I:keep16=2``
+     - 1.0348
+     - 1.0183
+     - 1.0416
+     - 1.0202
+     - 309.0
+     - 52.80
+     - 24.00
+   * - ``I:rank16=0``
+     - 1.0345
+     - 1.0183
+     - 1.0424
+     - 1.0202
+     - 309.0
+     - 56.40
+     - 20.40
+
+Every set stays within 1.04 at 256x144, but ``I:keep16=2`` and ``I:rank16=0`` go above it at 200x120.
+``axes16=0`` saves 25.5 SATD blocks per CTU on average and 32 in the worst case (448 instead of 480), but
+a 16x16 CU on flat content then ranks only planar and DC and has fewer than three candidates, which costs
+0.81 luma and 0.81 chroma jobs less per CTU and needs a hardware path for short lists. The default is kept.
+
+Measurements against the previous default
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tables from here on were measured before the default decision above was adopted. Their default was
+``keep8=3,keep16=2,keep32=2,children16=2,children32=2`` in both slice types, with chroma costed for each
+CU's winner only, and every variant left the fields that it does not name at those values. These
+measurements showed that no pre-selection within the requirements' candidate counts and chroma rule
+reaches 1.04 on I frames, which is why the default decision departs from them.
+
+That previous default gave these ratios at 256x144 (``make rd-check``, commit 648e6fb):
 
 .. list-table::
    :header-rows: 1
@@ -290,10 +590,10 @@ The full decision of the format specification gives these ratios at 256x144 (``m
      - 1.0486
      - 1.0351
 
-The mean is 1.0713, above the limit of 1.04, and most of the excess is on gradient. At 200x120, which is not
-the target's size, the mean is 1.0596 (``make rd-check RD_ARGS="--size 200x120 --hold-out"``).
+The mean was 1.0713, above the limit of 1.04, and most of the excess was on gradient. At 200x120, which is
+not the target's size, the mean was 1.0596 (``make rd-check RD_ARGS="--size 200x120 --hold-out"``).
 
-On P frames the same check gives these ratios (``make rd-check``, commit 648e6fb):
+On P frames the same check gave these ratios (``make rd-check``, commit 648e6fb):
 
 .. list-table::
    :header-rows: 1
@@ -324,13 +624,13 @@ On P frames the same check gives these ratios (``make rd-check``, commit 648e6fb
      - 1.0097
      - 1.0047
 
-The mean is 1.0253, within the limit. The full decision codes 2,002 inter CUs in these P frames and the
-exhaustive search 1,937, none of them on noise. Per CTU the P frames take 89.60 luma cost jobs against 52.00
+The mean was 1.0253, within the limit. The full decision coded 2,002 inter CUs in these P frames and the
+exhaustive search 1,937, none of them on noise. Per CTU the P frames took 89.60 luma cost jobs against 52.00
 on intra frames, because every CU adds its two inter candidates.
 
 The variants below were measured with the same target. Pre-selection blocks and cost jobs are per CTU,
-averaged over the clips at 256x144, where the bottom CTU row is partial. The row in bold is the current
-decision. The requirements allow at most 2 kept candidates at 16x16 and 32x32 and chroma costed for the
+averaged over the clips at 256x144, where the bottom CTU row is partial. The row in bold is the previous
+default. The requirements allow at most 2 kept candidates at 16x16 and 32x32 and chroma costed for the
 chosen mode only, and the last column names the rule that a variant breaks. Every variant that reaches
 1.04 keeps 3 candidates at 32x32 and costs the chroma of every 32x32 candidate.
 
@@ -579,7 +879,7 @@ better than luma J alone at 32x32 on gradient.
 Where the loss is
 ~~~~~~~~~~~~~~~~~
 
-The oracle variants of the format specification, section Pre-selection variants, each make one step of
+This analysis was made on the previous default. The oracle variants of the format specification, section Pre-selection variants, each make one step of
 the decision exact and leave the rest as it is. The table gives their intra-frame figures at 256x144 and,
 for some, at 200x120. They cannot be built and were run only to locate the loss.
 
@@ -667,7 +967,7 @@ bytes, and two thirds of the extra distortion is chroma (over three frames, Cb a
 Pre-selection by clipped Hadamard energy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Because a 32x32 CU at high QP codes few coefficients, its luma J is close to the squared error of the
+These variants were measured against the previous default. Because a 32x32 CU at high QP codes few coefficients, its luma J is close to the squared error of the
 prediction, which a SATD ranks poorly. The ``energy`` variant ranks by the squared Hadamard coefficients,
 each clipped at the cost of coding it, and gives the chroma estimate on the same scale. Its rule is in
 the format specification, section Pre-selection variants, and its one constant (4 bits per coded
@@ -1236,8 +1536,8 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.
-     - outside ``make test``, listed in ``dv/known_issues.txt``. On commit 648e6fb ``make rd-check`` fails on I
-       frames with a mean ratio of 1.0713 (worst gradient at QP 37, 1.2481), and P frames give 1.0253
+     - passes, outside ``make test``. On commit 89fb327 ``make rd-check`` gives a mean ratio of 1.0304 on I
+       frames and 1.0183 on P frames (worst gradient at QP 37, 1.1297 and 1.0481)
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
      - passes in ``make test`` (CI of commit a470cab)
