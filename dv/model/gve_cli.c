@@ -239,8 +239,9 @@ static int encode(int argc, char **argv) {
              (long long)out.inter_cus, out.range_min, out.range_max, (long long)out.ssd,
              (long long)gve_slice_cost(qp, out.ssd, out.length));
       if (stats) {
-        printf("decision: presel blocks %lld, luma jobs %lld/%lld/%lld, chroma jobs %lld/%lld/%lld (8/16/32)\n",
-               (long long)out.presel_blocks, (long long)out.luma_jobs[0], (long long)out.luma_jobs[1],
+        printf("decision: presel blocks %lld, at most %lld per CTU, luma jobs %lld/%lld/%lld, "
+               "chroma jobs %lld/%lld/%lld (8/16/32)\n",
+               (long long)out.presel_blocks, (long long)out.presel_blocks_max, (long long)out.luma_jobs[0], (long long)out.luma_jobs[1],
                (long long)out.luma_jobs[2], (long long)out.chroma_jobs[0], (long long)out.chroma_jobs[1],
                (long long)out.chroma_jobs[2]);
       }

@@ -159,10 +159,13 @@ int gve_encode_slice(const gve_job *job, const gve_frame *src, const gve_frame *
   /* Decide and code every CTU */
   for (int i = 0; i < job->ctu_count; i++) {
     int addr = job->first_ctu + i;
+    int64_t blocks = encoder->presel_blocks;
     encoder->ctu_x = (addr % encoder->state.geom.width_ctu) << GVE_CTU_LOG2;
     encoder->ctu_y = (addr / encoder->state.geom.width_ctu) << GVE_CTU_LOG2;
     if (opt->ctu_start) opt->ctu_start(opt->ctu_user, addr, cabac.ctx);
     gve_decide_ctu(encoder);
+    blocks = encoder->presel_blocks - blocks;
+    if (blocks > encoder->presel_blocks_max) encoder->presel_blocks_max = blocks;
     write_node(encoder, &sink, encoder->ctu_x, encoder->ctu_y, GVE_CTU_LOG2);
 
     /* Check the working bank against the coder */
@@ -198,6 +201,7 @@ int gve_encode_slice(const gve_job *job, const gve_frame *src, const gve_frame *
   out->ssd = gve_slice_ssd(job, src, recon);
   out->decision_cost = encoder->decision_cost;
   out->presel_blocks = encoder->presel_blocks;
+  out->presel_blocks_max = encoder->presel_blocks_max;
   for (int i = 0; i < 3; i++) {
     out->luma_jobs[i] = encoder->luma_jobs[i];
     out->chroma_jobs[i] = encoder->chroma_jobs[i];

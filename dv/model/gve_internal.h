@@ -36,6 +36,7 @@ struct gve_encoder {
   int64_t inter_sizes[3];
   int64_t decision_cost;
   int64_t presel_blocks;
+  int64_t presel_blocks_max;
   int presel_recon;
   int presel_full;
   int64_t luma_jobs[3];

@@ -321,6 +321,7 @@ typedef struct {
   int64_t ssd;
   int64_t decision_cost;
   int64_t presel_blocks;
+  int64_t presel_blocks_max;
   int64_t luma_jobs[3];
   int64_t chroma_jobs[3];
 } gve_slice_out;

@@ -23,12 +23,18 @@ QPS = [22, 27, 32, 37]
 LIMIT = 1.04
 P_FRAMES = [1, 2]
 SLICE_LINE = re.compile(r"^frame (\d+) ([IP]) slice CTU \d+\+(\d+): (\d+) bytes, .*, (\d+) inter, .* ssd (\d+), J (\d+)$")
-STATS_LINE = re.compile(r"^decision: presel blocks (\d+), luma jobs (\d+)/(\d+)/(\d+), "
+STATS_LINE = re.compile(r"^decision: presel blocks (\d+), at most (\d+) per CTU, luma jobs (\d+)/(\d+)/(\d+), "
                         r"chroma jobs (\d+)/(\d+)/(\d+) \(8/16/32\)$")
+# Decision counts: SATD blocks, luma jobs and chroma jobs per CU size, summed, then the most SATD blocks of a CTU
+COUNTS = 8
 # Forward transform cycles of one luma job and one chroma job (both components) per CU size
 LUMA_CYCLES = (16, 64, 192)
 CHROMA_CYCLES = (8, 32, 128)
 P_ARGS = ["-t", "P", "--me", "search"]
+
+
+def add_counts(a, b):
+    return [x + y for x, y in zip(a[:-1], b[:-1])] + [max(a[-1], b[-1])]
 
 
 def encode(tool, path, width, height, qp, mode, variant, frame_type, extra=()):
@@ -42,7 +48,7 @@ def encode(tool, path, width, height, qp, mode, variant, frame_type, extra=()):
     if result.returncode != 0:
         raise RuntimeError(f"{mode} encode of {path} at QP {qp} failed: {result.stderr.strip()}")
     slices = []
-    counts = [0] * 7
+    counts = [0] * COUNTS
     for line in result.stdout.splitlines():
         match = SLICE_LINE.match(line)
         stats = STATS_LINE.match(line)
@@ -50,7 +56,8 @@ def encode(tool, path, width, height, qp, mode, variant, frame_type, extra=()):
             if match.group(2) == frame_type:
                 slices.append(tuple(int(match.group(i)) for i in (1, 3, 4, 5, 6, 7)))
         elif stats:
-            counts = [total + int(value) for total, value in zip(counts, stats.groups())]
+            values = [int(value) for value in stats.groups()]
+            counts = add_counts(counts, values[:1] + values[2:] + values[1:2])
         else:
             raise RuntimeError(f"unparsed line from {mode} encode of {path}: {line}")
     if not slices:
@@ -131,7 +138,9 @@ def run_encode(tool, cases, frame_type, clip, size, qp, mode, variant, chain, fr
 
 def combine(parts):
     slices = [s for part in parts for s in part["slices"]]
-    counts = [sum(values) for values in zip(*(part["counts"] for part in parts))]
+    counts = [0] * COUNTS
+    for part in parts:
+        counts = add_counts(counts, part["counts"])
     return slices, counts
 
 
@@ -159,13 +168,13 @@ def report(variant, frame_type, results, cases, size):
     print(f"{'clip':12} {'QP':>3} {'slices':>6} {'full bytes':>10} {'exh. bytes':>10} {'inter CUs':>11} "
           f"{'J full':>16} {'J exhaustive':>16} {'ratio':>7}")
     ratios = []
-    counts = [0] * 7
+    counts = [0] * COUNTS
     ctus = 0
     for clip, qp in cases:
         result = results[(frame_type, clip, qp)]
         ratio = result["full"] / result["exhaustive"]
         ratios.append(ratio)
-        counts = [total + value for total, value in zip(counts, result["counts"])]
+        counts = add_counts(counts, result["counts"])
         ctus += result["ctus"]
         inter = f"{result['full_inter']}/{result['exhaustive_inter']}"
         print(f"{clip:12} {qp:>3} {result['slices']:>6} {result['full_bytes']:>10} {result['exhaustive_bytes']:>10} "
@@ -176,7 +185,7 @@ def report(variant, frame_type, results, cases, size):
     chroma = counts[4:7]
     transform = sum(n * c for n, c in zip(luma, LUMA_CYCLES)) + sum(n * c for n, c in zip(chroma, CHROMA_CYCLES))
     print(f"rd-check: {frame_type} frames per CTU, {counts[0] / ctus:.1f} pre-selection 8x8 SATD blocks "
-          f"({8 * counts[0] / ctus:.0f} core cycles), "
+          f"({8 * counts[0] / ctus:.0f} core cycles, at most {counts[7]} blocks in one CTU), "
           f"{sum(luma) / ctus:.2f} luma and {sum(chroma) / ctus:.2f} chroma cost jobs, "
           f"{transform / ctus:.0f} forward transform cycles without regeneration")
     print(f"rd-check: {frame_type} frames: mean ratio {mean:.4f} over {len(ratios)} clip and QP pairs at "

@@ -708,7 +708,7 @@ static void test_default_decision(void) {
           make_frame(&ref, pattern, 80 + (uint64_t)pattern);
           gve_frame_fill(&recon, 0);
           ok = gve_encode_slice(&job, &src, type == GVE_FRAME_P ? &ref : NULL, &recon, &opt, &out) == 0;
-          ok &= out.cost_violations == 0 && out.presel_blocks <= 4 * 480;
+          ok &= out.cost_violations == 0 && out.presel_blocks_max <= 480;
           ok &= out.luma_jobs[0] >= 4 * 16 * 3 && out.chroma_jobs[0] == 4 * 16;
           if (type == GVE_FRAME_I) {
             ok &= out.luma_jobs[0] == 4 * 16 * 3;
