@@ -339,22 +339,26 @@ takes these jobs, averaged over the clips at 256x144, where the bottom CTU row i
 
    * - Frames
      - SATD blocks
+     - Most SATD blocks of a CTU
      - Luma jobs
      - Chroma jobs
      - Forward transform cycles
    * - I
      - 308.9
+     - 436
      - 56.40
      - 27.60
      - 2,611
    * - P
      - 308.3
+     - 436
      - 89.60
      - 18.80
      - 3,021
 
-The SATD blocks are the 8x8 blocks of pre-selection (eight core cycles each), at most 480 in one CTU. The
-forward transform cycles count the luma and chroma cost jobs without regenerations. A whole CTU of an I
+The SATD blocks are the 8x8 blocks of pre-selection (eight core cycles each), at most 480 in one CTU by the
+rule. The most that one CTU of the clips needed was measured on commit ca2ebf9, which adds that count and
+gives the same ratios. The forward transform cycles count the luma and chroma cost jobs without regenerations. A whole CTU of an I
 slice takes 63 luma jobs (48 at 8x8, 12 at 16x16 and 3 at 32x32) and 31 chroma jobs (16, 12 and 3).
 
 At 200x120, which is not the target's size (``make rd-check RD_ARGS="--size 200x120 --hold-out"``, commit
@@ -421,7 +425,7 @@ At 200x120, which is not the target's size (``make rd-check RD_ARGS="--size 200x
 The mean is 1.0388 on I frames and 1.0202 on P frames, with the worst pairs gradient at QP 37 on I
 frames (1.0922) and gradient at QP 27 on P frames (1.0647). Per CTU the I frames take 280.2 SATD
 blocks, 51.11 luma and 24.32 chroma jobs, and the P frames 280.4 SATD blocks, 81.54 luma and 17.04
-chroma jobs.
+chroma jobs. The most SATD blocks of one CTU is 435 (commit ca2ebf9).
 
 On the second set at 256x144 (``make rd-check RD_ARGS="--second-set"``, commit 01266cf, whose reference
 model is that of commit 89fb327) the ratios are:
@@ -486,8 +490,8 @@ model is that of commit 89fb327) the ratios are:
 
 The mean is 1.0386 on I frames and 1.0164 on P frames. The worst pair is smptehdbars at QP 32 on I
 frames (1.1170), whose bars are static, so its P frames repeat the intra frame. Per CTU the I frames take
-326.0 SATD blocks and the P frames 327.3, with the same cost jobs as the first set, because the jobs depend only on
-the picture size and the inter candidates.
+326.0 SATD blocks and the P frames 327.3 (at most 446 and 452 in one CTU, commit ca2ebf9), with the same
+cost jobs as the first set, because in I slices the jobs depend only on the picture size.
 
 Cheaper rule sets
 ~~~~~~~~~~~~~~~~~
