@@ -341,10 +341,15 @@ lambda, is added. The search per CU size is:
 
 * 8x8: planar, DC and one angular mode in four, then refinement steps of two and one around the best angle.
   That is 15 modes, and the best 3 are kept.
-* 16x16: planar, DC and the two best modes of each of the four 8x8 children (10 modes at most). The best 2
-  are kept.
-* 32x32: as for 16x16 with the two kept modes of each 16x16 child, evaluated on a grid subsampled 2:1. The
-  best 2 are kept.
+* 16x16: planar, DC, modes 10 and 26, and the first two kept modes of each of the four 8x8 children, without
+  repeats (12 modes at most). The best 3 are kept.
+* 32x32: as for 16x16 with the first two kept modes of each 16x16 child, evaluated on a grid subsampled 2:1.
+  The best 3 are kept.
+
+Modes are ranked by cost, then by mode number. The rule is the same in I and P slices, so pre-selection does
+not need the slice type. Because modes 10 and 26 are always in the list, a 16x16 or 32x32 CU ranks at least
+four distinct modes and keeps three, even where every child keeps planar and DC first, as on flat or
+single-color content. ``presel_t`` carries the kept modes of every CU in rank order.
 
 Two CUs are interleaved on the core, so a refinement round that waits for its SATD does not leave the core
 idle.
@@ -371,9 +376,10 @@ CUs are in flight at a time. A line is loaded as soon as the last beat of its pr
 has read it, and the results of that CU may still be on their way. Modes are issued one 8x8 block at a time.
 The core stays on one CU while it has modes to issue in its current round and otherwise turns to the other
 CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order. A 16x16 or 32x32 CU
-reads its mode list from its children's kept modes in the working ``presel_t``, which do not change until
-the CTU is handed over, so the core keeps only a mask of the modes still to issue and, for an 8x8 CU, the
-two modes of its refinement round.
+reads its mode list (planar, DC, 10, 26 and the first two kept modes of each child) from constants and its
+children's kept modes in the working ``presel_t``, which do not change until the CTU is handed over, so the
+core keeps only a mask of the modes still to issue and, for an 8x8 CU, the two modes of its refinement
+round. A repeated mode is masked when the list is prepared.
 
 Every source read of pre-selection is a request for one of four beat layouts, which the pre-selection read
 port of ``gve_fetch`` serves at one beat per cycle:
@@ -413,10 +419,60 @@ line keeps no smoothed copy, and after substitution its load only takes the DC v
 
 The flip-flop storage of pre-selection is the two reference lines (1,296 bits),
 the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
-``presel_t`` (two times 376 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
-10-bit mask of the modes still to issue and the two modes of an 8x8 refinement round.
+``presel_t`` (two times 406 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
+12-bit mask of the modes still to issue, its three kept modes with their costs and the two modes of an 8x8
+refinement round.
 
-``make test-unit_presel`` measures the core at 3,152 cycles per CTU with a source port that never stalls.
+The core issues one row of 8 samples per cycle, so an 8x8 SATD block takes 8 cycles, and a 16x16 mode or a
+subsampled 32x32 mode is four blocks. The worst case of a CTU is 16 x 15 + 4 x 12 x 4 + 12 x 4 = 480 blocks,
+so the budget of pre-selection is 3,840 cycles per CTU with a source port that never stalls. Repeated modes
+keep the usual count far lower. Pre-selection runs one CTU ahead of decision, and it stays off the chain of
+the CTU period as long as it takes less than the decision's 5,200 cycles. ``make test-unit_presel`` fails
+when a CTU without source stalls takes more cycles than the budget.
+
+Beyond its 8 cycles per block, the core spends about 190 to 270 cycles per CTU that the interleave cannot
+hide: the line loads of the 16x16 and 32x32 CUs, which only line 0 can hold, the wait of the 32x32 CU for
+the last 16x16 results, and the drain of the last mode. A CTU within about 30 blocks of the worst case
+therefore exceeds the budget, though by no more than about 270 cycles, which keeps it well below 5,200. The
+content of the unit test reaches at most 435 blocks per CTU.
+
+``make test-unit_presel`` measures these figures on 128x64 pictures (eight CTUs) at QP 22 with a source
+port that never stalls:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Content
+     - Blocks per CTU, mean
+     - Blocks per CTU, most
+     - Cycles per CTU, mean
+     - Cycles per CTU, most
+   * - random samples
+     - 347.8
+     - 366
+     - 2,992.9
+     - 3,123
+   * - gradient with noise
+     - 409.4
+     - 426
+     - 3,464.0
+     - 3,601
+   * - checkerboard
+     - 325.2
+     - 330
+     - 2,768.0
+     - 2,819
+   * - flat (one color, noise of one level)
+     - 325.8
+     - 336
+     - 2,811.6
+     - 2,888
+   * - single color
+     - 288.0
+     - 288
+     - 2,576.0
+     - 2,576
 
 The core is built from these modules:
 
@@ -1260,8 +1316,8 @@ both passes at 8 samples per cycle.
      - same jobs as forward
      - 4,160
    * - Pre-selection core
-     - 15, 10 and 10 modes per CU
-     - 3,520
+     - 15, 12 and 12 modes per CU, 480 SATD blocks (section Intra pre-selection)
+     - 3,840
    * - Forward core, reconstruction core
      - intra candidates, chroma, regenerations
      - 1,472 each

@@ -1571,10 +1571,15 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
    * - ``unit_presel``
      - The pre-selection core ``gve_intra_presel`` against the reference model. It checks the SATD lambda of
        every QP, then runs six pictures of random and structured content, with partial CTUs, a slice start and
-       random stalls, in which every mode cost, the modes evaluated and kept for each CU, and each reference
-       line with its DC value must equal the model's. It prints the cycles per CTU without stalls beside the
-       budget of 3,520, but does not fail above it.
-     - passes in ``make test`` (CI of commit a470cab)
+       random stalls, in which every mode cost, the modes evaluated and the three kept for each CU, and each
+       reference line with its DC value must equal the model's. Two pictures of flat and single-color content
+       must have planar and DC as the first two kept modes of every 8x8 CU in the model, and every 16x16 and
+       32x32 CU must still keep three distinct modes. Five pictures, one per content, run at QP 22 without
+       stalls, and the test fails when a CTU without stalls takes more cycles than the budget of section Intra
+       pre-selection of the architecture document. It prints the SATD blocks and cycles per CTU of every
+       picture.
+     - passes in ``make test-unit_presel`` (seed 1, at most 3,601 cycles per CTU at QP 22 without stalls);
+       not yet run in CI with three kept modes at 16x16 and 32x32
    * - ``unit_bin``
      - The ``gve_bin`` testbench against the model's binarization, with its bins per cycle without
        backpressure. It fails if ``o_syntax_ready`` is high in a reset cycle.

@@ -180,7 +180,8 @@ package gve_intra_pkg;
   localparam int unsigned PRESEL_CU_COPY = 21;
   localparam int unsigned PRESEL_KEEP = 3;
   localparam int unsigned PRESEL_CHILD = 2;
-  localparam int unsigned PRESEL_LIST = 2 + 4 * PRESEL_CHILD;
+  localparam int unsigned PRESEL_FIXED = 4;
+  localparam int unsigned PRESEL_LIST = PRESEL_FIXED + 4 * PRESEL_CHILD;
   localparam int unsigned PRESEL_ROUND1 = 11;
   localparam int unsigned LAMBDA_S_W = 11;
 

@@ -15,7 +15,7 @@ module gve_intra_presel_sched
     input  ctu_key_t                                                          i_key,
     input  logic           [PRESEL_CU_COPY-1:0]                               i_final,
     input  logic           [              15:0][PRESEL_CHILD-1:0][MODE_W-1:0] i_modes_8,
-    input  logic           [               3:0][   PRESEL_16-1:0][MODE_W-1:0] i_modes_16,
+    input  logic           [               3:0][PRESEL_CHILD-1:0][MODE_W-1:0] i_modes_16,
     input  logic           [               1:0]                               i_line_start,
     input  logic           [               1:0]                               i_line_dc,
     input  presel_cu_t                                                        i_load_cu,
@@ -174,7 +174,9 @@ module gve_intra_presel_sched
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
       presel_cu_t cu;
+      logic [3:0] child_cu;
       cu = slot_cu_r[slot];
+      child_cu = '0;
       slot_list[slot] = '0;
       if (cu < presel_cu_t'(PRESEL_CU_16)) begin
         slot_list[slot][0] = slot_pair_r[slot][0];
@@ -182,12 +184,15 @@ module gve_intra_presel_sched
       end else begin
         slot_list[slot][0] = MODE_W'(MODE_PLANAR);
         slot_list[slot][1] = MODE_W'(MODE_DC);
+        slot_list[slot][2] = MODE_W'(MODE_HOR);
+        slot_list[slot][3] = MODE_W'(MODE_VER);
         for (int child = 0; child < 4; child++) begin
           for (int rank = 0; rank < PRESEL_CHILD; rank++) begin
             if (cu >= presel_cu_t'(PRESEL_CU_32)) begin
-              slot_list[slot][2+child*PRESEL_CHILD+rank] = i_modes_16[child][rank];
+              slot_list[slot][PRESEL_FIXED+child*PRESEL_CHILD+rank] = i_modes_16[child][rank];
             end else begin
-              slot_list[slot][2+child*PRESEL_CHILD+rank] = i_modes_8[{cu[1:0], 2'(child)}][rank];
+              child_cu = {cu[1:0], 2'(child)};
+              slot_list[slot][PRESEL_FIXED+child*PRESEL_CHILD+rank] = i_modes_8[child_cu][rank];
             end
           end
         end

@@ -45,6 +45,19 @@ module tb_gve_intra_presel;
   localparam int MAX_H = 128;
   localparam int CU_TOTAL = 21;
   localparam int TIMEOUT = 200000;
+  localparam int KEEP = 3;
+
+  // Worst case of 15 modes per 8x8 CU and 12 per larger CU, at 8 cycles per block
+  localparam int BLOCKS_MAX = 16 * 15 + 5 * 12 * 4;
+  localparam int BUDGET = 8 * BLOCKS_MAX;
+
+  // Picture content
+  localparam int CONTENT_NOISE = 0;
+  localparam int CONTENT_GRADIENT = 1;
+  localparam int CONTENT_CHECKER = 2;
+  localparam int CONTENT_FLAT = 3;
+  localparam int CONTENT_SOLID = 4;
+  localparam int CONTENT_COUNT = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -109,6 +122,8 @@ module tb_gve_intra_presel;
   int qp;
   int width_ctus;
   int stall;
+  bit expect_flat;
+  int blocks;
   int source_plane[MAX_H][MAX_W];
   int recon_plane[MAX_H][MAX_W];
   int errors = 0;
@@ -121,7 +136,7 @@ module tb_gve_intra_presel;
   bit present[CU_TOTAL];
   int seen[CU_TOTAL];
   int expect_count[CU_TOTAL];
-  int keep_mode[CU_TOTAL][3];
+  int keep_mode[CU_TOTAL][KEEP];
   int cur_x;
   int cur_y;
 
@@ -241,7 +256,7 @@ module tb_gve_intra_presel;
   endfunction
 
   function automatic void rank(input int cu);
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < KEEP; k++) begin
       int best;
       best = -1;
       for (int mode = 0; mode <= 34; mode++) begin
@@ -273,7 +288,7 @@ module tb_gve_intra_presel;
       expect_count[cu] = 0;
       seen[cu] = 0;
       for (int mode = 0; mode < 35; mode++) expect_eval[cu][mode] = 1'b0;
-      for (int k = 0; k < 3; k++) keep_mode[cu][k] = -1;
+      for (int k = 0; k < KEEP; k++) keep_mode[cu][k] = -1;
     end
     for (int cu = 0; cu < 16; cu++) begin
       int a;
@@ -293,6 +308,8 @@ module tb_gve_intra_presel;
       if (!present[cu]) continue;
       add_mode(cu, 0);
       add_mode(cu, 1);
+      add_mode(cu, 10);
+      add_mode(cu, 26);
       for (int child = 0; child < 4; child++) begin
         for (int k = 0; k < 2; k++) begin
           add_mode(cu, (cu < 20) ? keep_mode[(cu-16)*4+child][k] : keep_mode[16+child][k]);
@@ -305,6 +322,8 @@ module tb_gve_intra_presel;
   // Job table and picture
   task automatic setup_picture(input int w, input int h, input int first, input int q,
                                input int content);
+    int color;
+    color = $urandom_range(0, 255);
     width = w;
     height = h;
     first_ctu = first;
@@ -320,12 +339,14 @@ module tb_gve_intra_presel;
       for (int x = 0; x < MAX_W; x++) begin
         int base;
         case (content)
-          0: base = $urandom_range(0, 255);
-          1: base = (x * 3 + y * 2 + $urandom_range(0, 6)) % 256;
-          default: base = (((x / 4 + y / 3) % 2) != 0) ? 200 + $urandom_range(0, 20) : 40;
+          CONTENT_NOISE: base = $urandom_range(0, 255);
+          CONTENT_GRADIENT: base = (x * 3 + y * 2 + $urandom_range(0, 6)) % 256;
+          CONTENT_CHECKER: base = (((x / 4 + y / 3) % 2) != 0) ? 200 + $urandom_range(0, 20) : 40;
+          CONTENT_FLAT: base = (color + $urandom_range(0, 1)) % 256;
+          default: base = color;
         endcase
         source_plane[y][x] = base;
-        recon_plane[y][x]  = (base + $urandom_range(0, 8)) % 256;
+        recon_plane[y][x]  = (content >= CONTENT_FLAT) ? base : (base + $urandom_range(0, 8)) % 256;
         if (x < w && y < h) begin
           tb_presel_set(0, x, y, source_plane[y][x]);
           tb_presel_set(1, x, y, recon_plane[y][x]);
@@ -482,6 +503,7 @@ module tb_gve_intra_presel;
       end else begin
         seen[cu]++;
         checked_results++;
+        blocks += (cu < 16) ? 1 : 4;
         if (longint'(result.cost) != expect_cost[cu][mode]) begin
           $display("ERROR CTU (%0d,%0d) CU %0d mode %0d: cost %0d, expected %0d", cur_x, cur_y, cu,
                    mode, result.cost, expect_cost[cu][mode]);
@@ -495,6 +517,27 @@ module tb_gve_intra_presel;
       end
     end
   end
+
+  // Check that a 16x16 or 32x32 CU keeps three distinct modes
+  function automatic void check_distinct(input int cx, input int cy, input int cu);
+    int got[KEEP];
+    if (cu < 16) return;
+    for (int k = 0; k < KEEP; k++) begin
+      got[k] = (cu < 20) ? int'(presel.modes_16[cu-16][k]) : int'(presel.modes_32[k]);
+      if (got[k] > 34) begin
+        $display("ERROR CTU (%0d,%0d) CU %0d rank %0d: mode %0d is no intra mode", cx, cy, cu, k,
+                 got[k]);
+        errors++;
+      end
+      for (int j = 0; j < k; j++) begin
+        if (got[j] == got[k]) begin
+          $display("ERROR CTU (%0d,%0d) CU %0d: mode %0d kept at ranks %0d and %0d", cx, cy, cu,
+                   got[k], j, k);
+          errors++;
+        end
+      end
+    end
+  endfunction
 
   // Compare the kept lists of a finished CTU with the testbench search and
   // with the model's own search
@@ -511,7 +554,7 @@ module tb_gve_intra_presel;
         end
         continue;
       end
-      keep = (cu < 16) ? 3 : 2;
+      keep = KEEP;
       if (seen[cu] != expect_count[cu]) begin
         $display("ERROR CTU (%0d,%0d) CU %0d: %0d modes evaluated, expected %0d", cx, cy, cu,
                  seen[cu], expect_count[cu]);
@@ -533,29 +576,43 @@ module tb_gve_intra_presel;
           errors++;
         end
       end
+      check_distinct(cx, cy, cu);
+      if (expect_flat && cu < 16 && (model_modes[cu*3] > 1 || model_modes[cu*3+1] > 1)) begin
+        $display("ERROR CTU (%0d,%0d) CU %0d: flat content, but the model ranks %0d and %0d first",
+                 cx, cy, cu, model_modes[cu*3], model_modes[cu*3+1]);
+        errors++;
+      end
     end
     checked_ctus++;
   endtask
 
   // Run the CTUs of one picture and measure the cycles per CTU
   task automatic run_picture(input int w, input int h, input int first, input int q,
-                             input int content, input int stall_mode, output real mean);
+                             input int content, input int stall_mode, output real mean,
+                             output int most);
     longint start;
     longint total;
+    longint total_blocks;
     int count;
+    int most_blocks;
     setup_picture(w, h, first, q, content);
     stall = stall_mode;
     total = 0;
+    total_blocks = 0;
     count = 0;
+    most = 0;
+    most_blocks = 0;
     $display("presel: picture %0dx%0d, first CTU %0d, QP %0d, content %0d, stalls %0d", w, h,
              first, q, content, stall_mode);
     for (int addr = first; addr < width_ctus * ((h + 31) / 32); addr++) begin
       int cx;
       int cy;
       int wait_cycles;
+      int cycles;
       cx = addr % width_ctus;
       cy = addr / width_ctus;
       expect_ctu(cx, cy);
+      blocks = 0;
       ctu = '0;
       ctu.job = '0;
       ctu.addr = 11'(addr);
@@ -574,13 +631,24 @@ module tb_gve_intra_presel;
           $finish;
         end
       end
-      total += ($time - start) / 2;
+      cycles = int'(($time - start) / 2);
+      total += longint'(cycles);
+      total_blocks += longint'(blocks);
       count++;
+      if (cycles > most) most = cycles;
+      if (blocks > most_blocks) most_blocks = blocks;
+      if (stall_mode == 0 && cycles > BUDGET) begin
+        $display("ERROR CTU %0d: %0d cycles for %0d SATD blocks, budget %0d", addr, cycles, blocks,
+                 BUDGET);
+        errors++;
+      end
       check_presel(cx, cy);
       @(posedge clk);
     end
     mean = real'(total) / real'(count);
-    $display("presel: %0d CTUs, %0.1f cycles per CTU from start to result", count, mean);
+    $display(
+        "presel: %0d CTUs, %0.1f cycles per CTU from start to result (most %0d), %0.1f SATD blocks per CTU (most %0d)",
+        count, mean, most, real'(total_blocks) / real'(count), most_blocks);
   endtask
 
   // Compare each substituted line with the model's
@@ -632,7 +700,8 @@ module tb_gve_intra_presel;
 
   initial begin
     real mean;
-    real fast_mean;
+    int  most;
+    int  worst;
     int  seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -640,6 +709,7 @@ module tb_gve_intra_presel;
     ctu = '0;
     presel_ready = 1'b1;
     stall = 0;
+    expect_flat = 1'b0;
     for (int entry = 0; entry < gve_job_pkg::QUEUE_DEPTH; entry++) job_table[entry] = '0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -662,16 +732,30 @@ module tb_gve_intra_presel;
     end
 
     // Random and structured content, partial CTUs, a slice start and stalls
-    run_picture(96, 64, 0, 22, 0, 1, mean);
-    run_picture(72, 40, 0, 32, 1, 1, mean);
-    run_picture(64, 96, 1, 37, 2, 1, mean);
-    run_picture(32, 64, 0, 27, 1, 0, mean);
-    run_picture(128, 64, 3, 30, 2, 1, mean);
-    run_picture(128, 96, 0, 27, 1, 0, fast_mean);
+    run_picture(96, 64, 0, 22, CONTENT_NOISE, 1, mean, most);
+    run_picture(72, 40, 0, 32, CONTENT_GRADIENT, 1, mean, most);
+    run_picture(64, 96, 1, 37, CONTENT_CHECKER, 1, mean, most);
+    run_picture(32, 64, 0, 27, CONTENT_GRADIENT, 0, mean, most);
+    run_picture(128, 64, 3, 30, CONTENT_CHECKER, 1, mean, most);
+    run_picture(128, 96, 0, 27, CONTENT_GRADIENT, 0, mean, most);
+
+    // Flat and single-color content, where every 8x8 CU keeps planar and DC first
+    expect_flat = 1'b1;
+    run_picture(72, 72, 0, 51, CONTENT_FLAT, 1, mean, most);
+    run_picture(64, 40, 0, 22, CONTENT_SOLID, 1, mean, most);
+    expect_flat = 1'b0;
+
+    // Measure every content at QP 22 without stalls
+    worst = 0;
+    for (int content = 0; content < CONTENT_COUNT; content++) begin
+      run_picture(128, 64, 0, 22, content, 0, mean, most);
+      if (most > worst) worst = most;
+    end
 
     $display("presel: %0d mode results and %0d CTUs checked, %0d errors", checked_results,
              checked_ctus, errors);
-    $display("presel: cycles per CTU without stalls %0.1f (budget 3520)", fast_mean);
+    $display("presel: at most %0d cycles per CTU without stalls, budget %0d for %0d SATD blocks",
+             worst, BUDGET, BLOCKS_MAX);
     if (errors == 0 && checked_ctus > 0) $display("PASS presel");
     else $display("FAIL presel");
     $finish;

@@ -93,6 +93,8 @@ void tb_presel_model(int cx, int cy, int qp, int *modes) {
   encoder.job.height = height;
   encoder.job.first_ctu = first;
   encoder.job.qp = qp;
+  /* Both slice types pre-select alike, and the I-slice rule keeps all three modes */
+  encoder.job.frame_type = GVE_FRAME_I;
   encoder.src = &source_frame;
   encoder.recon = &recon_frame;
   encoder.state.geom = geom;
