@@ -430,11 +430,11 @@ keep the usual count far lower. Pre-selection runs one CTU ahead of decision, an
 the CTU period as long as it takes less than the decision's 5,200 cycles. ``make test-unit_presel`` fails
 when a CTU without source stalls takes more cycles than the budget.
 
-Beyond its 8 cycles per block, the core spends about 190 to 270 cycles per CTU that the interleave cannot
-hide: the line loads of the 16x16 and 32x32 CUs, which only line 0 can hold, the wait of the 32x32 CU for
-the last 16x16 results, and the drain of the last mode. A CTU within about 30 blocks of the worst case
-therefore exceeds the budget, though by no more than about 270 cycles, which keeps it well below 5,200. The
-content of the unit test reaches at most 435 blocks per CTU.
+Beyond its 8 cycles per block, the core spends about 170 to 270 cycles per CTU that the interleave cannot
+hide. They go to the line loads of the 16x16 and 32x32 CUs, which only line 0 can hold, to the wait of the
+32x32 CU for the last 16x16 results, and to the drain of the last mode. A CTU close to the worst case
+therefore exceeds the budget, by up to about 270 cycles at 480 blocks, which still keeps it well below
+5,200. The content of the unit test reaches at most 435 blocks per CTU, and no test reaches the worst case.
 
 ``make test-unit_presel`` measures these figures on 128x64 pictures (eight CTUs) at QP 22 with a source
 port that never stalls:
