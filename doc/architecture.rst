@@ -421,7 +421,8 @@ The flip-flop storage of pre-selection is the two reference lines (1,296 bits),
 the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
 ``presel_t`` (two times 406 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
 12-bit mask of the modes still to issue, its three kept modes with their costs and the two modes of an 8x8
-refinement round.
+refinement round. ``make synth SYN_TOP=gve_intra_presel`` gives 5,523 flip-flops and 10,025.7 um2 of cell
+area (82,104 cells).
 
 The core issues one row of 8 samples per cycle, so an 8x8 SATD block takes 8 cycles, and a 16x16 mode or a
 subsampled 32x32 mode is four blocks. The worst case of a CTU is 16 x 15 + 4 x 12 x 4 + 12 x 4 = 480 blocks,
