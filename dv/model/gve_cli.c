@@ -11,7 +11,7 @@ static void usage(void) {
           "usage: gve_model encode -i in.yuv -w W -h H -q QP [-t I|P] [--first N --count N]\n"
           "                        [--slice-ctus N] [--mode restricted|full|exhaustive] [--tag N]\n"
           "                        [--me none|zero|search] [--me-count N] [--ref prev.yuv]\n"
-          "                        [--trace decisions.txt] [--variant keep16=3,rank32=1,...]\n"
+          "                        [--trace decisions.txt] [--variant keep16=3,I:rank32=1,...]\n"
           "                        [--stats 0|1]\n"
           "                        -o out.bin [-r recon.yuv]\n"
           "       gve_model decode -i out.bin -w W -h H -o recon.yuv [--ref prev.yuv]\n");
@@ -239,8 +239,9 @@ static int encode(int argc, char **argv) {
              (long long)out.inter_cus, out.range_min, out.range_max, (long long)out.ssd,
              (long long)gve_slice_cost(qp, out.ssd, out.length));
       if (stats) {
-        printf("decision: presel blocks %lld, luma jobs %lld/%lld/%lld, chroma jobs %lld/%lld/%lld (8/16/32)\n",
-               (long long)out.presel_blocks, (long long)out.luma_jobs[0], (long long)out.luma_jobs[1],
+        printf("decision: presel blocks %lld, at most %lld per CTU, luma jobs %lld/%lld/%lld, "
+               "chroma jobs %lld/%lld/%lld (8/16/32)\n",
+               (long long)out.presel_blocks, (long long)out.presel_blocks_max, (long long)out.luma_jobs[0], (long long)out.luma_jobs[1],
                (long long)out.luma_jobs[2], (long long)out.chroma_jobs[0], (long long)out.chroma_jobs[1],
                (long long)out.chroma_jobs[2]);
       }
