@@ -117,21 +117,28 @@ it may receive none.
    :header-rows: 1
 
    * - CU
-     - Intra candidates
+     - Intra candidates, I slice
+     - Intra candidates, P slice
      - Inter candidates
-     - Chroma of the luma winner
+     - Chroma
    * - 8x8
      - 3
+     - 3
      - 0 to 2
-     - 4x4
+     - 4x4, for the luma winner
    * - 16x16
+     - 3
      - 2
      - 0 to 2
-     - 8x8
+     - 8x8, for every intra candidate in I slices and for the luma winner in P slices
    * - 32x32
+     - 3
      - 2
      - 0 to 2
-     - 16x16
+     - 16x16, as at 16x16
+
+The intra candidates are the modes kept by pre-selection (``PRESEL_8``, ``PRESEL_16`` and ``PRESEL_32`` in
+``gve_pkg``, all 3), in rank order. A P slice takes the first two at 16x16 and 32x32.
 
 Each candidate is sent by ``gve_dec`` into the RDO pipe as a job, and jobs never overtake one another in the
 pipe. The predicted block is produced by the intra forward core, or read from the candidate buffer for an
@@ -159,7 +166,8 @@ What a job keeps depends on its mode.
      - A level slot in ``gve_dec`` receives the levels and a recon slot in the recon plane the samples. The
        luma winner's slots are then part of the split path.
    * - Cost only
-     - 16x16 and 32x32 candidates and their chroma
+     - 16x16 and 32x32 candidates, the chroma of each I-slice intra candidate at these sizes and the
+       chroma of a P-slice winner
      - The cost and nothing else.
    * - Regenerate
      - a 16x16 or 32x32 winner that beats its split
@@ -171,6 +179,19 @@ A CU's luma results are ranked by candidate (intra modes in rank order, then int
 order), and each result is compared with the best one so far as it comes back. The lower cost wins, and on
 equal cost the lower rank. Inter candidates issued ahead of the CU's decision (section Split-path schedule)
 come back before its intra modes, so the first result of a CU is marked when it is issued.
+
+In an I slice a 16x16 or 32x32 intra candidate is issued as a luma job and then a chroma job, both
+costed against the same bank (the quadrant bank at 16x16, the CTU bank at 32x32). Its luma J waits in
+``gve_dec_choice`` for its chroma J, and the candidate is ranked by their sum, the full J. The lower full J
+wins, and on equal full J the earlier candidate. The winner's luma J and chroma J are kept, so the split
+comparison sees its full J and no chroma job follows the decision. Every other CU is ranked by luma J and
+costs the chroma of its luma winner afterwards.
+
+The chosen-cost invariant is checked by assertions in ``gve_dec_choice`` on the measure that ranks the
+candidates: a winner's full J is never above that of another intra candidate of an I-slice 16x16 or 32x32
+CU, a winner's luma J never above that of another candidate of any other CU, and every split comparison
+takes the full J of both sides. A regenerated 16x16 or 32x32 winner must also cost exactly its luma J and its
+chroma J of the cost-only run, because it is costed against a bank restored from the same snapshot.
 
 There are five level slots and as many recon slots, and each slot has a luma half and a chroma half. The
 count is ``DEC_SLOTS`` in ``gve_pkg`` and need not be a power of two: ``SLOT_W`` (3 bits) only has to name
@@ -231,6 +252,16 @@ winner's chroma job goes out as soon as the last 16x16 luma cost is back, and th
 the third and fourth CU are held until it has been issued, so that the winner's full J is known early in the
 quadrant. A held candidate loses nothing but its head start: at the latest it is issued after the intra
 modes of its own CU. The hold takes three flip-flops in the sequencer and leaves ``gve_rate`` unchanged.
+
+In an I slice the 16x16 and 32x32 jobs are all cost-only (three luma and three chroma jobs each), and they
+go only into gaps of the 8x8 chain, so that they do not lengthen it. A 16x16 luma job and its chroma job take
+96 transform cycles, which fits the wait of one 8x8 CU for its decision. A quadrant therefore issues one such
+pair in the wait of its first CU, right after that CU's luma candidates, one in the wait of its second CU and
+one in that of its third. A 32x32 luma job takes 192 transform cycles and its chroma job 128, more than the
+wait of a CU, so they go into the latency at the quadrant boundaries: one job in the wait of the quadrant's
+last CU and one from the quadrant's decision to the start of the next quadrant. Quadrants 0 to 2 thus issue
+all six, and the CTU's decision waits for none of them. A 16x16 job that has found no gap is issued in the
+quadrant's decision wait, and a 32x32 job in the CTU's.
 
 The pipe is in order, so a job stuck in it blocks every job behind it. Three rules prevent a cycle of such
 waits. If you change the scheduler, keep all three.

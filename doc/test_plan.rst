@@ -1532,7 +1532,14 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        also prints, per slice, the sequencer's cycles by state, issue to result latencies and gate waits by
        job kind, replay lane busy cycles and regenerations. ``+sweep_clip`` and ``+sweep_qp`` restrict the run
        to one clip or QP.
-     - fails, listed in ``dv/known_issues.txt``. On the commit that moves the judged size to 256x160, ``make test-top_cycles_qp_sweep`` (seed 1) gave slices equal to the model's and 4,460 (scroll, QP 32) to 5,324 (noise, QP 22) cycles per CTU at 256x160, above 5,200 for gradient at QP 22 (5,223) and noise at QP 22, 27 and 32 (5,324, 5,314 and 5,238). At 256x144 the same run gave 3,830 to 4,718, as on commit 8a90878 (worst 4,719). Earlier figures at 256x144 only: 4,743 on commit 648e6fb, 4,907 on commit 8815f63 and 4,781 on commit b3374ee. Section Cycle profile gives the profiles of the changes that brought 256x144 below the limit
+     - fails, listed in ``dv/known_issues.txt``. With three costed intra candidates at 16x16 and 32x32 in I
+       slices, ``make test-top_cycles_qp_sweep`` (seed 1) gave slices equal to the model's and 5,363 (scroll,
+       QP 32) to 6,209 (noise, QP 27) cycles per CTU at 256x160, above 5,200 on every clip and QP, and 4,624 to
+       5,478 at 256x144. With two candidates, on the commit that moved the judged size to 256x160, it gave
+       4,460 to 5,324 at 256x160, above 5,200 for gradient at QP 22 and noise at QP 22, 27 and 32, and 3,830
+       to 4,718 at 256x144, as on commit 8a90878 (worst 4,719). Earlier figures at 256x144 only: 4,743 on
+       commit 648e6fb, 4,907 on commit 8815f63 and 4,781 on commit b3374ee. Section Cycle profile gives the
+       profiles
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 with two candidates on every CU, at QP 22, 27, 32 and
        37, judged at 256x160 and printed at 256x144 as in ``top_cycles_qp_sweep``. The limit is 5,200. With
@@ -1540,7 +1547,13 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - fails, listed in ``dv/known_issues.txt``. On the commit that moves the judged size to 256x160, ``make test-top_cycles_inter`` (seed 1, run with ``+cycle_profile``) gave P slices equal to the model's but 5,710 to 6,066 cycles per CTU at 256x160 (worst scroll at QP 32) and 5,032 to 5,310 at 256x144. At 256x144 commit 8a90878 gave 5,225 to 5,495, commit 648e6fb 5,261 to 5,540, commit b3374ee 5,302 to 5,581, commit 8815f63 5,441 to 5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile gives where the cycles go
+     - fails, listed in ``dv/known_issues.txt``. With the pre-selection of modes 10 and 26 and the early
+       16x16 issue, ``make test-top_cycles_inter`` (seed 1, run with ``+cycle_profile``) gave P slices equal to
+       the model's but 5,735 to 6,053 cycles per CTU at 256x160 (worst scroll at QP 32) and 4,975 to 5,308 at
+       256x144. With the early 16x16 issue and the earlier pre-selection it gave 5,710 to 6,066 and 5,032 to
+       5,310. At 256x144 commit 8a90878 gave 5,225 to 5,495, commit 648e6fb 5,261 to 5,540, commit b3374ee
+       5,302 to 5,581, commit 8815f63 5,441 to 5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile
+       gives where the cycles go
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.

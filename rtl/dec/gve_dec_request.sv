@@ -12,6 +12,7 @@ module gve_dec_request
     input  logic                                     i_cu_issue,
     input  logic                                     i_cu_wait,
     input  logic                                     i_ctu_wait,
+    input  logic                                     i_quad_boundary,
     input  logic                                     i_inter_slice,
     input  logic                                     i_mpm_ready,
     // Chroma jobs of decided CUs and the regeneration descriptor
@@ -73,8 +74,30 @@ module gve_dec_request
   mv_t inter16_mv;
   mv_t inter32_mv;
 
-  assign total16 = 3'd2 + 3'(i_quad_count);
-  assign total32 = 3'd2 + 3'(i_ctu_count);
+  // In an I slice each 16x16 and 32x32 intra candidate is a luma job and a
+  // chroma job, issued in pairs
+  logic [1:0] pair16;
+  logic [1:0] pair32;
+  logic chroma16;
+  logic chroma32;
+  logic gap16;
+  logic gap32;
+
+  assign total16 = i_inter_slice ? 3'd2 + 3'(i_quad_count) : 3'(2 * PRESEL_16);
+  assign total32 = i_inter_slice ? 3'd2 + 3'(i_ctu_count) : 3'(2 * PRESEL_32);
+  assign pair16 = i_issued16[2:1];
+  assign pair32 = i_issued32[2:1];
+  assign chroma16 = !i_inter_slice && i_issued16[0];
+  assign chroma32 = !i_inter_slice && i_issued32[0];
+
+  // An I-slice quadrant issues one 16x16 pair in the wait for the decision
+  // of each 8x8 CU from its first on, and one 32x32 job in the wait of its
+  // last CU and one at its close. A 32x32 luma job is longer than any such
+  // gap, so a second job in the same gap would hold the next CU back.
+  assign gap16 = (i_cu_wait && (4'(i_issued16) < 4'({i_zidx[1:0], 1'b0}) + 4'd2)) ||
+      i_quad_boundary;
+  assign gap32 = (i_cu_wait && (i_zidx[1:0] == 2'd3) && (i_issued32 < {i_quad, 1'b1})) ||
+      (i_quad_boundary && (4'(i_issued32) < 4'({i_quad, 1'b0}) + 4'd2)) || i_ctu_wait;
   assign inter8_mv = i_cu_cands.mv[i_inter8[0]];
   assign ahead8_mv = i_next_cands.mv[i_ahead[0]];
   assign inter16_mv = i_quad_cands.mv[i_issued16[0]];
@@ -142,7 +165,7 @@ module gve_dec_request
     // a P slice the 16x16 jobs follow the luma jobs of the quadrant's first CU
     // and go ahead of its look-ahead jobs.
     o_req_valid[REQ_CAND_16] = i_active16 && i_mpm_ready && (i_ahead_out == 2'd0) &&
-        (!i_inter_slice || i_first_issued) &&
+        (i_inter_slice ? i_first_issued : gap16) &&
         (i_issued16 == 3'd0 || (i_quad_known && i_issued16 < total16));
     o_req[REQ_CAND_16].first = (i_issued16 == 3'd0);
     o_req[REQ_CAND_16].kind = RESULT_LUMA_16;
@@ -161,13 +184,28 @@ module gve_dec_request
     o_req[REQ_CAND_16].seq = i_quad_seq;
     o_req[REQ_CAND_16].split_coded = 1'b1;
     o_req[REQ_CAND_16].split_inc = i_quad_split_inc;
+    if (!i_inter_slice) begin
+      o_req[REQ_CAND_16].first = (i_issued16 == 3'd0);
+      o_req[REQ_CAND_16].kind = chroma16 ? RESULT_CHROMA_16 : RESULT_LUMA_16;
+      o_req[REQ_CAND_16].index = pair16;
+      o_req[REQ_CAND_16].inter = 1'b0;
+      o_req[REQ_CAND_16].cand = 1'b0;
+      o_req[REQ_CAND_16].mv = '0;
+      o_req[REQ_CAND_16].mvd = '0;
+      o_req[REQ_CAND_16].last = (i_issued16 + 3'd1 == total16);
+      o_req[REQ_CAND_16].chroma = chroma16;
+      o_req[REQ_CAND_16].mode = i_modes16[pair16];
+      o_req[REQ_CAND_16].mpm = chroma16 ? '0 : mpm_code(i_quad_mpm, i_modes16[pair16]);
+      o_req[REQ_CAND_16].split_coded = !chroma16;
+      o_req[REQ_CAND_16].split_inc = chroma16 ? 2'd0 : i_quad_split_inc;
+    end
 
     // In a P slice the last 32x32 luma job waits until every quadrant is
     // decided, so that the frees of the quadrants go out before the 32x32
     // luma winner and its chroma job
     o_req_valid[REQ_CAND_32] = i_active32 && i_mpm_ready && (i_ahead_out == 2'd0) &&
         (i_issued32 == 3'd0 || (i_ctu_known && i_issued32 < total32)) &&
-        (!i_inter_slice || i_ctu_wait || i_issued32 + 3'd1 != total32);
+        (i_inter_slice ? (i_ctu_wait || i_issued32 + 3'd1 != total32) : gap32);
     o_req[REQ_CAND_32].first = (i_issued32 == 3'd0);
     o_req[REQ_CAND_32].kind = RESULT_LUMA_32;
     o_req[REQ_CAND_32].index = {1'b0, i_issued32[0]};
@@ -184,6 +222,21 @@ module gve_dec_request
     o_req[REQ_CAND_32].seq = i_ctu_seq;
     o_req[REQ_CAND_32].split_coded = 1'b1;
     o_req[REQ_CAND_32].split_inc = i_ctu_split_inc;
+    if (!i_inter_slice) begin
+      o_req[REQ_CAND_32].first = (i_issued32 == 3'd0);
+      o_req[REQ_CAND_32].kind = chroma32 ? RESULT_CHROMA_32 : RESULT_LUMA_32;
+      o_req[REQ_CAND_32].index = pair32;
+      o_req[REQ_CAND_32].inter = 1'b0;
+      o_req[REQ_CAND_32].cand = 1'b0;
+      o_req[REQ_CAND_32].mv = '0;
+      o_req[REQ_CAND_32].mvd = '0;
+      o_req[REQ_CAND_32].last = (i_issued32 + 3'd1 == total32);
+      o_req[REQ_CAND_32].chroma = chroma32;
+      o_req[REQ_CAND_32].mode = i_modes32[pair32];
+      o_req[REQ_CAND_32].mpm = chroma32 ? '0 : mpm_code(i_ctu_mpm, i_modes32[pair32]);
+      o_req[REQ_CAND_32].split_coded = !chroma32;
+      o_req[REQ_CAND_32].split_inc = chroma32 ? 2'd0 : i_ctu_split_inc;
+    end
   end
 
   // Only the motion vectors of the candidate sets are read here

@@ -168,10 +168,10 @@ module gve_dec_tree
   logic cost_cbf;
   logic cost_cbf_cr;
   logic pend_valid;
-  logic [1:0] best16_index;
+  logic [2:0] best16_index;
   logic best16_cbf;
   logic [1:0] chroma16_cbf;
-  logic [1:0] best32_index;
+  logic [2:0] best32_index;
   logic best32_cbf;
   logic [1:0] chroma32_cbf;
   logic quad_ready;
@@ -198,8 +198,8 @@ module gve_dec_tree
   intra_mode_t mode32;
 
   assign mode8  = i_presel.modes_8[zidx_r][winner_index[1:0]];
-  assign mode16 = i_presel.modes_16[quad_r][best16_index[0]];
-  assign mode32 = i_presel.modes_32[best32_index[0]];
+  assign mode16 = i_presel.modes_16[quad_r][best16_index[1:0]];
+  assign mode32 = i_presel.modes_32[best32_index[1:0]];
 
   // Inter candidates of the CTU; an I slice has none
   cand_set_t cu_cands;
@@ -366,10 +366,10 @@ module gve_dec_tree
       .i_pend_valid       (pend_valid),
       .i_quad_ready       (quad_ready),
       .i_quad_regen       (quad_regen),
-      .i_best16_inter     (best16_index[1]),
+      .i_best16_inter     (best16_index[2]),
       .i_ctu_ready        (ctu_ready),
       .i_ctu_regen        (ctu_regen),
-      .i_best32_inter     (best32_index[1]),
+      .i_best32_inter     (best32_index[2]),
       .i_node_room        (node_room),
       .i_free_idle        (free_idle),
       .i_slot_busy        (slot_busy),
@@ -431,8 +431,8 @@ module gve_dec_tree
       .i_winner_release(winner_release),
       .o_slot_release  (slot_release),
       .i_regen_quad    (regen_quad),
-      .i_best16_index  (best16_index),
-      .i_best32_index  (best32_index),
+      .i_best16_index  ({best16_index[2], best16_index[0]}),
+      .i_best32_index  ({best32_index[2], best32_index[0]}),
       .i_quad_cands    (quad_cands),
       .i_ctu_cands     (ctu_cands),
       .i_quad_mvp      (quad_mvp),
@@ -473,6 +473,12 @@ module gve_dec_tree
       .o_set_mv        (set_mv)
   );
 
+  // From the quadrant's decision to the next quadrant
+  logic quad_boundary;
+
+  assign quad_boundary = state_r inside {ST_QUAD_WAIT, ST_QUAD_DRAIN, ST_QUAD_REGEN,
+                                         ST_QUAD_REGEN_WAIT, ST_QUAD_NEXT};
+
   gve_dec_request u_request (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -480,6 +486,7 @@ module gve_dec_tree
       .i_cu_issue      (state_r == ST_CU_ISSUE),
       .i_cu_wait       (state_r == ST_CU_WAIT),
       .i_ctu_wait      (state_r == ST_CTU_WAIT),
+      .i_quad_boundary (quad_boundary),
       .i_inter_slice   (inter_slice),
       .i_mpm_ready     (mpm_ready),
       .i_chroma_valid  (chroma_valid),
@@ -573,6 +580,7 @@ module gve_dec_tree
       .i_rst_n       (i_rst_n),
       .i_flush       (i_flush),
       .i_qp          (job.qp),
+      .i_inter_slice (inter_slice),
       .i_dist_valid  (i_dist_valid),
       .o_dist_ready  (o_dist_ready),
       .i_dist        (i_dist),
