@@ -191,7 +191,12 @@ The chosen-cost invariant is checked by assertions in ``gve_dec_choice`` on the 
 candidates: a winner's full J is never above that of another intra candidate of an I-slice 16x16 or 32x32
 CU, a winner's luma J never above that of another candidate of any other CU, and every split comparison
 takes the full J of both sides. A regenerated 16x16 or 32x32 winner must also cost exactly its luma J and its
-chroma J of the cost-only run, because it is costed against a bank restored from the same snapshot.
+chroma J of the cost-only run, because it is costed against a bank restored from the same snapshot. That
+check does not hold yet, so it is switched on only in ``top_regen_cost_check`` (verification plan).
+
+Holding a candidate's luma J and the winner's full J at 16x16 and 32x32 takes 190 flip-flops: ``make synth
+SYN_TOP=gve_dec`` gives 10,953 flip-flops and 10,196.2 um2 of cells against 10,763 and 9,892.7 um2 with two
+candidates ranked on luma J.
 
 There are five level slots and as many recon slots, and each slot has a luma half and a chroma half. The
 count is ``DEC_SLOTS`` in ``gve_pkg`` and need not be a power of two: ``SLOT_W`` (3 bits) only has to name
@@ -251,17 +256,22 @@ look-ahead candidates of the second CU are held until the last 16x16 candidate h
 winner's chroma job goes out as soon as the last 16x16 luma cost is back, and the look-ahead candidates of
 the third and fourth CU are held until it has been issued, so that the winner's full J is known early in the
 quadrant. A held candidate loses nothing but its head start: at the latest it is issued after the intra
-modes of its own CU. The hold takes three flip-flops in the sequencer and leaves ``gve_rate`` unchanged.
+modes of its own CU. The hold takes three flip-flops in the sequencer and leaves ``gve_rate`` unchanged
+(``make synth SYN_TOP=gve_dec`` gives 10,763 flip-flops against 10,760 without it). The alternative, in which
+``gve_rate`` costs a cost-only job ahead of a waiting look-ahead candidate with that candidate's levels
+parked, was neither built nor measured.
 
 In an I slice the 16x16 and 32x32 jobs are all cost-only (three luma and three chroma jobs each), and they
-go only into gaps of the 8x8 chain, so that they do not lengthen it. A 16x16 luma job and its chroma job take
+are issued only where the 8x8 chain waits, so that they lengthen it as little as possible. A 16x16 luma job and its chroma job take
 96 transform cycles, which fits the wait of one 8x8 CU for its decision. A quadrant therefore issues one such
 pair in the wait of its first CU, right after that CU's luma candidates, one in the wait of its second CU and
 one in that of its third. A 32x32 luma job takes 192 transform cycles and its chroma job 128, more than the
 wait of a CU, so they go into the latency at the quadrant boundaries: one job in the wait of the quadrant's
 last CU and one from the quadrant's decision to the start of the next quadrant. Quadrants 0 to 2 thus issue
 all six, and the CTU's decision waits for none of them. A 16x16 job that has found no gap is issued in the
-quadrant's decision wait, and a 32x32 job in the CTU's.
+quadrant's decision wait, and a 32x32 job in the CTU's. The 32x32 jobs still lengthen each quadrant's wait
+for its decision by about 200 cycles (section Cycle budget). Issuing all of them after the quadrant's last
+decision instead was measured to be slower.
 
 The pipe is in order, so a job stuck in it blocks every job behind it. Three rules prevent a cycle of such
 waits. If you change the scheduler, keep all three.
@@ -1337,8 +1347,8 @@ Cycle budget
 ------------
 
 Averaged over a slice at QP 22 to 37 with no memory stalls, the decision of a CTU must take no more than
-5,200 cycles. The table lists the work of one inter-frame CTU in the worst case. Transform figures include
-both passes at 8 samples per cycle.
+5,200 cycles. The table lists the work of one CTU in the worst case, of an inter frame unless the row says
+otherwise. Transform figures include both passes at 8 samples per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1353,6 +1363,9 @@ both passes at 8 samples per cycle.
    * - Forward transform, chroma of winners
      - 21 CUs
      - 384
+   * - Forward transform, chroma in I slices
+     - 16 winners of 8x8, 12 candidates of 16x16, 3 of 32x32
+     - 896
    * - Forward transform, regenerations
      - up to four 16x16 and one 32x32
      - 704
@@ -1364,7 +1377,7 @@ both passes at 8 samples per cycle.
      - 3,840
    * - Forward core, reconstruction core
      - intra candidates, chroma, regenerations
-     - 1,472 each
+     - 1,472 each in P slices, about 1,984 in I slices
    * - Luma replay lane
      - context bins of all luma records written, two per cycle
      - 2,000 dense, much less at QP 22 to 37
@@ -1392,5 +1405,12 @@ intra candidates for a free luma half and for room in the pipe behind the candid
 the chain. The verification plan, section Cycle profile, gives the measured split. A fifth level and recon
 slot pair and the deferred quadrant mark take the slot wait and the mark wait off the 8x8 chain (about 130
 cycles per CTU), but the 16x16 costs of a quadrant and the last 32x32 candidate of a P slice then remain on
-it, so P slices still take up to 5,495 cycles per CTU (``make test-top_cycles_inter``, commit a63d5f6).
-The remedies left are giving cost-only jobs room in the 8x8 chain and early stop.
+it.
+
+Issuing a P-slice quadrant's 16x16 candidates right after its first CU halves the quadrant's wait for its
+16x16 costs, but the 16x16 jobs then delay the second CU's candidates in the pipe. I slices add 5 luma and
+10 chroma jobs per CTU. Their 16x16 jobs fill waits of the 8x8 chain, but the 32x32 jobs, longer than any
+such wait, delay each quadrant's decision by about 200 cycles. The target is judged at 256x160, where every
+CTU is of full height. There P slices take 5,735 to 6,053 cycles per CTU (``make test-top_cycles_inter``)
+and I slices 5,363 to 6,209 (``make test-top_cycles_qp_sweep``), both above 5,200. The
+remedies left are the early stop, and issuing the 32x32 jobs of I slices where they hold no decision back.

@@ -2100,6 +2100,169 @@ state some unit of the pipe has no room for 1,762 (scroll) and 1,804 (testsrc2) 
 about 800 in intra slices. Which unit's descriptor or level queue fills behind the candidates issued
 ahead is not counted.
 
+Cycle profile of the early 16x16 issue and the three I-slice candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the ``+cycle_profile`` output at QP 22 of ``top_cycles_qp_sweep`` (run with
+``+sweep_qp=22``) and of ``top_cycles_inter``, at seed 1. Before is commit 45bd02f, whose testbench ran
+256x144 only. After is the RTL that issues a P-slice quadrant's 16x16 candidates after its first CU and
+costs three intra candidates with their chroma at 16x16 and 32x32 in I slices, with the pre-selection that
+adds modes 10 and 26, on the merged sources of the commit that adds this table. Every slice was bit-exact
+with the model. Every figure is in cycles per CTU except the 8x8 CU chain, which is the mean per CU as in
+the tables above. The last four columns are the cycles that the decision sequencer spends issuing the
+candidates of an 8x8 CU, waiting for an 8x8 decision, waiting for a quadrant's decision after its last CU,
+and waiting for the CTU's decision after its last quadrant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Cycles per CTU
+     - 8x8 CU: issue to decision / decision to next issue
+     - 8x8 issue state
+     - 8x8 wait state
+     - Quadrant decision wait
+     - CTU decision wait
+   * - testsrc2, before
+     - 3,959
+     - 224.6 / 6.8
+     - 1,077
+     - 2,182
+     - 286
+     - 1
+   * - testsrc2, after, 256x144
+     - 4,776
+     - 224.1 / 6.0
+     - 1,657
+     - 1,584
+     - 1,109
+     - 1
+   * - testsrc2, after, 256x160
+     - 5,505
+     - 227.6 / 6.0
+     - 1,886
+     - 1,771
+     - 1,360
+     - 1
+   * - gradient, before
+     - 4,604
+     - 239.8 / 6.7
+     - 1,251
+     - 2,226
+     - 282
+     - 1
+   * - gradient, after, 256x144
+     - 5,383
+     - 236.7 / 6.0
+     - 1,818
+     - 1,604
+     - 1,128
+     - 1
+   * - gradient, after, 256x160
+     - 6,167
+     - 239.5 / 6.0
+     - 2,058
+     - 1,789
+     - 1,361
+     - 1
+   * - noise, before
+     - 4,718
+     - 271.3 / 7.0
+     - 1,574
+     - 2,360
+     - 324
+     - 1
+   * - noise, after, 256x144
+     - 5,471
+     - 267.9 / 6.0
+     - 2,175
+     - 1,696
+     - 1,139
+     - 1
+   * - noise, after, 256x160
+     - 6,203
+     - 270.9 / 6.0
+     - 2,449
+     - 1,901
+     - 1,380
+     - 1
+   * - scroll, before
+     - 3,837
+     - 220.5 / 6.8
+     - 1,047
+     - 2,154
+     - 283
+     - 1
+   * - scroll, after, 256x144
+     - 4,634
+     - 219.7 / 6.0
+     - 1,613
+     - 1,563
+     - 1,104
+     - 1
+   * - scroll, after, 256x160
+     - 5,366
+     - 222.7 / 6.0
+     - 1,809
+     - 1,770
+     - 1,310
+     - 1
+   * - scroll P, before
+     - 5,258
+     - 176.8 / 51.6
+     - 1,499
+     - 1,342
+     - 1,295
+     - 634
+   * - scroll P, after, 256x144
+     - 4,975
+     - 196.1 / 64.8
+     - 1,872
+     - 1,228
+     - 602
+     - 625
+   * - scroll P, after, 256x160
+     - 5,772
+     - 199.0 / 64.6
+     - 2,154
+     - 1,334
+     - 740
+     - 786
+   * - testsrc2 P, before
+     - 5,290
+     - 176.5 / 50.6
+     - 1,514
+     - 1,342
+     - 1,326
+     - 632
+   * - testsrc2 P, after, 256x144
+     - 5,103
+     - 201.0 / 63.1
+     - 1,882
+     - 1,285
+     - 631
+     - 620
+   * - testsrc2 P, after, 256x160
+     - 5,889
+     - 203.0 / 64.0
+     - 2,157
+     - 1,399
+     - 768
+     - 785
+
+In I slices the 8x8 chain is as long as before: the issue and wait states of the 8x8 CUs add up to the
+same cycles, and only their split moves, because the 16x16 jobs fill the waits of the first three CUs.
+What grows is the wait for the quadrant's decision, by about 200 cycles per quadrant. The 32x32 luma job
+issued in the wait of the quadrant's last CU takes 192 transform cycles and goes into the pipe ahead of
+that CU's chroma job, on which the quadrant's decision waits. The profile does not count that wait
+separately, so this cause is inferred, not measured. The 256x160 figures are about 15%
+above the 256x144 ones because 8 of the 40 CTUs at 256x144 are 16 lines high.
+
+In P slices the quadrant no longer waits for its 16x16 costs (1,295 to 602 cycles per CTU on scroll at
+256x144), but the 16x16 jobs now sit in the pipe in front of the second CU's candidates, so the 8x8 issue
+state grows by about 370 cycles per CTU. The CTU still waits about 620 cycles for its last 32x32 inter
+candidate, and the next CU's first issue still comes about 64 cycles after a decision.
+
 Cycle profile of the fifth slot and the deferred quadrant mark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
