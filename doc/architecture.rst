@@ -261,17 +261,17 @@ modes of its own CU. The hold takes three flip-flops in the sequencer and leaves
 ``gve_rate`` costs a cost-only job ahead of a waiting look-ahead candidate with that candidate's levels
 parked, was neither built nor measured.
 
-In an I slice the 16x16 and 32x32 jobs are all cost-only (three luma and three chroma jobs each), and they
-are issued only where the 8x8 chain waits, so that they lengthen it as little as possible. A 16x16 luma job and its chroma job take
-96 transform cycles, which fits the wait of one 8x8 CU for its decision. A quadrant therefore issues one such
-pair in the wait of its first CU, right after that CU's luma candidates, one in the wait of its second CU and
-one in that of its third. A 32x32 luma job takes 192 transform cycles and its chroma job 128, more than the
-wait of a CU, so they go into the latency at the quadrant boundaries: one job in the wait of the quadrant's
-last CU and one from the quadrant's decision to the start of the next quadrant. Quadrants 0 to 2 thus issue
-all six, and the CTU's decision waits for none of them. A 16x16 job that has found no gap is issued in the
-quadrant's decision wait, and a 32x32 job in the CTU's. The 32x32 jobs still lengthen each quadrant's wait
-for its decision by about 200 cycles (section Cycle budget). Issuing all of them after the quadrant's last
-decision instead was measured to be slower.
+In an I slice the 16x16 and 32x32 jobs are all cost-only (three luma and three chroma jobs each), and they are
+issued only where the 8x8 chain waits, so that they lengthen it as little as possible. A 16x16 luma job and
+its chroma job take 96 transform cycles, which fits the wait of one 8x8 CU for its decision. A quadrant
+therefore issues one such pair in the wait of its first CU, right after that CU's luma candidates, one in the
+wait of its second CU and one in that of its third. A 32x32 luma job takes 192 transform cycles and its chroma
+job 128, more than the wait of a CU, so they go into the latency at the quadrant boundaries: one job in the
+wait of the quadrant's last CU and one from the quadrant's decision to the start of the next quadrant.
+Quadrants 0 to 2 thus issue all six, and the CTU's decision waits for none of them. A 16x16 job that has found
+no gap is issued in the quadrant's decision wait, and a 32x32 job in the CTU's. The 32x32 jobs still lengthen
+each quadrant's wait for its decision by about 200 cycles (section Cycle budget). Issuing all of them after
+the quadrant's last decision instead was measured to be slower.
 
 The pipe is in order, so a job stuck in it blocks every job behind it. Three rules prevent a cycle of such
 waits. If you change the scheduler, keep all three.

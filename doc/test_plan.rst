@@ -1469,12 +1469,12 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        The testbench sets ``regen_cost_check`` in ``gve_dec_choice`` for this test only, and every other test
        leaves the two assertions off.
      - fails, listed in ``dv/known_issues.txt``. On the first commit with the check, the first 16x16
-       regeneration that differs (noise 64x96, frame 1, QP 32) costs 58,840 in chroma against 67,666 in its
-       cost-only run. With the three I-slice candidates, a print of every regenerated 16x16 job in the
-       content of ``top_full_decision`` (seed 1, added to a copy of the sources) showed 216 of 1,608 jobs that
-       differ (97 luma and 119 chroma), the regenerated one always cheaper, 48 of them in quadrant 0, whose
-       references all lie outside the CTU. The bitstreams of the same runs equal the model's. Whether the bank or the references
-       of the cost-only run differ has not been found
+       regeneration that differs costs 58,840 in chroma against 67,666 in its cost-only run, and with the
+       three I-slice candidates the first one costs 186,817 in luma against 201,527. A print of every
+       regenerated 16x16 job in the content of ``top_full_decision`` (seed 1, added to a copy of the sources)
+       showed 216 of 1,608 jobs that differ (97 luma and 119 chroma), the regenerated one always cheaper, 48
+       of them in quadrant 0, whose references all lie outside the CTU. The bitstreams of the same runs equal
+       the model's. Whether the bank or the references of the cost-only run differ has not been found
    * - ``top_slow_fetch_preselect``
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
