@@ -136,21 +136,28 @@ it may receive none.
    :header-rows: 1
 
    * - CU
-     - Intra candidates
+     - Intra candidates, I slice
+     - Intra candidates, P slice
      - Inter candidates
-     - Chroma of the luma winner
+     - Chroma
    * - 8x8
      - 3
+     - 3
      - 0 to 2
-     - 4x4
+     - 4x4, for the luma winner
    * - 16x16
+     - 3
      - 2
      - 0 to 2
-     - 8x8
+     - 8x8, for every intra candidate in I slices and for the luma winner in P slices
    * - 32x32
+     - 3
      - 2
      - 0 to 2
-     - 16x16
+     - 16x16, as at 16x16
+
+The intra candidates are the modes kept by pre-selection (``PRESEL_8``, ``PRESEL_16`` and ``PRESEL_32`` in
+``gve_pkg``, all 3), in rank order. A P slice takes the first two at 16x16 and 32x32.
 
 Each candidate is sent by ``gve_dec`` into the RDO pipe as a job, and jobs never overtake one another in the
 pipe. The predicted block is produced by the intra forward core, or read from the candidate buffer for an
@@ -178,7 +185,8 @@ What a job keeps depends on its mode.
      - A level slot in ``gve_dec`` receives the levels and a recon slot in the recon plane the samples. The
        luma winner's slots are then part of the split path.
    * - Cost only
-     - 16x16 and 32x32 candidates and their chroma
+     - 16x16 and 32x32 candidates, the chroma of each I-slice intra candidate at these sizes and the
+       chroma of a P-slice winner
      - The cost and nothing else.
    * - Regenerate
      - a 16x16 or 32x32 winner that beats its split
@@ -190,6 +198,24 @@ A CU's luma results are ranked by candidate (intra modes in rank order, then int
 order), and each result is compared with the best one so far as it comes back. The lower cost wins, and on
 equal cost the lower rank. Inter candidates issued ahead of the CU's decision (section Split-path schedule)
 come back before its intra modes, so the first result of a CU is marked when it is issued.
+
+In an I slice a 16x16 or 32x32 intra candidate is issued as a luma job and then a chroma job, both
+costed against the same bank (the quadrant bank at 16x16, the CTU bank at 32x32). Its luma J waits in
+``gve_dec_choice`` for its chroma J, and the candidate is ranked by their sum, the full J. The lower full J
+wins, and on equal full J the earlier candidate. The winner's luma J and chroma J are kept, so the split
+comparison sees its full J and no chroma job follows the decision. Every other CU is ranked by luma J and
+costs the chroma of its luma winner afterwards.
+
+The chosen-cost invariant is checked by assertions in ``gve_dec_choice`` on the measure that ranks the
+candidates: a winner's full J is never above that of another intra candidate of an I-slice 16x16 or 32x32
+CU, a winner's luma J never above that of another candidate of any other CU, and every split comparison
+takes the full J of both sides. A regenerated 16x16 or 32x32 winner must also cost exactly its luma J and its
+chroma J of the cost-only run, because it is costed against a bank restored from the same snapshot. That
+check does not hold yet, so it is switched on only in ``top_regen_cost_check`` (verification plan).
+
+Holding a candidate's luma J and the winner's full J at 16x16 and 32x32 takes 190 flip-flops: ``make synth
+SYN_TOP=gve_dec`` gives 10,953 flip-flops and 10,196.2 um2 of cells against 10,763 and 9,892.7 um2 with two
+candidates ranked on luma J.
 
 There are five level slots and as many recon slots, and each slot has a luma half and a chroma half. The
 count is ``DEC_SLOTS`` in ``gve_pkg`` and need not be a power of two: ``SLOT_W`` (3 bits) only has to name
@@ -243,6 +269,29 @@ an 8x8 CU waits for the CU's candidate entry, which tells whether it is the CU's
 the second intra candidate of a 16x16 or 32x32 CU. In an I slice every CU counts as having an entry with no
 candidates.
 
+In a P slice a cost-only job would therefore find no gap in the quadrant until its last CU, so the 16x16
+candidates of the quadrant are issued as soon as every luma job of its first 8x8 CU has been issued, and the
+look-ahead candidates of the second CU are held until the last 16x16 candidate has been issued. The 16x16
+winner's chroma job goes out as soon as the last 16x16 luma cost is back, and the look-ahead candidates of
+the third and fourth CU are held until it has been issued, so that the winner's full J is known early in the
+quadrant. A held candidate loses nothing but its head start: at the latest it is issued after the intra
+modes of its own CU. The hold takes three flip-flops in the sequencer and leaves ``gve_rate`` unchanged
+(``make synth SYN_TOP=gve_dec`` gives 10,763 flip-flops against 10,760 without it). The alternative, in which
+``gve_rate`` costs a cost-only job ahead of a waiting look-ahead candidate with that candidate's levels
+parked, was neither built nor measured.
+
+In an I slice the 16x16 and 32x32 jobs are all cost-only (three luma and three chroma jobs each), and they are
+issued only where the 8x8 chain waits, so that they lengthen it as little as possible. A 16x16 luma job and
+its chroma job take 96 transform cycles, which fits the wait of one 8x8 CU for its decision. A quadrant
+therefore issues one such pair in the wait of its first CU, right after that CU's luma candidates, one in the
+wait of its second CU and one in that of its third. A 32x32 luma job takes 192 transform cycles and its chroma
+job 128, more than the wait of a CU, so they go into the latency at the quadrant boundaries: one job in the
+wait of the quadrant's last CU and one from the quadrant's decision to the start of the next quadrant.
+Quadrants 0 to 2 thus issue all six, and the CTU's decision waits for none of them. A 16x16 job that has found
+no gap is issued in the quadrant's decision wait, and a 32x32 job in the CTU's. The 32x32 jobs still lengthen
+each quadrant's wait for its decision by about 200 cycles (section Cycle budget). Issuing all of them after
+the quadrant's last decision instead was measured to be slower.
+
 The pipe is in order, so a job stuck in it blocks every job behind it. Three rules prevent a cycle of such
 waits. If you change the scheduler, keep all three.
 
@@ -257,6 +306,10 @@ waits. If you change the scheduler, keep all three.
   the CU's chroma cost, and with it the chroma part of its record, comes back before the next decision.
   Inter candidates of the next CU may go ahead of that chroma job. They wait in ``gve_rate`` only for the
   luma replay and the hand-over, both of which follow from the decision alone, so no wait closes a cycle.
+
+The hold of look-ahead candidates adds no wait to these rules. The jobs it waits for (the 16x16 candidates
+and the 16x16 winner's chroma) wait only for the quadrant bank and for frees that have already left
+``gve_dec``, and nothing behind them in the pipe is older than they are.
 
 Candidate data that a job reads may still be on the stream, and the stream may be waiting for room that
 the frees of earlier CUs make. ``gve_fetch`` applies a free only after the jobs pushed before it, so
@@ -360,10 +413,15 @@ lambda, is added. The search per CU size is:
 
 * 8x8: planar, DC and one angular mode in four, then refinement steps of two and one around the best angle.
   That is 15 modes, and the best 3 are kept.
-* 16x16: planar, DC and the two best modes of each of the four 8x8 children (10 modes at most). The best 2
-  are kept.
-* 32x32: as for 16x16 with the two kept modes of each 16x16 child, evaluated on a grid subsampled 2:1. The
-  best 2 are kept.
+* 16x16: planar, DC, modes 10 and 26, and the first two kept modes of each of the four 8x8 children, without
+  repeats (12 modes at most). The best 3 are kept.
+* 32x32: as for 16x16 with the first two kept modes of each 16x16 child, evaluated on a grid subsampled 2:1.
+  The best 3 are kept.
+
+Modes are ranked by cost, then by mode number. The rule is the same in I and P slices, so pre-selection does
+not need the slice type. Because modes 10 and 26 are always in the list, a 16x16 or 32x32 CU ranks at least
+four distinct modes and keeps three, even where every child keeps planar and DC first, as on flat or
+single-color content. ``presel_t`` carries the kept modes of every CU in rank order.
 
 Two CUs are interleaved on the core, so a refinement round that waits for its SATD does not leave the core
 idle.
@@ -390,9 +448,10 @@ CUs are in flight at a time. A line is loaded as soon as the last beat of its pr
 has read it, and the results of that CU may still be on their way. Modes are issued one 8x8 block at a time.
 The core stays on one CU while it has modes to issue in its current round and otherwise turns to the other
 CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order. A 16x16 or 32x32 CU
-reads its mode list from its children's kept modes in the working ``presel_t``, which do not change until
-the CTU is handed over, so the core keeps only a mask of the modes still to issue and, for an 8x8 CU, the
-two modes of its refinement round.
+reads its mode list (planar, DC, 10, 26 and the first two kept modes of each child) from constants and its
+children's kept modes in the working ``presel_t``, which do not change until the CTU is handed over, so the
+core keeps only a mask of the modes still to issue and, for an 8x8 CU, the two modes of its refinement
+round. A repeated mode is masked when the list is prepared.
 
 Every source read of pre-selection is a request for one of four beat layouts, which the pre-selection read
 port of ``gve_fetch`` serves at one beat per cycle:
@@ -432,10 +491,61 @@ line keeps no smoothed copy, and after substitution its load only takes the DC v
 
 The flip-flop storage of pre-selection is the two reference lines (1,296 bits),
 the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
-``presel_t`` (two times 376 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
-10-bit mask of the modes still to issue and the two modes of an 8x8 refinement round.
+``presel_t`` (two times 406 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
+12-bit mask of the modes still to issue, its three kept modes with their costs and the two modes of an 8x8
+refinement round. ``make synth SYN_TOP=gve_intra_presel`` gives 5,523 flip-flops and 10,025.7 um2 of cell
+area (82,104 cells).
 
-``make test-unit_presel`` measures the core at 3,152 cycles per CTU with a source port that never stalls.
+The core issues one row of 8 samples per cycle, so an 8x8 SATD block takes 8 cycles, and a 16x16 mode or a
+subsampled 32x32 mode is four blocks. The worst case of a CTU is 16 x 15 + 4 x 12 x 4 + 12 x 4 = 480 blocks,
+so the budget of pre-selection is 3,840 cycles per CTU with a source port that never stalls. Repeated modes
+keep the usual count far lower. Pre-selection runs one CTU ahead of decision, and it stays off the chain of
+the CTU period as long as it takes less than the decision's 5,200 cycles. ``make test-unit_presel`` fails
+when a CTU without source stalls takes more cycles than the budget.
+
+Beyond its 8 cycles per block, the core spends about 170 to 270 cycles per CTU that the interleave cannot
+hide. They go to the line loads of the 16x16 and 32x32 CUs, which only line 0 can hold, to the wait of the
+32x32 CU for the last 16x16 results, and to the drain of the last mode. A CTU close to the worst case
+therefore exceeds the budget, by up to about 270 cycles at 480 blocks, which still keeps it well below
+5,200. The content of the unit test reaches at most 435 blocks per CTU, and no test reaches the worst case.
+
+``make test-unit_presel`` measures these figures on 128x64 pictures (eight CTUs) at QP 22 with a source
+port that never stalls:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Content
+     - Blocks per CTU, mean
+     - Blocks per CTU, most
+     - Cycles per CTU, mean
+     - Cycles per CTU, most
+   * - random samples
+     - 347.8
+     - 366
+     - 2,992.9
+     - 3,123
+   * - gradient with noise
+     - 409.4
+     - 426
+     - 3,464.0
+     - 3,601
+   * - checkerboard
+     - 325.2
+     - 330
+     - 2,768.0
+     - 2,819
+   * - flat (one color, noise of one level)
+     - 325.8
+     - 336
+     - 2,811.6
+     - 2,888
+   * - single color
+     - 288.0
+     - 288
+     - 2,576.0
+     - 2,576
 
 The core is built from these modules:
 
@@ -1310,8 +1420,8 @@ Cycle budget
 ------------
 
 Averaged over a slice at QP 22 to 37 with no memory stalls, the decision of a CTU must take no more than
-5,200 cycles. The table lists the work of one inter-frame CTU in the worst case. Transform figures include
-both passes at 8 samples per cycle.
+5,200 cycles. The table lists the work of one CTU in the worst case, of an inter frame unless the row says
+otherwise. Transform figures include both passes at 8 samples per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1326,6 +1436,9 @@ both passes at 8 samples per cycle.
    * - Forward transform, chroma of winners
      - 21 CUs
      - 384
+   * - Forward transform, chroma in I slices
+     - 16 winners of 8x8, 12 candidates of 16x16, 3 of 32x32
+     - 896
    * - Forward transform, regenerations
      - up to four 16x16 and one 32x32
      - 704
@@ -1333,11 +1446,11 @@ both passes at 8 samples per cycle.
      - same jobs as forward
      - 4,160
    * - Pre-selection core
-     - 15, 10 and 10 modes per CU
-     - 3,520
+     - 15, 12 and 12 modes per CU, 480 SATD blocks (section Intra pre-selection)
+     - 3,840
    * - Forward core, reconstruction core
      - intra candidates, chroma, regenerations
-     - 1,472 each
+     - 1,472 each in P slices, about 1,984 in I slices
    * - Luma replay lane
      - context bins of all luma records written, two per cycle
      - 2,000 dense, much less at QP 22 to 37
@@ -1365,5 +1478,12 @@ intra candidates for a free luma half and for room in the pipe behind the candid
 the chain. The verification plan, section Cycle profile, gives the measured split. A fifth level and recon
 slot pair and the deferred quadrant mark take the slot wait and the mark wait off the 8x8 chain (about 130
 cycles per CTU), but the 16x16 costs of a quadrant and the last 32x32 candidate of a P slice then remain on
-it, so P slices still take up to 5,495 cycles per CTU (``make test-top_cycles_inter``, commit a63d5f6).
-The remedies left are giving cost-only jobs room in the 8x8 chain and early stop.
+it.
+
+Issuing a P-slice quadrant's 16x16 candidates right after its first CU halves the quadrant's wait for its
+16x16 costs, but the 16x16 jobs then delay the second CU's candidates in the pipe. I slices add 5 luma and
+10 chroma jobs per CTU. Their 16x16 jobs fill waits of the 8x8 chain, but the 32x32 jobs, longer than any
+such wait, delay each quadrant's decision by about 200 cycles. The target is judged at 256x160, where every
+CTU is of full height. There P slices take 5,735 to 6,053 cycles per CTU (``make test-top_cycles_inter``)
+and I slices 5,363 to 6,209 (``make test-top_cycles_qp_sweep``), both above 5,200. The
+remedies left are the early stop, and issuing the 32x32 jobs of I slices where they hold no decision back.

@@ -267,13 +267,317 @@ and 26 (``axes``), ranking by luma plus chroma cost (``rank``), the coarse-to-fi
 clipped Hadamard energy in place of the SATD (``energy``), a second costing of the first 32x32 modes at full
 resolution (``fine``), the mode above costed as a most probable mode (``above``), kept modes spread apart
 (``distinct``), and the oracle variants ``oracle``, ``refs`` and ``late``. The format specification,
-section Pre-selection variants, gives the rules from ``search`` on. Fields that a variant does not
-name keep their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,children32=2``. For each variant the check
+section Pre-selection variants, gives the rules from ``search`` on. A field sets both slice types, and the
+prefix ``I:`` or ``P:`` sets one of them (``--variant I:keep16=2``). Fields that a variant does not name
+keep their default, which is
+``keep8=3,keep16=3,keep32=3,children16=2,children32=2,axes16=1,axes32=1,rank16=1,rank32=1`` in I slices
+and the same with ``keep16=2,keep32=2`` and without ``rank`` in P slices. For each variant the check
 also prints, per CTU, the 8x8 SATD blocks of pre-selection (eight core cycles each), the luma and chroma
 cost jobs, and the forward transform cycles of those jobs without regenerations.
 
-The full decision of the format specification gives these ratios at 256x144 (``make rd-check``, commit
-648e6fb):
+``RD_ARGS="--second-set"`` encodes a second set of clips instead, which ``rd_check.py`` makes with ffmpeg at
+run time from the ``mandelbrot``, ``smptehdbars``, ``life`` and ``zoneplate`` sources (three frames each,
+their parameters in the script). No decision variant was chosen on these clips. The second set is reported
+and not judged.
+
+Default decision
+~~~~~~~~~~~~~~~~
+
+The default decision of the format specification, section Candidates and decision, gives these ratios at
+256x144 (``make rd-check``, commit 89fb327):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Frames
+     - QP 22
+     - QP 27
+     - QP 32
+     - QP 37
+   * - testsrc2
+     - I
+     - 1.0337
+     - 1.0379
+     - 1.0462
+     - 1.0416
+   * - testsrc2
+     - P
+     - 1.0232
+     - 1.0258
+     - 1.0411
+     - 1.0336
+   * - gradient
+     - I
+     - 1.0105
+     - 1.0440
+     - 1.0277
+     - 1.1297
+   * - gradient
+     - P
+     - 1.0228
+     - 1.0257
+     - 1.0294
+     - 1.0481
+   * - noise
+     - I
+     - 1.0090
+     - 1.0016
+     - 1.0015
+     - 1.0013
+   * - noise
+     - P
+     - 1.0131
+     - 1.0033
+     - 1.0044
+     - 1.0029
+   * - scroll
+     - I
+     - 1.0238
+     - 1.0269
+     - 1.0315
+     - 1.0194
+   * - scroll
+     - P
+     - 1.0081
+     - 1.0067
+     - 1.0037
+     - 1.0015
+
+The mean is 1.0304 on I frames and 1.0183 on P frames, both within the limit of 1.04, so
+``make rd-check`` passes. The worst pair is gradient at QP 37 on both frame types. Per CTU the decision
+takes these jobs, averaged over the clips at 256x144, where the bottom CTU row is partial:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames
+     - SATD blocks
+     - Most SATD blocks of a CTU
+     - Luma jobs
+     - Chroma jobs
+     - Forward transform cycles
+   * - I
+     - 308.9
+     - 436
+     - 56.40
+     - 27.60
+     - 2,611
+   * - P
+     - 308.3
+     - 436
+     - 89.60
+     - 18.80
+     - 3,021
+
+The SATD blocks are the 8x8 blocks of pre-selection (eight core cycles each), at most 480 in one CTU by the
+rule. The most that one CTU of the clips needed was measured on commit ca2ebf9, which adds that count and
+gives the same ratios. The forward transform cycles count the luma and chroma cost jobs without regenerations. A whole CTU of an I
+slice takes 63 luma jobs (48 at 8x8, 12 at 16x16 and 3 at 32x32) and 31 chroma jobs (16, 12 and 3).
+
+At 200x120, which is not the target's size (``make rd-check RD_ARGS="--size 200x120 --hold-out"``, commit
+89fb327), the ratios are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Frames
+     - QP 22
+     - QP 27
+     - QP 32
+     - QP 37
+   * - testsrc2
+     - I
+     - 1.0310
+     - 1.0375
+     - 1.0460
+     - 1.0633
+   * - testsrc2
+     - P
+     - 1.0324
+     - 1.0207
+     - 1.0338
+     - 1.0374
+   * - gradient
+     - I
+     - 1.0741
+     - 1.0783
+     - 1.0383
+     - 1.0922
+   * - gradient
+     - P
+     - 1.0116
+     - 1.0647
+     - 1.0261
+     - 1.0343
+   * - noise
+     - I
+     - 1.0100
+     - 1.0038
+     - 1.0037
+     - 1.0056
+   * - noise
+     - P
+     - 1.0139
+     - 1.0046
+     - 1.0064
+     - 1.0069
+   * - scroll
+     - I
+     - 1.0313
+     - 1.0281
+     - 1.0358
+     - 1.0409
+   * - scroll
+     - P
+     - 1.0076
+     - 1.0074
+     - 1.0071
+     - 1.0076
+
+The mean is 1.0388 on I frames and 1.0202 on P frames, with the worst pairs gradient at QP 37 on I
+frames (1.0922) and gradient at QP 27 on P frames (1.0647). Per CTU the I frames take 280.2 SATD
+blocks, 51.11 luma and 24.32 chroma jobs, and the P frames 280.4 SATD blocks, 81.54 luma and 17.04
+chroma jobs. The most SATD blocks of one CTU is 435 (commit ca2ebf9).
+
+On the second set at 256x144 (``make rd-check RD_ARGS="--second-set"``, commit 01266cf, whose reference
+model is that of commit 89fb327) the ratios are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Frames
+     - QP 22
+     - QP 27
+     - QP 32
+     - QP 37
+   * - mandelbrot
+     - I
+     - 1.0276
+     - 1.0318
+     - 1.0556
+     - 1.0665
+   * - mandelbrot
+     - P
+     - 1.0062
+     - 1.0080
+     - 1.0066
+     - 1.0089
+   * - smptehdbars
+     - I
+     - 1.0109
+     - 1.0315
+     - 1.1170
+     - 1.0807
+   * - smptehdbars
+     - P
+     - 1.0013
+     - 1.0099
+     - 1.0294
+     - 1.0376
+   * - life
+     - I
+     - 1.0177
+     - 1.0024
+     - 1.0029
+     - 1.0055
+   * - life
+     - P
+     - 1.0170
+     - 1.0028
+     - 1.0079
+     - 1.0067
+   * - zoneplate
+     - I
+     - 1.0546
+     - 1.0431
+     - 1.0233
+     - 1.0469
+   * - zoneplate
+     - P
+     - 1.0307
+     - 1.0366
+     - 1.0262
+     - 1.0258
+
+The mean is 1.0386 on I frames and 1.0164 on P frames. The worst pair is smptehdbars at QP 32 on I
+frames (1.1170), whose bars are static, so its P frames repeat the intra frame. Per CTU the I frames take
+326.0 SATD blocks and the P frames 327.3 (at most 446 and 452 in one CTU, commit ca2ebf9), with the same
+cost jobs as the first set, because in I slices the jobs depend only on the picture size.
+
+Cheaper rule sets
+~~~~~~~~~~~~~~~~~
+
+Three rule sets that cost less than the default were measured beside it with ``make rd-check
+RD_ARGS="--variant axes16=0 --variant I:keep16=2 --variant I:rank16=0"`` and with the same variants and
+``--size 200x120 --hold-out``, on commit 01266cf. ``axes16=0`` leaves modes 10 and 26 out of the 16x16 list
+in both slice types, ``I:keep16=2`` keeps two 16x16 candidates in I slices, each still costed with its
+chroma, and ``I:rank16=0`` ranks the three 16x16 candidates of I slices by luma cost and costs the chroma
+of the winner only. SATD blocks and cost jobs are per CTU of the I frames at 256x144. The P frames take
+the default's jobs in every set, and ``axes16=0`` takes 282.7 SATD blocks per CTU there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 10 10 10 9 9
+
+   * - Rule set
+     - I frames
+     - P frames
+     - I, 200x120
+     - P, 200x120
+     - SATD blocks
+     - Luma jobs
+     - Chroma jobs
+   * - **default**
+     - **1.0304**
+     - **1.0183**
+     - **1.0388**
+     - **1.0202**
+     - **308.9**
+     - **56.40**
+     - **27.60**
+   * - ``axes16=0``
+     - 1.0328
+     - 1.0182
+     - 1.0390
+     - 1.0202
+     - 283.4
+     - 55.59
+     - 26.79
+   * - ``I:keep16=2``
+     - 1.0348
+     - 1.0183
+     - 1.0416
+     - 1.0202
+     - 309.0
+     - 52.80
+     - 24.00
+   * - ``I:rank16=0``
+     - 1.0345
+     - 1.0183
+     - 1.0424
+     - 1.0202
+     - 309.0
+     - 56.40
+     - 20.40
+
+Every set stays within 1.04 at 256x144, but ``I:keep16=2`` and ``I:rank16=0`` go above it at 200x120.
+``axes16=0`` saves 25.5 SATD blocks per CTU on average and 32 in the worst case (448 instead of 480), but
+a 16x16 CU on flat content then ranks only planar and DC and has fewer than three candidates, which costs
+0.81 luma and 0.81 chroma jobs less per CTU and needs a hardware path for short lists. The default is kept.
+
+Measurements against the previous default
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tables from here on were measured before the default decision above was adopted. Their default was
+``keep8=3,keep16=2,keep32=2,children16=2,children32=2`` in both slice types, with chroma costed for each
+CU's winner only, and every variant left the fields that it does not name at those values. These
+measurements showed that no pre-selection within the requirements' candidate counts and chroma rule
+reaches 1.04 on I frames, which is why the default decision departs from them.
+
+That previous default gave these ratios at 256x144 (``make rd-check``, commit 648e6fb):
 
 .. list-table::
    :header-rows: 1
@@ -304,10 +608,10 @@ The full decision of the format specification gives these ratios at 256x144 (``m
      - 1.0486
      - 1.0351
 
-The mean is 1.0713, above the limit of 1.04, and most of the excess is on gradient. At 200x120, which is not
-the target's size, the mean is 1.0596 (``make rd-check RD_ARGS="--size 200x120 --hold-out"``).
+The mean was 1.0713, above the limit of 1.04, and most of the excess was on gradient. At 200x120, which is
+not the target's size, the mean was 1.0596 (``make rd-check RD_ARGS="--size 200x120 --hold-out"``).
 
-On P frames the same check gives these ratios (``make rd-check``, commit 648e6fb):
+On P frames the same check gave these ratios (``make rd-check``, commit 648e6fb):
 
 .. list-table::
    :header-rows: 1
@@ -338,13 +642,13 @@ On P frames the same check gives these ratios (``make rd-check``, commit 648e6fb
      - 1.0097
      - 1.0047
 
-The mean is 1.0253, within the limit. The full decision codes 2,002 inter CUs in these P frames and the
-exhaustive search 1,937, none of them on noise. Per CTU the P frames take 89.60 luma cost jobs against 52.00
+The mean was 1.0253, within the limit. The full decision coded 2,002 inter CUs in these P frames and the
+exhaustive search 1,937, none of them on noise. Per CTU the P frames took 89.60 luma cost jobs against 52.00
 on intra frames, because every CU adds its two inter candidates.
 
 The variants below were measured with the same target. Pre-selection blocks and cost jobs are per CTU,
-averaged over the clips at 256x144, where the bottom CTU row is partial. The row in bold is the current
-decision. The requirements allow at most 2 kept candidates at 16x16 and 32x32 and chroma costed for the
+averaged over the clips at 256x144, where the bottom CTU row is partial. The row in bold is the previous
+default. The requirements allow at most 2 kept candidates at 16x16 and 32x32 and chroma costed for the
 chosen mode only, and the last column names the rule that a variant breaks. Every variant that reaches
 1.04 keeps 3 candidates at 32x32 and costs the chroma of every 32x32 candidate.
 
@@ -593,7 +897,7 @@ better than luma J alone at 32x32 on gradient.
 Where the loss is
 ~~~~~~~~~~~~~~~~~
 
-The oracle variants of the format specification, section Pre-selection variants, each make one step of
+This analysis was made on the previous default. The oracle variants of the format specification, section Pre-selection variants, each make one step of
 the decision exact and leave the rest as it is. The table gives their intra-frame figures at 256x144 and,
 for some, at 200x120. They cannot be built and were run only to locate the loss.
 
@@ -681,7 +985,7 @@ bytes, and two thirds of the extra distortion is chroma (over three frames, Cb a
 Pre-selection by clipped Hadamard energy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Because a 32x32 CU at high QP codes few coefficients, its luma J is close to the squared error of the
+These variants were measured against the previous default. Because a 32x32 CU at high QP codes few coefficients, its luma J is close to the squared error of the
 prediction, which a SATD ranks poorly. The ``energy`` variant ranks by the squared Hadamard coefficients,
 each clipped at the cost of coding it, and gives the chroma estimate on the same scale. Its rule is in
 the format specification, section Pre-selection variants, and its one constant (4 bits per coded
@@ -1196,6 +1500,19 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. It runs no P
        slice, so the banks around inter regenerations are not compared.
      - passes in ``make test`` (CI of commit a470cab), intra slices only
+   * - ``top_regen_cost_check``
+     - The content of ``top_full_decision`` with the two assertions of ``gve_dec_choice`` switched on that
+       compare a regenerated 16x16 or 32x32 winner with its cost-only run: its luma J and its chroma J must be
+       exactly those of the first run, since both are costed against the same snapshot of the context banks.
+       The testbench sets ``regen_cost_check`` in ``gve_dec_choice`` for this test only, and every other test
+       leaves the two assertions off.
+     - fails, listed in ``dv/known_issues.txt``. On the first commit with the check, the first 16x16
+       regeneration that differs costs 58,840 in chroma against 67,666 in its cost-only run, and with the
+       three I-slice candidates the first one costs 186,817 in luma against 201,527. A print of every
+       regenerated 16x16 job in the content of ``top_full_decision`` (seed 1, added to a copy of the sources)
+       showed 216 of 1,608 jobs that differ (97 luma and 119 chroma), the regenerated one always cheaper, 48
+       of them in quadrant 0, whose references all lie outside the CTU. The bitstreams of the same runs equal
+       the model's. Whether the bank or the references of the cost-only run differ has not been found
    * - ``top_slow_fetch_preselect``
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
@@ -1310,38 +1627,43 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        the pre-selection done by the commit and a gap of exactly 3 cycles, and 6, each behind a partial CTU
        of 72x40 or 40x24, waited 1,488 to 3,562 cycles for it
    * - ``top_cycles_qp_sweep``
-     - Cycles per CTU of every clip at 256x144, at QP 22, 27, 32 and 37 separately, with AXI ready in every
-       cycle, reads at the memory model's minimum latency and a ring that never fills. The figure is the
-       span from the start of decision of a slice's first CTU to the commit of its last, over the CTU
-       count, printed beside the whole slice from push to record. The limit is 5,200 for each clip and QP.
-       With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
-       result latencies and gate waits by job kind, replay lane busy cycles, regenerations, and the stopped
-       quadrants and skipped 8x8 CUs counted through ``u_dec.quad_stop``, or a note that the stop nets are not
-       in the build.
-       ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - passes in ``make test`` (CI of commit a470cab), so every clip and QP was within 5,200 there. On commit
-       8a90878 ``make test-top_cycles_qp_sweep`` (seed 1) passed with a worst figure of 4,719 (noise, QP 22),
-       and on commit 648e6fb with 4,743.
-       The worst was 4,907 (noise, QP 22) on commit 8815f63 and 4,781 with the fifth slot pair and the deferred
-       quadrant mark of commit b3374ee. Section Cycle profile gives the profiles of the changes that brought it
-       below the limit
+     - Cycles per CTU of every clip at QP 22, 27, 32 and 37 separately, with AXI ready in every cycle, reads
+       at the memory model's minimum latency and a ring that never fills. The limit of 5,200 is judged for
+       each clip and QP at 256x160, where every CTU is of full height, and the figures at 256x144, whose last
+       CTU row is 16 lines high, are printed beside it. The figure is the span from the start of decision of
+       a slice's first CTU to the commit of its last, over the CTU count, printed beside the whole slice from
+       push to record. Every slice is also compared with the model's bytes. With ``+cycle_profile`` the test
+       also prints, per slice, the sequencer's cycles by state, issue to result latencies and gate waits by
+       job kind, replay lane busy cycles, regenerations, and the stopped quadrants and skipped 8x8 CUs counted
+       through ``u_dec.quad_stop``, or a note that the stop nets are not in the build. ``+sweep_clip`` and ``+sweep_qp`` restrict the run
+       to one clip or QP.
+     - fails, listed in ``dv/known_issues.txt``. With three costed intra candidates at 16x16 and 32x32 in I
+       slices, ``make test-top_cycles_qp_sweep`` (seed 1) gave slices equal to the model's and 5,363 (scroll,
+       QP 32) to 6,209 (noise, QP 27) cycles per CTU at 256x160, above 5,200 on every clip and QP, and 4,624 to
+       5,478 at 256x144. With two candidates, on the commit that moved the judged size to 256x160, it gave
+       4,460 to 5,324 at 256x160, above 5,200 for gradient at QP 22 and noise at QP 22, 27 and 32, and 3,830
+       to 4,718 at 256x144, as on commit 8a90878 (worst 4,719). Earlier figures at 256x144 only: 4,743 on
+       commit 648e6fb, 4,907 on commit 8815f63 and 4,781 on commit b3374ee. Section Cycle profile gives the
+       profiles
    * - ``top_cycles_inter``
-     - Cycles per CTU of P frames of scroll and testsrc2 at 256x144 with two candidates on every CU, at QP
-       22, 27, 32 and 37, measured as in ``top_cycles_qp_sweep``. The limit is 5,200. With
+     - Cycles per CTU of P frames of scroll and testsrc2 with two candidates on every CU, at QP 22, 27, 32 and
+       37, judged at 256x160 and printed at 256x144 as in ``top_cycles_qp_sweep``. The limit is 5,200. With
        ``+cycle_profile`` it prints the profile of each slice, which adds the cycles per CTU in which a luma
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - fails, listed in ``dv/known_issues.txt``. On commit 8a90878 ``make test-top_cycles_inter`` (seed 1) gave
-       P slices equal to the model's, but 5,225 to 5,495 cycles per CTU (worst scroll at QP 32, and 5,258 for
-       scroll and 5,290 for testsrc2 at QP 22). Commit 648e6fb gave 5,261 to 5,540, commit b3374ee 5,302 to
-       5,581, commit 8815f63 5,441 to
-       5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile gives where the cycles go
+     - fails, listed in ``dv/known_issues.txt``. With the pre-selection of modes 10 and 26 and the early
+       16x16 issue, ``make test-top_cycles_inter`` (seed 1, run with ``+cycle_profile``) gave P slices equal to
+       the model's but 5,735 to 6,053 cycles per CTU at 256x160 (worst scroll at QP 32) and 4,975 to 5,308 at
+       256x144. With the early 16x16 issue and the earlier pre-selection it gave 5,710 to 6,066 and 5,032 to
+       5,310. At 256x144 commit 8a90878 gave 5,225 to 5,495, commit 648e6fb 5,261 to 5,540, commit b3374ee
+       5,302 to 5,581, commit 8815f63 5,441 to 5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile
+       gives where the cycles go
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.
-     - outside ``make test``, listed in ``dv/known_issues.txt``. On commit 648e6fb ``make rd-check`` fails on I
-       frames with a mean ratio of 1.0713 (worst gradient at QP 37, 1.2481), and P frames give 1.0253
+     - passes, outside ``make test``. On commit 89fb327 ``make rd-check`` gives a mean ratio of 1.0304 on I
+       frames and 1.0183 on P frames (worst gradient at QP 37, 1.1297 and 1.0481)
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
      - passes in ``make test`` (CI of commit a470cab)
@@ -1371,10 +1693,15 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
    * - ``unit_presel``
      - The pre-selection core ``gve_intra_presel`` against the reference model. It checks the SATD lambda of
        every QP, then runs six pictures of random and structured content, with partial CTUs, a slice start and
-       random stalls, in which every mode cost, the modes evaluated and kept for each CU, and each reference
-       line with its DC value must equal the model's. It prints the cycles per CTU without stalls beside the
-       budget of 3,520, but does not fail above it.
-     - passes in ``make test`` (CI of commit a470cab)
+       random stalls, in which every mode cost, the modes evaluated and the three kept for each CU, and each
+       reference line with its DC value must equal the model's. Two pictures of flat and single-color content
+       must have planar and DC as the first two kept modes of every 8x8 CU in the model, and every 16x16 and
+       32x32 CU must still keep three distinct modes. Five pictures, one per content, run at QP 22 without
+       stalls, and the test fails when a CTU without stalls takes more cycles than the budget of section Intra
+       pre-selection of the architecture document. It prints the SATD blocks and cycles per CTU of every
+       picture.
+     - passes in ``make test-unit_presel`` (seed 1, at most 3,601 cycles per CTU at QP 22 without stalls);
+       not yet run in CI with three kept modes at 16x16 and 32x32
    * - ``unit_bin``
      - The ``gve_bin`` testbench against the model's binarization, with its bins per cycle without
        backpressure. It fails if ``o_syntax_ready`` is high in a reset cycle.
@@ -1891,6 +2218,169 @@ CU's first candidate is issued 60 cycles after a decision, against 7 in intra sl
 state some unit of the pipe has no room for 1,762 (scroll) and 1,804 (testsrc2) cycles per CTU, against
 about 800 in intra slices. Which unit's descriptor or level queue fills behind the candidates issued
 ahead is not counted.
+
+Cycle profile of the early 16x16 issue and the three I-slice candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the ``+cycle_profile`` output at QP 22 of ``top_cycles_qp_sweep`` (run with
+``+sweep_qp=22``) and of ``top_cycles_inter``, at seed 1. Before is commit 45bd02f, whose testbench ran
+256x144 only. After is the RTL that issues a P-slice quadrant's 16x16 candidates after its first CU and
+costs three intra candidates with their chroma at 16x16 and 32x32 in I slices, with the pre-selection that
+adds modes 10 and 26, on the merged sources of the commit that adds this table. Every slice was bit-exact
+with the model. Every figure is in cycles per CTU except the 8x8 CU chain, which is the mean per CU as in
+the tables above. The last four columns are the cycles that the decision sequencer spends issuing the
+candidates of an 8x8 CU, waiting for an 8x8 decision, waiting for a quadrant's decision after its last CU,
+and waiting for the CTU's decision after its last quadrant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Cycles per CTU
+     - 8x8 CU: issue to decision / decision to next issue
+     - 8x8 issue state
+     - 8x8 wait state
+     - Quadrant decision wait
+     - CTU decision wait
+   * - testsrc2, before
+     - 3,959
+     - 224.6 / 6.8
+     - 1,077
+     - 2,182
+     - 286
+     - 1
+   * - testsrc2, after, 256x144
+     - 4,776
+     - 224.1 / 6.0
+     - 1,657
+     - 1,584
+     - 1,109
+     - 1
+   * - testsrc2, after, 256x160
+     - 5,505
+     - 227.6 / 6.0
+     - 1,886
+     - 1,771
+     - 1,360
+     - 1
+   * - gradient, before
+     - 4,604
+     - 239.8 / 6.7
+     - 1,251
+     - 2,226
+     - 282
+     - 1
+   * - gradient, after, 256x144
+     - 5,383
+     - 236.7 / 6.0
+     - 1,818
+     - 1,604
+     - 1,128
+     - 1
+   * - gradient, after, 256x160
+     - 6,167
+     - 239.5 / 6.0
+     - 2,058
+     - 1,789
+     - 1,361
+     - 1
+   * - noise, before
+     - 4,718
+     - 271.3 / 7.0
+     - 1,574
+     - 2,360
+     - 324
+     - 1
+   * - noise, after, 256x144
+     - 5,471
+     - 267.9 / 6.0
+     - 2,175
+     - 1,696
+     - 1,139
+     - 1
+   * - noise, after, 256x160
+     - 6,203
+     - 270.9 / 6.0
+     - 2,449
+     - 1,901
+     - 1,380
+     - 1
+   * - scroll, before
+     - 3,837
+     - 220.5 / 6.8
+     - 1,047
+     - 2,154
+     - 283
+     - 1
+   * - scroll, after, 256x144
+     - 4,634
+     - 219.7 / 6.0
+     - 1,613
+     - 1,563
+     - 1,104
+     - 1
+   * - scroll, after, 256x160
+     - 5,366
+     - 222.7 / 6.0
+     - 1,809
+     - 1,770
+     - 1,310
+     - 1
+   * - scroll P, before
+     - 5,258
+     - 176.8 / 51.6
+     - 1,499
+     - 1,342
+     - 1,295
+     - 634
+   * - scroll P, after, 256x144
+     - 4,975
+     - 196.1 / 64.8
+     - 1,872
+     - 1,228
+     - 602
+     - 625
+   * - scroll P, after, 256x160
+     - 5,772
+     - 199.0 / 64.6
+     - 2,154
+     - 1,334
+     - 740
+     - 786
+   * - testsrc2 P, before
+     - 5,290
+     - 176.5 / 50.6
+     - 1,514
+     - 1,342
+     - 1,326
+     - 632
+   * - testsrc2 P, after, 256x144
+     - 5,103
+     - 201.0 / 63.1
+     - 1,882
+     - 1,285
+     - 631
+     - 620
+   * - testsrc2 P, after, 256x160
+     - 5,889
+     - 203.0 / 64.0
+     - 2,157
+     - 1,399
+     - 768
+     - 785
+
+In I slices the 8x8 chain is as long as before: the issue and wait states of the 8x8 CUs add up to the
+same cycles, and only their split moves, because the 16x16 jobs fill the waits of the first three CUs.
+What grows is the wait for the quadrant's decision, by about 200 cycles per quadrant. The 32x32 luma job
+issued in the wait of the quadrant's last CU takes 192 transform cycles and goes into the pipe ahead of
+that CU's chroma job, on which the quadrant's decision waits. The profile does not count that wait
+separately, so this cause is inferred, not measured. The 256x160 figures are about 15%
+above the 256x144 ones because 8 of the 40 CTUs at 256x144 are 16 lines high.
+
+In P slices the quadrant no longer waits for its 16x16 costs (1,295 to 602 cycles per CTU on scroll at
+256x144), but the 16x16 jobs now sit in the pipe in front of the second CU's candidates, so the 8x8 issue
+state grows by about 370 cycles per CTU. The CTU still waits about 620 cycles for its last 32x32 inter
+candidate, and the next CU's first issue still comes about 64 cycles after a decision.
 
 Cycle profile of the fifth slot and the deferred quadrant mark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
