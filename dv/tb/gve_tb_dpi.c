@@ -97,9 +97,18 @@ int gve_tb_inter_sample(int index) { return (index >= 0 && index < 32 * 32) ? in
 static gve_slice_out encoded;
 static int encoded_valid;
 
-/* Decisions of the last encode: CU sizes, inter CUs per size, and 16x16
-   nodes that beat their split, in all quadrants and in quadrants 0 to 2 */
-enum { STAT_CU = 0, STAT_INTER = 3, STAT_WHOLE16 = 6, STAT_WHOLE16_EARLY = 7, STAT_COUNT = 8 };
+/* Decisions of the last encode: CU sizes, inter CUs per size, 16x16 nodes
+   that beat their split, in all quadrants and in quadrants 0 to 2, and the
+   model's own invariant counters */
+enum {
+  STAT_CU = 0,
+  STAT_INTER = 3,
+  STAT_WHOLE16 = 6,
+  STAT_WHOLE16_EARLY = 7,
+  STAT_COST_VIOLATIONS = 8,
+  STAT_BANK_MISMATCHES = 9,
+  STAT_COUNT = 10
+};
 static long long encoded_stats[STAT_COUNT];
 
 static void count_nodes(const char *text) {
@@ -168,6 +177,8 @@ int gve_tb_encode(void *src, void *ref, void *recon, int first_ctu, int ctu_coun
     encoded_stats[STAT_CU + i] = encoded.cu_sizes[i];
     encoded_stats[STAT_INTER + i] = encoded.inter_sizes[i];
   }
+  encoded_stats[STAT_COST_VIOLATIONS] = encoded.cost_violations;
+  encoded_stats[STAT_BANK_MISMATCHES] = encoded.bank_mismatches;
   encoded_valid = 1;
   return (int)encoded.length;
 }

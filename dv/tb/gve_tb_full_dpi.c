@@ -1,5 +1,6 @@
 /* Reference model context state at CTU starts */
 
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -54,7 +55,18 @@ int gve_tb_ctx_capture(void *src, int first_ctu, int ctu_count, int qp, int deci
   options.ctu_start = capture_ctu;
   options.ctu_user = &capture;
   status = gve_encode_slice(&job, source, NULL, &recon, &options, &out);
-  if (status == 0) gve_slice_out_free(&out);
+
+  /* Refuse the capture of a slice that breaks the model's own invariants */
+  if (status == 0) {
+    if (out.cost_violations || out.bank_mismatches) {
+      printf("model: I slice of CTUs %d+%d at QP %d breaks the model's invariants: %lld chosen-cost violations, "
+             "%lld bank mismatches\n",
+             first_ctu, ctu_count, qp, (long long)out.cost_violations, (long long)out.bank_mismatches);
+      fflush(stdout);
+      status = -1;
+    }
+    gve_slice_out_free(&out);
+  }
   gve_frame_free(&recon);
   return status == 0 ? capture.count : -1;
 }

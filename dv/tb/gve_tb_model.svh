@@ -78,7 +78,7 @@ import "DPI-C" function void gve_tb_frame_copy(
   input chandle src
 );
 import "DPI-C" function longint gve_tb_encoded_stat(input int index);
-import "DPI-C" function int gve_tb_encode(
+import "DPI-C" gve_tb_encode = function int gve_tb_model_encode(
   input chandle src,
   input chandle ref_frame,
   input chandle recon,
@@ -88,8 +88,7 @@ import "DPI-C" function int gve_tb_encode(
   input int qp,
   input int tag,
   input int frame_number,
-  input int decision
-);
+  input int decision);
 import "DPI-C" function int gve_tb_encoded_byte(input int index);
 import "DPI-C" function void gve_tb_decode_clear();
 import "DPI-C" function void gve_tb_decode_push(input int value);
@@ -103,11 +102,44 @@ import "DPI-C" function string gve_tb_decode_error();
 localparam int DECISION_RESTRICTED = 0;
 localparam int DECISION_FULL = 1;
 
-// Decision counts of the last model encode
+// Decision counts and invariant counters of the last model encode
 localparam int STAT_CU = 0;
 localparam int STAT_INTER = 3;
 localparam int STAT_WHOLE16 = 6;
 localparam int STAT_WHOLE16_EARLY = 7;
+localparam int STAT_COST_VIOLATIONS = 8;
+localparam int STAT_BANK_MISMATCHES = 9;
+
+// Encode one slice in the model and fail the test when the encode breaks
+// the model's own chosen-cost or bank invariant
+function automatic int gve_tb_encode(input chandle src, input chandle ref_frame,
+                                     input chandle recon, input int first_ctu, input int ctu_count,
+                                     input int frame_type, input int qp, input int tag,
+                                     input int frame_number, input int decision);
+  int length;
+  longint cost_violations;
+  longint bank_mismatches;
+  length = gve_tb_model_encode(src, ref_frame, recon, first_ctu, ctu_count, frame_type, qp, tag,
+                               frame_number, decision);
+  if (length < 0) return length;
+
+  // Check the invariant counters
+  cost_violations = gve_tb_encoded_stat(STAT_COST_VIOLATIONS);
+  bank_mismatches = gve_tb_encoded_stat(STAT_BANK_MISMATCHES);
+  if (cost_violations != 0 || bank_mismatches != 0)
+    gve_tb_log::error($sformatf(
+                      "model: slice tag %0d (frame %0d, %s, QP %0d, CTUs %0d+%0d) has %0d cost violations, %0d bank mismatches",
+                      tag,
+                      frame_number,
+                      (frame_type == FRAME_P) ? "P" : "I",
+                      qp,
+                      first_ctu,
+                      ctu_count,
+                      cost_violations,
+                      bank_mismatches
+                      ));
+  return length;
+endfunction
 
 // One 4:2:0 picture held by the model
 class gve_tb_frame;
