@@ -2474,6 +2474,15 @@ on a listed point that is hit, so that a waiver leaves the list once a test reac
      - Split and whole verdict of 16x16 and 32x32 nodes at each of the four QPs. A whole verdict is a
        regeneration.
      - Node verdicts of matched slices
+   * - ``cg_intra_rank``
+     - Rank of the winner (first, second or third) among the intra candidates of a coded 16x16 and of a
+       coded 32x32 CU in an I slice, and at each size a winner that is not the candidate of lowest luma J,
+       so that chroma decided it
+     - Candidates and decided CUs of matched I slices, for the CUs that the slice codes
+   * - ``cg_flat16``
+     - Three intra candidates at a coded 16x16 CU of an I slice whose four 8x8 children all rank planar and
+       DC first in pre-selection
+     - Pre-selection lists and decided CUs of matched I slices
    * - ``cg_slice``
      - Slices starting at a row start and mid-row, in I and P frames
      - Matched slices
@@ -2530,6 +2539,55 @@ a ``make coverage`` on commit 8e9e53f) hits all 12:
 
 ``dv/coverage/cover_waivers.txt`` therefore lists no point, and ``make coverage`` fails on any point
 that the whole test set leaves unhit.
+
+The points of ``cg_intra_rank`` and ``cg_flat16`` (15 in all) are read from the model's trace. A
+candidate's rank is its place in the candidate order, which is the pre-selection order. The winner by luma
+J is the first candidate of lowest luma J, and the winner is the candidate whose mode and luma J the
+decided CU carries. A 16x16 CU is coded when its node's verdict is whole and the 32x32 node's is not, and a
+32x32 CU when its node's verdict is whole. A child ranks planar and DC first when they are the first two
+modes of its pre-selection list, in either order.
+
+No testbench run has sampled these points yet. The block is not yet bit-exact with the three-candidate
+decision on I slices, so no I slice matches and nothing is sampled. The table gives the hits of four tests
+in the model's own decisions of their jobs, counted by running ``gve_tb_cover_dpi.c`` over the trace of
+the model's command-line tool (commit e132bcb) on the same clips, frames, QPs and slices, each slice
+encoded alone, which gives the same decisions for intra slices. The first and second rank bins are hit far
+more often.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 14 16 14 14
+
+   * - Test
+     - Third wins at 16x16
+     - Third wins at 32x32
+     - Chroma decides at 16x16
+     - Chroma decides at 32x32
+     - ``cg_flat16``
+   * - ``top_intra_dc8``
+     - 96
+     - 26
+     - 190
+     - 25
+     - 270
+   * - ``top_full_decision``
+     - 39
+     - 20
+     - 78
+     - 5
+     - 101
+   * - ``top_cycles_qp_sweep``
+     - 115
+     - 38
+     - 179
+     - 32
+     - 231
+   * - ``top_partial_ctu``
+     - 25
+     - 8
+     - 65
+     - 15
+     - 58
 
 Mutants
 ~~~~~~~

@@ -2,6 +2,14 @@
 
 localparam int COVER_HOLD_CYCLES = 16;
 
+// Decision events of the model's trace, as gve_tb_cover_dpi.c packs them
+localparam int COVER_EVENT_CU = 0;
+localparam int COVER_EVENT_NODE = 1;
+localparam int COVER_EVENT_RANK = 2;
+localparam int COVER_RANK_CHROMA_BIT = 8;
+localparam int COVER_RANK_CODED_BIT = 9;
+localparam int COVER_RANK_FLAT_BIT = 10;
+
 // Chosen CUs of matched slices
 covergroup cg_cu with function sample (int size, bit inter, int qp);
   cu_size: coverpoint size {bins cu8 = {8}; bins cu16 = {16}; bins cu32 = {32};}
@@ -24,6 +32,22 @@ covergroup cg_node with function sample (int size, bit whole, int qp);
   outcome: coverpoint whole {bins split = {0}; bins whole = {1};}
   quantizer: coverpoint qp {bins qp22 = {22}; bins qp27 = {27}; bins qp32 = {32}; bins qp37 = {37};}
   outcome_by_size_qp: cross node_size, outcome, quantizer;
+endgroup
+
+// Winner of the intra candidates of a coded 16x16 or 32x32 CU in an I slice,
+// which full J ranks, and a winner that is not the candidate of lowest luma J
+covergroup cg_intra_rank with function sample (int size, int rank, bit chroma_decides);
+  cu_size: coverpoint size {bins cu16 = {16}; bins cu32 = {32};}
+  winner_rank: coverpoint rank {bins first = {0}; bins second = {1}; bins third = {2};}
+  chroma_winner: coverpoint chroma_decides {bins changed = {1};}
+  rank_by_size: cross cu_size, winner_rank;
+  chroma_by_size: cross cu_size, chroma_winner;
+endgroup
+
+// Intra candidates of a coded 16x16 CU in an I slice whose four 8x8 children
+// all rank planar and DC first
+covergroup cg_flat16 with function sample (int candidates);
+  intra_candidates: coverpoint candidates {bins three = {3};}
 endgroup
 
 // Slice starts and partial CTUs of matched slices
@@ -92,6 +116,8 @@ endgroup
 cg_cu cover_cu = new();
 cg_intra_mode cover_intra_mode = new();
 cg_node cover_node = new();
+cg_intra_rank cover_intra_rank = new();
+cg_flat16 cover_flat16 = new();
 cg_slice cover_slice = new();
 cg_partial cover_partial = new();
 cg_carry cover_carry = new();
@@ -106,12 +132,20 @@ function automatic void cover_sample_slice(gve_tb_cover_slice slice);
   foreach (slice.events[i]) begin
     int value = slice.events[i];
     int size = (value >> 16) & 32'hFFF;
-    if ((value >> 28) == 0) begin
-      cover_cu.sample(size, value[8], slice.qp);
-      if (!value[8]) cover_intra_mode.sample(size, value & 32'hFF);
-    end else begin
-      cover_node.sample(size, value[0], slice.qp);
-    end
+    case (value >> 28)
+      COVER_EVENT_CU: begin
+        cover_cu.sample(size, value[8], slice.qp);
+        if (!value[8]) cover_intra_mode.sample(size, value & 32'hFF);
+      end
+      COVER_EVENT_NODE: cover_node.sample(size, value[0], slice.qp);
+      COVER_EVENT_RANK: begin
+        if (slice.frame_type == int'(FRAME_I) && value[COVER_RANK_CODED_BIT]) begin
+          cover_intra_rank.sample(size, value & 32'hF, value[COVER_RANK_CHROMA_BIT]);
+          if (size == 16 && value[COVER_RANK_FLAT_BIT]) cover_flat16.sample((value >> 4) & 32'hF);
+        end
+      end
+      default: ;
+    endcase
   end
   cover_slice.sample(slice.first_ctu % width_ctu != 0, slice.frame_type);
   for (int ctu = slice.first_ctu; ctu < slice.first_ctu + slice.ctu_count; ctu++) begin
