@@ -175,8 +175,19 @@ Three invariants hold in every run, and a violation fails the test:
   section Arithmetic coder. An assertion in ``gve_cabac`` checks this every cycle, and ``unit_cabac`` also
   checks it in the testbench. ``make formal`` proves it for every input that the format allows (section
   Formal proofs).
-* The cost of the chosen candidate of every CU and node is not above the cost of any candidate evaluated
-  for it. An assertion in ``gve_dec`` compares the winner with every cost returned for the node.
+* The chosen cost is never above the cost of any evaluated candidate, on the measure that ranks the
+  candidates. A CU's winner has the lowest full J (luma plus chroma) of its candidates for the 16x16 and
+  32x32 intra candidates of I slices, and the lowest luma J of its candidates for every other CU. Every
+  split comparison uses full J. An assertion in ``gve_dec`` compares each winner with every cost returned
+  for its CU.
+
+The reference model counts its own breaks of two rules in every encode: the chosen-cost rule above, over
+every CU it decides and every CU cost that enters a split comparison, and the equality of its working bank with its coder's contexts
+at the end of every CTU (full decision only). Every top-level test reads both counts after each encode that
+it asks of the model, including reference pictures that only the model codes, and fails with a message
+that names the slice (tag, frame number, frame type, QP and CTU range) when either count is not zero. The
+context captures of ``top_bank_snapshot_check`` repeat the encode of a pushed slice, and a capture whose
+encode breaks either rule prints the slice and returns no CTU starts, which fails the test.
 
 Tests on rate-estimator state also peek at the context banks by hierarchical reference. At every CTU start
 the CTU bank of ``gve_rate`` must equal the coder's contexts at the start of the same CTU and the reference
