@@ -42,8 +42,6 @@ static void add_event(int value) {
 typedef struct {
   int inter;
   int mode;
-  int mvx;
-  int mvy;
   long long luma;
 } trace_cand;
 
@@ -115,8 +113,7 @@ static void take_cand(trace_ctu *ctu, const char *line) {
   memset(&cand, 0, sizeof(cand));
   if (sscanf(line, " cand %d %d %d intra %d luma %lld", &x, &y, &size, &cand.mode, &cand.luma) == 5) {
     cand.inter = 0;
-  } else if (sscanf(line, " cand %d %d %d inter %d %d luma %lld", &x, &y, &size, &cand.mvx, &cand.mvy,
-                    &cand.luma) == 6) {
+  } else if (sscanf(line, " cand %d %d %d inter %*d %*d luma %lld", &x, &y, &size, &cand.luma) == 4) {
     cand.inter = 1;
   } else {
     return;
