@@ -187,7 +187,9 @@ at the end of every CTU (full decision only). Every top-level test reads both co
 it asks of the model, including reference pictures that only the model codes, and fails with a message
 that names the slice (tag, frame number, frame type, QP and CTU range) when either count is not zero. The
 context captures of ``top_bank_snapshot_check`` repeat the encode of a pushed slice, and a capture whose
-encode breaks either rule prints the slice and returns no CTU starts, which fails the test.
+encode breaks either rule prints the slice and returns no CTU starts, which fails the test. With a copy of
+the model that adds two chosen-cost violations to every slice that starts at CTU 0, ``top_partial_ctu``
+failed with the message for each such slice and for no other.
 
 Tests on rate-estimator state also peek at the context banks by hierarchical reference. At every CTU start
 the CTU bank of ``gve_rate`` must equal the coder's contexts at the start of the same CTU and the reference
@@ -2558,12 +2560,13 @@ decided CU carries. A 16x16 CU is coded when its node's verdict is whole and the
 32x32 CU when its node's verdict is whole. A child ranks planar and DC first when they are the first two
 modes of its pre-selection list, in either order.
 
-No testbench run has sampled these points yet. The block is not yet bit-exact with the three-candidate
-decision on I slices, so no I slice matches and nothing is sampled. The table gives the hits of four tests
-in the model's own decisions of their jobs, counted by running ``gve_tb_cover_dpi.c`` over the trace of
-the model's command-line tool (commit e132bcb) on the same clips, frames, QPs and slices, each slice
-encoded alone, which gives the same decisions for intra slices. The first and second rank bins are hit far
-more often.
+No run of the project's testbench has sampled these points yet. The block is not yet bit-exact with the
+three-candidate decision on I slices, so no I slice matches and nothing is sampled. The table gives the
+hits of four tests in the model's own decisions of their jobs, counted by running ``gve_tb_cover_dpi.c``
+over the trace of the model's command-line tool (commit e132bcb) on the same clips, frames, QPs and slices,
+each slice encoded alone, which gives the same decisions for intra slices. A coverage build of a copy of
+the testbench that samples every slice, matched or not, ran ``top_partial_ctu`` and wrote the same counts
+for it to its coverage data. The first and second rank bins are hit far more often.
 
 .. list-table::
    :header-rows: 1
