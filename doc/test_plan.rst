@@ -181,14 +181,14 @@ Three invariants hold in every run, and a violation fails the test:
   split comparison uses full J. An assertion in ``gve_dec`` compares each winner with every cost returned
   for its CU.
 
-The reference model counts its own breaks of two rules in every encode: the chosen-cost rule above, over
-every CU it decides and every CU cost that enters a split comparison, and the equality of its working bank with its coder's contexts
-at the end of every CTU (full decision only). Every top-level test reads both counts after each encode that
-it asks of the model, including reference pictures that only the model codes, and fails with a message
-that names the slice (tag, frame number, frame type, QP and CTU range) when either count is not zero. The
-context captures of ``top_bank_snapshot_check`` repeat the encode of a pushed slice, and a capture whose
-encode breaks either rule prints the slice and returns no CTU starts, which fails the test. With a copy of
-the model that adds two chosen-cost violations to every slice that starts at CTU 0, ``top_partial_ctu``
+The reference model counts its own breaks of two rules in every encode: the chosen-cost rule above, over every
+CU it decides and every CU cost that enters a split comparison, and the equality of its working bank with its
+coder's contexts at the end of every CTU (full decision only). Every top-level test reads both counts after
+each encode that it asks of the model, including reference pictures that only the model codes, and fails with
+a message that names the slice (tag, frame number, frame type, QP and CTU range) when either count is not
+zero. The context captures of ``top_bank_snapshot_check`` repeat the encode of a pushed slice, and a capture
+whose encode breaks either rule prints the slice and returns no CTU starts, which fails the test. With a copy
+of the model that adds two chosen-cost violations to every slice that starts at CTU 0, ``top_partial_ctu``
 failed with the message for each such slice and for no other.
 
 Tests on rate-estimator state also peek at the context banks by hierarchical reference. At every CTU start
