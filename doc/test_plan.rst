@@ -175,8 +175,21 @@ Three invariants hold in every run, and a violation fails the test:
   section Arithmetic coder. An assertion in ``gve_cabac`` checks this every cycle, and ``unit_cabac`` also
   checks it in the testbench. ``make formal`` proves it for every input that the format allows (section
   Formal proofs).
-* The cost of the chosen candidate of every CU and node is not above the cost of any candidate evaluated
-  for it. An assertion in ``gve_dec`` compares the winner with every cost returned for the node.
+* The chosen cost is never above the cost of any evaluated candidate, on the measure that ranks the
+  candidates. A CU's winner has the lowest full J (luma plus chroma) of its candidates for the 16x16 and
+  32x32 intra candidates of I slices, and the lowest luma J of its candidates for every other CU. Every
+  split comparison uses full J. An assertion in ``gve_dec`` compares each winner with every cost returned
+  for its CU.
+
+The reference model counts its own breaks of two rules in every encode: the chosen-cost rule above, over every
+CU it decides and every CU cost that enters a split comparison, and the equality of its working bank with its
+coder's contexts at the end of every CTU (full decision only). Every top-level test reads both counts after
+each encode that it asks of the model, including reference pictures that only the model codes, and fails with
+a message that names the slice (tag, frame number, frame type, QP and CTU range) when either count is not
+zero. The context captures of ``top_bank_snapshot_check`` repeat the encode of a pushed slice, and a capture
+whose encode breaks either rule prints the slice and returns no CTU starts, which fails the test. With a copy
+of the model that adds two chosen-cost violations to every slice that starts at CTU 0, ``top_partial_ctu``
+failed with the message for each such slice and for no other.
 
 Tests on rate-estimator state also peek at the context banks by hierarchical reference. At every CTU start
 the CTU bank of ``gve_rate`` must equal the coder's contexts at the start of the same CTU and the reference
@@ -2778,6 +2791,15 @@ on a listed point that is hit, so that a waiver leaves the list once a test reac
      - Split and whole verdict of 16x16 and 32x32 nodes at each of the four QPs. A whole verdict is a
        regeneration.
      - Node verdicts of matched slices
+   * - ``cg_intra_rank``
+     - Rank of the winner (first, second or third) among the intra candidates of a coded 16x16 and of a
+       coded 32x32 CU in an I slice, and at each size a winner that is not the candidate of lowest luma J,
+       so that chroma decided it
+     - Candidates and decided CUs of matched I slices, for the CUs that the slice codes
+   * - ``cg_flat16``
+     - Three intra candidates at a coded 16x16 CU of an I slice whose four 8x8 children all rank planar and
+       DC first in pre-selection
+     - Pre-selection lists and decided CUs of matched I slices
    * - ``cg_slice``
      - Slices starting at a row start and mid-row, in I and P frames
      - Matched slices
@@ -2834,6 +2856,56 @@ a ``make coverage`` on commit 8e9e53f) hits all 12:
 
 ``dv/coverage/cover_waivers.txt`` therefore lists no point, and ``make coverage`` fails on any point
 that the whole test set leaves unhit.
+
+The points of ``cg_intra_rank`` and ``cg_flat16`` (15 in all) are read from the model's trace. A
+candidate's rank is its place in the candidate order, which is the pre-selection order. The winner by luma
+J is the first candidate of lowest luma J, and the winner is the candidate whose mode and luma J the
+decided CU carries. A 16x16 CU is coded when its node's verdict is whole and the 32x32 node's is not, and a
+32x32 CU when its node's verdict is whole. A child ranks planar and DC first when they are the first two
+modes of its pre-selection list, in either order.
+
+No run of the project's testbench has sampled these points yet. The block is not yet bit-exact with the
+three-candidate decision on I slices, so no I slice matches and nothing is sampled. The table gives the
+hits of four tests in the model's own decisions of their jobs, counted by running ``gve_tb_cover_dpi.c``
+over the trace of the model's command-line tool (commit e132bcb) on the same clips, frames, QPs and slices,
+each slice encoded alone, which gives the same decisions for intra slices. A coverage build of a copy of
+the testbench that samples every slice, matched or not, ran ``top_partial_ctu`` and wrote the same counts
+for it to its coverage data. The first and second rank bins are hit far more often.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 14 16 14 14
+
+   * - Test
+     - Third wins at 16x16
+     - Third wins at 32x32
+     - Chroma decides at 16x16
+     - Chroma decides at 32x32
+     - ``cg_flat16``
+   * - ``top_intra_dc8``
+     - 96
+     - 26
+     - 190
+     - 25
+     - 270
+   * - ``top_full_decision``
+     - 39
+     - 20
+     - 78
+     - 5
+     - 101
+   * - ``top_cycles_qp_sweep``
+     - 115
+     - 38
+     - 179
+     - 32
+     - 231
+   * - ``top_partial_ctu``
+     - 25
+     - 8
+     - 65
+     - 15
+     - 58
 
 Mutants
 ~~~~~~~
