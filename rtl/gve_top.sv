@@ -542,7 +542,8 @@ module gve_top
       .i_bank_op     (bank_op),
       .o_bank_ready  (bank_ready),
       .i_mvp_valid   (mvp_valid),
-      .i_mvp         (mvp)
+      .i_mvp         (mvp),
+      .i_drop        (1'b0)
   );
 
   // Decision controller

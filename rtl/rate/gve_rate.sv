@@ -32,7 +32,9 @@ module gve_rate
     output logic         o_bank_ready,
     // Motion vector predictor hand-over, a one-cycle pulse taken in every cycle
     input  logic         i_mvp_valid,
-    input  mvp_hand_t    i_mvp
+    input  mvp_hand_t    i_mvp,
+    // Split-path store jobs in flight are dropped by an early stop
+    input  logic         i_drop
 );
 
   localparam int unsigned JOB_DEPTH = 4;
@@ -344,6 +346,15 @@ module gve_rate
     end
   end
 
+  // Dropped job
+  // A stopped quadrant's inter candidate issued ahead waits for a luma replay
+  // and a hand-over that never come, and its levels block the regeneration's
+  // behind it. While the stop drops the quadrant's jobs, no store job that is
+  // kept is in flight, so every store job passes its gate and its predictor.
+  logic job_dropped;
+
+  assign job_dropped = i_drop && (job.run == RUN_STORE);
+
   // Late predictor of an inter luma job
   // A job whose hand-over has not come is held ahead of its freeze. The wait
   // ends because the hand-over is sent at the decision of the CU before, and
@@ -356,7 +367,7 @@ module gve_rate
   assign mvp_late = job.mvp_late && !job.intra && !job.chroma;
   assign mvp_match = mvp_valid_r && (mvp_job_r == job.ctu.job) && (mvp_addr_r == job.ctu.addr) &&
       (mvp_zidx_r == job.zidx);
-  assign mvp_wait = mvp_late && !mvp_match;
+  assign mvp_wait = mvp_late && !mvp_match && !job_dropped;
 
   always_comb begin
     cost_job = job;
@@ -378,6 +389,7 @@ module gve_rate
       .i_job            (cost_job),
       .i_gate_valid     (gate_valid),
       .i_gate           (gate),
+      .i_gate_pass      (job_dropped),
       .o_job_pop        (job_pop),
       .i_level_valid    (level_valid),
       .i_level          (level),
@@ -436,6 +448,11 @@ module gve_rate
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_rate_valid && i_rate_ready |-> job_valid && o_rate.tag == job.tag)
   else $error("rate result out of issue order");
+
+  a_drop_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      job_valid && job_dropped && gate_valid |-> !mvp_wait && u_cost.gate_open)
+  else $error("dropped job held at its gate");
 `endif
 
 endmodule

@@ -15,6 +15,8 @@ module gve_rate_cost
     input  rdo_job_t                                    i_job,
     input  logic                                        i_gate_valid,
     input  bank_op_t                                    i_gate,
+    // A dropped job passes its gate, and its rate is thrown away
+    input  logic                                        i_gate_pass,
     output logic                                        o_job_pop,
     // Levels of the job
     input  logic                                        i_level_valid,
@@ -77,7 +79,7 @@ module gve_rate_cost
   assign chroma_open = seq_reached(
       i_chroma_count, i_gate.seq
   ) && !(i_chroma_op_valid && i_chroma_op_seq == i_chroma_count);
-  assign gate_open = i_job.chroma ? chroma_open : luma_open;
+  assign gate_open = i_gate_pass || (i_job.chroma ? chroma_open : luma_open);
 
   // Pipeline registers
   logic  valid0_r;
