@@ -89,6 +89,8 @@ submodules.
      - commits to the neighbor store, CU records and their writer
    * - ``gve_dec_mpm``, ``gve_dec_cand``
      - most probable modes and predictors, inter candidates and their frees
+   * - ``gve_dec_stop``
+     - early stop of a quadrant, drop window, slots of undecided candidates, cancel of skipped CUs
    * - ``gve_dec_slots``, ``gve_dec_sfifo``
      - level slots, syntax FIFO
 
@@ -270,16 +272,58 @@ early or late.
 Early stop
 ~~~~~~~~~~
 
-No cost is negative, so once the partial cost of a split path exceeds the best unsplit cost of its node,
-the split path has lost. ``gve_dec`` can then abandon the path by a cancel:
+No cost is negative, so a quadrant's split path has lost as soon as the full J (luma and chroma) of its
+decided 8x8 CUs plus the split flag's cost is greater than or equal to the 16x16 winner's full J plus the
+unsplit flag's cost. That is the final comparison's own rule (the split wins only when strictly cheaper), so
+the 16x16 winner would take the quadrant anyway. ``gve_dec`` then stops the quadrant and regenerates the
+winner at once. The decision and the bitstream stay exactly those of a quadrant that is decided to the end,
+and the reference model has no equivalent of the stop. The stop is taken in I and P slices.
 
-* ``gve_rate`` lets go of the abandoned path's jobs that are held for a replay, and ``gve_dec`` drops their
-  results by tag as they come back.
-* ``gve_fetch`` frees the candidate blocks of each CU that is skipped, and drops records of skipped CUs that
-  are still to come on the stream.
+``gve_dec_choice`` makes the test in every cycle, registered, on the quadrant's running sum of 8x8 costs. It
+holds only while the quadrant is coded at 16x16, the 16x16 winner's chroma cost is back, no decided 8x8 CU
+waits for its chroma cost and at least one 8x8 CU of the quadrant is undecided. ``gve_dec_stop`` takes the
+stop while the sequencer is in ``ST_CU_START``, ``ST_CU_ISSUE`` or ``ST_CU_WAIT``, and the sequencer goes
+straight to ``ST_QUAD_DRAIN`` as if the quadrant had closed with its regeneration. A stop therefore never
+meets a CU whose luma part is written and whose chroma part is not, and every record in the syntax FIFO
+belongs to a whole CU when the rollback removes it.
 
-Early stop is switched off in the first release. It never changes the decision, and the reference model has
-no equivalent of it.
+The jobs of the split path that are in the pipe at the stop (the candidates of the CU in decision and the
+inter candidates of the next CU issued ahead) are dropped:
+
+* Results come back in issue order, and after a stop no split-path job is issued until every one in flight
+  has come back. ``gve_dec_stop`` counts the 8x8 luma and chroma jobs in flight and holds a drop window open
+  from the stop until that count is zero. Every 8x8 result inside the window is popped at once, and it
+  writes no cost, no record part, no commit and no free.
+* The luma halves taken by undecided candidates are tracked in a mask of ``DEC_SLOTS`` bits, set at the
+  allocation and cleared at a release or at the CU's decision. Because a dropped job still writes its levels
+  and its recon into its slot pair, the whole mask is released in the cycle in which the window closes.
+* ``gve_rate`` sees the registered window on ``i_drop``. While it is open, every store job at the head of
+  its queue passes its gate and its predictor wait, and its rate is thrown away. Without that, an inter
+  candidate issued ahead would wait for a luma replay and a hand-over that the stop has cancelled, and its
+  levels would block those of the regeneration.
+* ``ST_QUAD_DRAIN`` waits for the window to close, so the working bank is restored for the regeneration only
+  after the last dropped job has passed ``gve_rate``.
+* In P slices, every CU of the quadrant from the one in decision on is cancelled with a candidate free of
+  both bits (section Candidate ports of decision). ``gve_fetch`` applies it after the dropped jobs have read
+  their blocks, frees the blocks that have arrived and drops the sections still to come.
+
+The quadrant's remaining 8x8 CUs are never issued. The testbench reads these nets of ``gve_dec``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Net
+     - Meaning
+   * - ``quad_stop``
+     - One-cycle pulse when a quadrant stops
+   * - ``quad_stop_skipped``
+     - Valid with ``quad_stop``, the number of the quadrant's 8x8 CUs that no job reached (0 to 3). A CU
+       whose inter candidates went ahead counts as reached.
+
+Assertions check that a dropped result makes no decision and no record, that no split-path job is issued
+inside the window, that the restore waits for the window, that no undecided candidate holds a slot when a
+quadrant ends, and that every slot is free at the final commit of a CTU.
 
 Prediction cores
 ----------------
@@ -516,7 +560,9 @@ its own ``mvd`` field. ``gve_rate`` keeps only the last hand-over on ``i_mvp`` (
 ``zidx`` and predictor), and a late job whose CTU and ``zidx`` do not match it waits at the head of the
 queue until the hand-over arrives. The hand-over for a CU is sent at the decision of the CU before it, so in
 normal operation it is in place before the job's gate opens, and it cannot be replaced before the job is
-costed, because the next hand-over needs this CU's own decision.
+costed, because the next hand-over needs this CU's own decision. While ``gve_dec`` drops the jobs of a
+stopped quadrant (``i_drop``, section Early stop), a store job passes both its gate and this wait, and its
+rate is thrown away.
 
 The banks follow these rules:
 
@@ -955,7 +1001,7 @@ nothing can read them any more:
 * a candidate that loses, at the decision of its CU
 * an 8x8 winner, once its chroma job has read it
 * a 16x16 or 32x32 inter winner, at the decision of its node, or after the regeneration if it wins there
-* every candidate of a CU that an early stop skips, at the cancel
+* every candidate of the CUs that an early stop leaves undecided, after the stop
 
 Blocks freed in quadrant 3 make room for the 32x32 record before the CTU is decided. The chroma of the 32x32
 record is treated differently. ``gve_fetch`` stops the stream (``o_cand_tready`` low) at the first 32x32
@@ -1045,14 +1091,15 @@ CTU of inter frames (``make test-top_cycles_inter``) has not been measured, so i
      - After its chroma job has been pushed
    * - 16x16 or 32x32 inter winner
      - At the node's decision if the split wins, or after its regeneration's chroma job has been pushed
-   * - Candidates of a CU that a cancel skips
-     - At the cancel, with both bits of ``cands`` set
+   * - Candidates of every CU of a stopped quadrant from the CU in decision on
+     - After the stop, with both bits of ``cands`` set, one CU at a time
 
 ``gve_dec`` holds one free of each of the first three rows until the port takes it, and takes them one at a
 time in the order of the rows. The event that raises a free of a row waits while that row's free is still
 held, so a free may leave a few cycles after its event, which never lets a job read a freed block. The
 32x32 luma winner is named in the cycle after the last 32x32 luma result is taken, which is at least one
-cycle before its chroma job can be pushed. Early stop, and with it the cancel, is not built.
+cycle before its chroma job can be pushed. The cancel of a stopped quadrant holds a mask of its CUs and
+sends their frees after the frees of the other rows, and the next quadrant starts only once it is empty.
 
 A free takes effect once both candidate read ports have finished every job that was pushed before it or in
 the same cycle, so a free may follow the job that reads the blocks for the last time at once. A free of a

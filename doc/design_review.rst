@@ -227,9 +227,14 @@ fixes.
      - high
      - A cancel releases the held jobs, whose results ``gve_dec`` drops by tag, and ``gve_fetch`` frees the
        skipped CUs' blocks and drops their later records. The first release leaves early stop off.
-     - Open. Early stop and the cancel are not built (microarchitecture document, section Early stop), and the
-       README lists early stop among the remedies not built for the missed cycle target of P frames (Known
-       issues). ``top_early_stop_cancel`` is planned
+     - Fixed in ``gve_dec_stop`` and ``gve_rate`` (microarchitecture document, section Early stop). The
+       results of a stopped quadrant are dropped inside a window that closes when the last of its jobs has
+       come back, ``gve_rate`` passes a dropped job's gate and predictor wait inside that window, the slots of
+       undecided candidates are returned when it closes, and ``gve_fetch`` frees the blocks of every
+       undecided CU through ordinary frees of both candidates. The stop is taken only when no decided CU
+       waits for its chroma cost. Assertions in ``gve_dec``, ``gve_dec_stop`` and ``gve_rate`` check the
+       drop. ``top_early_stop_cancel``, the dedicated case with random stream and memory timing, is not
+       written yet
 
 Look-ahead of the split path
 ----------------------------

@@ -65,6 +65,7 @@ rtl/dec/gve_dec_request.sv
 rtl/dec/gve_dec_seq_pkg.sv
 rtl/dec/gve_dec_seq.sv
 rtl/dec/gve_dec_winner.sv
+rtl/dec/gve_dec_stop.sv
 rtl/dec/gve_dec_tree.sv
 rtl/dec/gve_dec.sv
 rtl/regs/gve_regs_pkg.sv

@@ -139,6 +139,7 @@ module gve_top
   cand_winner_t                                  cand_winner;
   logic                                          mvp_valid;
   mvp_hand_t                                     mvp;
+  logic                                          dec_drop;
   logic                                          src_pre_valid;
   row_beat_t                                     src_pre;
   logic                                          src_pre_ready;
@@ -543,7 +544,7 @@ module gve_top
       .o_bank_ready  (bank_ready),
       .i_mvp_valid   (mvp_valid),
       .i_mvp         (mvp),
-      .i_drop        (1'b0)
+      .i_drop        (dec_drop)
   );
 
   // Decision controller
@@ -605,7 +606,8 @@ module gve_top
       .o_cand_free        (cand_free),
       .i_cand_free_ready  (cand_free_ready),
       .o_cand_winner_valid(cand_winner_valid),
-      .o_cand_winner      (cand_winner)
+      .o_cand_winner      (cand_winner),
+      .o_drop             (dec_drop)
   );
 
   // Binarizer

@@ -93,6 +93,8 @@ int unsigned slot_wait_chroma;
 int unsigned ahead_issued;
 int unsigned ahead_gate_wait;
 int unsigned cost_only_in_pipe;
+int unsigned stop_quads;
+int unsigned stop_skipped;
 int unsigned profile_ctus;
 int unsigned profile_start;
 int unsigned profile_end;
@@ -135,6 +137,8 @@ function automatic void profile_reset();
   ahead_issued = 0;
   ahead_gate_wait = 0;
   cost_only_in_pipe = 0;
+  stop_quads = 0;
+  stop_skipped = 0;
   profile_ctus = 0;
   profile_active = 0;
 endfunction
@@ -251,6 +255,12 @@ function automatic void profile_sample();
     else regen_ctu_count++;
   end
 
+  // Early stops and the 8x8 CUs they skip
+  if (g_instance[0].u_top.u_dec.quad_stop) begin
+    stop_quads++;
+    stop_skipped += 32'(g_instance[0].u_top.u_dec.quad_stop_skipped);
+  end
+
   // 8x8 candidates waiting to issue, and why
   if (state == 9 && !g_instance[0].u_top.u_dec.u_tree.req_take[2]) begin
     issue_wait_cycles++;
@@ -352,6 +362,14 @@ function automatic void profile_report(string label);
         issue_wait_cycles / profile_ctus,
         issue_block_pipe / profile_ctus,
         issue_block_cost_only / profile_ctus
+    )
+  };
+  text = {
+    text,
+    $sformatf(
+        "\n  per CTU: early stops %0.2f quadrants, %0.2f 8x8 CUs skipped",
+        real'(stop_quads) / profile_ctus,
+        real'(stop_skipped) / profile_ctus
     )
   };
   text = {

@@ -73,7 +73,9 @@ module gve_dec
     output cand_free_t         o_cand_free,
     input  logic               i_cand_free_ready,
     output logic               o_cand_winner_valid,
-    output cand_winner_t       o_cand_winner
+    output cand_winner_t       o_cand_winner,
+    // Split-path store jobs in flight are dropped by an early stop
+    output logic               o_drop
 );
 
   // Every consumer of the job broadcast must have room
@@ -102,6 +104,10 @@ module gve_dec
   logic record_idle;
   logic region_valid;
   region_op_e region_op;
+
+  // Early stop of a quadrant's split path, and its CUs that no job reached
+  logic quad_stop;
+  logic [2:0] quad_stop_skipped;
 
   gve_dec_tree u_tree (
       .i_clk               (i_clk),
@@ -161,8 +167,14 @@ module gve_dec
       .o_cand_winner_valid (o_cand_winner_valid),
       .o_cand_winner       (o_cand_winner),
       .o_mvp_valid         (o_mvp_valid),
-      .o_mvp               (o_mvp)
+      .o_mvp               (o_mvp),
+      .o_quad_stop         (quad_stop),
+      .o_quad_stop_skipped (quad_stop_skipped),
+      .o_drop              (o_drop)
   );
+
+  logic unused_stop;
+  assign unused_stop = ^{quad_stop, quad_stop_skipped};
 
   // Level slots
   logic [SLOTS-1:0] luma_done;
@@ -270,6 +282,12 @@ module gve_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_src_release |-> !uncommitted)
   else $error("source released with uncommitted records");
+
+  a_final_slots_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_commit_valid && i_commit_ready && o_commit.kind == COMMIT_CTU_FINAL |->
+      u_tree.slot_busy == '0)
+  else $error("slot held at the final commit of a CTU");
 
   a_replay_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

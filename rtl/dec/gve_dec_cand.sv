@@ -34,6 +34,10 @@ module gve_dec_cand
     input  logic                      i_node_valid,
     input  free_req_t                 i_node,
     output logic                      o_node_room,
+    // Every candidate of the undecided 8x8 CUs of a stopped quadrant
+    input  logic                      i_cancel_valid,
+    input  logic         [       1:0] i_cancel_quad,
+    input  logic         [       3:0] i_cancel_cus,
     output logic                      o_free_idle,
     output logic                      o_cand_free_valid,
     output cand_free_t                o_cand_free,
@@ -108,8 +112,22 @@ module gve_dec_cand
   logic free_valid_r;
   free_req_t free_r;
   logic free_load;
+  logic [3:0] cancel_r;
+  logic [1:0] cancel_quad_r;
+  logic [1:0] cancel_next;
+  logic [3:0] cancel_rest;
 
   assign free_load = !free_valid_r || i_cand_free_ready;
+
+  // Cancelled CUs leave one at a time, the lowest first
+  always_comb begin
+    cancel_next = '0;
+    for (int i = 3; i >= 0; i--) begin
+      if (cancel_r[i]) cancel_next = 2'(i);
+    end
+    cancel_rest = cancel_r;
+    cancel_rest[cancel_next] = 1'b0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -117,16 +135,19 @@ module gve_dec_cand
       win_valid_r  <= 1'b0;
       node_valid_r <= 1'b0;
       free_valid_r <= 1'b0;
+      cancel_r     <= '0;
     end else begin
       if (free_load) begin
-        free_valid_r <= lose_valid_r || win_valid_r || node_valid_r;
+        free_valid_r <= lose_valid_r || win_valid_r || node_valid_r || (cancel_r != '0);
         if (lose_valid_r) lose_valid_r <= 1'b0;
         else if (win_valid_r) win_valid_r <= 1'b0;
         else if (node_valid_r) node_valid_r <= 1'b0;
+        else cancel_r <= cancel_rest;
       end
       if (i_lose_valid) lose_valid_r <= 1'b1;
       if (i_win_valid) win_valid_r <= 1'b1;
       if (i_node_valid) node_valid_r <= 1'b1;
+      if (i_cancel_valid) cancel_r <= i_cancel_cus;
     end
   end
 
@@ -134,17 +155,20 @@ module gve_dec_cand
     if (free_load) begin
       if (lose_valid_r) free_r <= lose_r;
       else if (win_valid_r) free_r <= win_r;
-      else free_r <= node_r;
+      else if (node_valid_r) free_r <= node_r;
+      else free_r <= '{size: CU_8, zidx: {cancel_quad_r, cancel_next}, cands: '1};
     end
     if (i_lose_valid) lose_r <= i_lose;
     if (i_win_valid) win_r <= i_win;
     if (i_node_valid) node_r <= i_node;
+    if (i_cancel_valid) cancel_quad_r <= i_cancel_quad;
   end
 
   assign o_lose_room = !lose_valid_r;
   assign o_win_room = !win_valid_r;
   assign o_node_room = !node_valid_r;
-  assign o_free_idle = !lose_valid_r && !win_valid_r && !node_valid_r && !free_valid_r;
+  assign o_free_idle = !lose_valid_r && !win_valid_r && !node_valid_r && !free_valid_r &&
+      (cancel_r == '0);
 
   assign o_cand_free_valid = free_valid_r;
   assign o_cand_free = '{
@@ -213,6 +237,11 @@ module gve_dec_cand
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_node_valid |-> !node_valid_r && i_node.cands != '0)
   else $error("node free without room");
+
+  a_cancel_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_cancel_valid |-> cancel_r == '0 && i_cancel_cus != '0)
+  else $error("cancel of a stopped quadrant while another one is in progress");
 
   a_free_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

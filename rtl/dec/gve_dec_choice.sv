@@ -33,6 +33,10 @@ module gve_dec_choice
     input  logic                                  i_quad_coded,
     input  logic         [       2:0]             i_quad_cus,
     input  logic                                  i_quad_close,
+    // Early stop: the split comparison is already lost, and 8x8 results are
+    // dropped
+    output logic                                  o_stop_ready,
+    input  logic                                  i_drop,
     // Result events
     output logic                                  o_decide8,
     output logic                                  o_chroma8,
@@ -173,19 +177,25 @@ module gve_dec_choice
   logic take_chroma16;
   logic take_chroma32;
 
-  assign cost_take = cost_valid && i_result_valid &&
+  // A dropped result is popped at once and changes nothing
+  logic dropped;
+  logic cost_use;
+
+  assign dropped = i_drop && (i_result.kind == RESULT_LUMA_8 || i_result.kind == RESULT_CHROMA_8);
+  assign cost_take = cost_valid && i_result_valid && (dropped || (
       (i_result.kind != RESULT_CHROMA_8 || i_record_room) &&
       (i_result.kind != RESULT_LUMA_8 || !i_result.last || (i_record_room && i_decide_room)) &&
       (i_result.kind != RESULT_REGEN || i_regen_room) &&
-      (!i_result.last || i_free_room);
-  assign take_luma8 = cost_take && i_result.kind == RESULT_LUMA_8;
+      (!i_result.last || i_free_room)));
+  assign cost_use = cost_take && !dropped;
+  assign take_luma8 = cost_use && i_result.kind == RESULT_LUMA_8;
   assign o_decide8 = take_luma8 && i_result.last;
-  assign o_chroma8 = cost_take && i_result.kind == RESULT_CHROMA_8;
-  assign take_luma16 = cost_take && i_result.kind == RESULT_LUMA_16;
-  assign take_chroma16 = cost_take && i_result.kind == RESULT_CHROMA_16;
-  assign take_luma32 = cost_take && i_result.kind == RESULT_LUMA_32;
-  assign take_chroma32 = cost_take && i_result.kind == RESULT_CHROMA_32;
-  assign o_regen_chroma = cost_take && i_result.kind == RESULT_REGEN && i_result.index == 2'd1;
+  assign o_chroma8 = cost_use && i_result.kind == RESULT_CHROMA_8;
+  assign take_luma16 = cost_use && i_result.kind == RESULT_LUMA_16;
+  assign take_chroma16 = cost_use && i_result.kind == RESULT_CHROMA_16;
+  assign take_luma32 = cost_use && i_result.kind == RESULT_LUMA_32;
+  assign take_chroma32 = cost_use && i_result.kind == RESULT_CHROMA_32;
+  assign o_regen_chroma = cost_use && i_result.kind == RESULT_REGEN && i_result.index == 2'd1;
   assign o_result_pop = cost_take;
   assign o_winner_index = winner_index;
   assign o_winner_cbf = winner_cbf;
@@ -263,6 +273,23 @@ module gve_dec_choice
   assign ctu_split = ctu_split_r + flag32_cost_r;
   assign ctu_whole = best32_cost_r + chroma32_cost_r;
   assign o_ctu_ready = done32_r && !quad_add_r;
+
+  // Early stop
+  // The split path has lost once the CUs decided so far and the split flag
+  // cost at least the 16x16 winner's full J, because no cost is negative. The
+  // test is registered, so a CU decided in the cycle before is checked live.
+  logic stop_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      stop_ready_r <= 1'b0;
+    end else begin
+      stop_ready_r <= i_quad_coded && done16_r && !pend_valid_r && (done8_r != i_quad_cus) &&
+          o_quad_regen && !i_quad_start;
+    end
+  end
+
+  assign o_stop_ready = stop_ready_r && !pend_valid_r;
   assign o_ctu_regen = !(ctu_split < ctu_whole);
 
   assign o_best16_index = best16_index_r;
@@ -358,6 +385,11 @@ module gve_dec_choice
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       quad_add_r |-> !i_quad_close && !i_ctu_start)
   else $error("quadrant total added while another quadrant closes or the CTU starts");
+
+  a_drop_split_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      cost_take && dropped |-> !o_decide8 && !o_chroma8 && !take_luma8 && !o_loser8_valid)
+  else $error("dropped result used");
 
   a_record_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_chroma8 |-> pend_valid_r)

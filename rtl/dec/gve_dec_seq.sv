@@ -29,6 +29,7 @@ module gve_dec_seq
     output logic         [   ZIDX_W-1:0]             o_zidx,
     output logic         [   ZIDX_W-1:0]             o_next_zidx,
     output logic         [          2:0]             o_quad_cus,
+    output logic         [          3:0]             o_quad_blocks,
     output logic                                     o_quad_coded,
     output logic                                     o_coded32,
     output logic         [   ZIDX_W-1:0]             o_last_zidx,
@@ -71,6 +72,9 @@ module gve_dec_seq
     input  logic                                     i_node_room,
     input  logic                                     i_free_idle,
     input  logic         [    SLOTS-1:0]             i_slot_busy,
+    // Early stop of the quadrant, and its jobs still in flight
+    input  logic                                     i_quad_stop,
+    input  logic                                     i_drop,
     output logic                                     o_quad_close,
     output logic                                     o_ctu_close,
     output logic                                     o_quad_node_free,
@@ -225,14 +229,15 @@ module gve_dec_seq
   logic drained;
 
   assign drained = i_record_idle && !mark_pend_r && !i_commit_due && !i_commit_valid &&
-      !i_chroma_valid && !i_pend_valid && !regen_valid_r && !regen_out_r && i_free_idle;
+      !i_chroma_valid && !i_pend_valid && !regen_valid_r && !regen_out_r && i_free_idle &&
+      !i_drop;
 
   // Closes of the quadrant and the CTU, which free an inter node winner that
   // is not regenerated
   assign o_quad_node_free = coded16_r[quad_r] && !i_quad_regen && i_best16_inter;
   assign o_ctu_node_free = !i_ctu_regen && i_best32_inter;
-  assign o_quad_close = (state_r == ST_QUAD_WAIT) && i_quad_ready &&
-      (!o_quad_node_free || i_node_room);
+  assign o_quad_close = ((state_r == ST_QUAD_WAIT) && i_quad_ready &&
+      (!o_quad_node_free || i_node_room)) || i_quad_stop;
   assign o_ctu_close = (state_r == ST_CTU_WAIT) && coded32_r && i_ctu_ready &&
       (!o_ctu_node_free || i_node_room);
 
@@ -273,6 +278,9 @@ module gve_dec_seq
       ST_COMMIT_CTU: if (i_commit_valid && i_commit_ready) state_nxt = ST_IDLE;
       default: state_nxt = ST_IDLE;
     endcase
+
+    // A stopped quadrant goes straight to the regeneration of its 16x16 winner
+    if (i_quad_stop) state_nxt = ST_QUAD_DRAIN;
   end
 
   assign o_ctu_ready = (state_r == ST_IDLE) && i_presel_valid;
@@ -369,6 +377,7 @@ module gve_dec_seq
       if (i_req_take[REQ_CAND_8]) cand_r <= cand_r + 2'd1;
       if (i_req_take[REQ_INTER_8] && state_r == ST_CU_ISSUE) inter8_r <= inter8_r + 2'd1;
       if (i_req_take[REQ_INTER_8] && state_r == ST_CU_WAIT) ahead_r <= ahead_r + 2'd1;
+      if (i_quad_stop) ahead_r <= '0;
       if (state_r == ST_CU_WAIT && i_decide8 && more_in_quad) zidx_r <= next_zidx;
       if (i_decide8) parity_r <= !parity_r;
 
@@ -448,6 +457,7 @@ module gve_dec_seq
   assign o_zidx = zidx_r;
   assign o_next_zidx = next_zidx;
   assign o_quad_cus = quad_cus;
+  assign o_quad_blocks = in_picture_r[{quad_r, 2'b00}+:4];
   assign o_quad_coded = coded16_r[quad_r];
   assign o_coded32 = coded32_r;
   assign o_last_zidx = last_z_r;
@@ -512,6 +522,11 @@ module gve_dec_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_req_take[REQ_CAND_16] || i_req_take[REQ_CAND_32] |-> ahead_out_r == 2'd0)
   else $error("cost-only job issued behind an inter candidate issued ahead");
+
+  a_stop_no_node_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_quad_stop |-> i_quad_regen && !o_quad_node_free)
+  else $error("stopped quadrant does not regenerate its 16x16 winner");
 
   a_ahead_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -73,7 +73,11 @@ module gve_dec_tree
     output cand_winner_t              o_cand_winner,
     // Predictor of the next 8x8 CU for its inter candidates issued ahead
     output logic                      o_mvp_valid,
-    output mvp_hand_t                 o_mvp
+    output mvp_hand_t                 o_mvp,
+    // Early stop of a quadrant's split path, and the drop of its jobs in flight
+    output logic                      o_quad_stop,
+    output logic         [       2:0] o_quad_stop_skipped,
+    output logic                      o_drop
 );
 
   // Sequencer state and position. The names of the registers are kept on
@@ -86,6 +90,7 @@ module gve_dec_tree
   logic [ZIDX_W-1:0] zidx_r;
   logic [ZIDX_W-1:0] next_zidx;
   logic [2:0] quad_cus;
+  logic [3:0] quad_blocks;
   logic quad_coded;
   logic coded32;
   logic [ZIDX_W-1:0] last_zidx;
@@ -228,6 +233,14 @@ module gve_dec_tree
   logic quad_close;
   logic ctu_close;
 
+  // Early stop
+  logic stop_ready;
+  logic quad_stop;
+  logic drop;
+  logic [SLOTS-1:0] drop_release;
+  logic cancel_valid;
+  logic [3:0] cancel_cus;
+
   gve_dec_cand u_cand (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -254,6 +267,9 @@ module gve_dec_tree
       .i_node_valid       (node_valid),
       .i_node             (node),
       .o_node_room        (node_room),
+      .i_cancel_valid     (cancel_valid),
+      .i_cancel_quad      (quad_r),
+      .i_cancel_cus       (cancel_cus),
       .o_free_idle        (free_idle),
       .o_cand_free_valid  (o_cand_free_valid),
       .o_cand_free        (o_cand_free),
@@ -331,6 +347,7 @@ module gve_dec_tree
       .o_zidx             (zidx_r),
       .o_next_zidx        (next_zidx),
       .o_quad_cus         (quad_cus),
+      .o_quad_blocks      (quad_blocks),
       .o_quad_coded       (quad_coded),
       .o_coded32          (coded32),
       .o_last_zidx        (last_zidx),
@@ -369,6 +386,8 @@ module gve_dec_tree
       .i_node_room        (node_room),
       .i_free_idle        (free_idle),
       .i_slot_busy        (slot_busy),
+      .i_quad_stop        (quad_stop),
+      .i_drop             (drop),
       .o_quad_close       (quad_close),
       .o_ctu_close        (ctu_close),
       .o_quad_node_free   (quad_node_free),
@@ -541,7 +560,7 @@ module gve_dec_tree
       .o_req_take      (req_take),
       .o_take_tag      (take_tag),
       .o_take_slot     (take_slot),
-      .i_slot_release  (slot_release),
+      .i_slot_release  (slot_release | drop_release),
       .i_chroma_release(chroma_release),
       .o_slot_busy     (slot_busy),
       .o_job_push      (o_job_push),
@@ -586,6 +605,8 @@ module gve_dec_tree
       .i_quad_coded  (quad_coded),
       .i_quad_cus    (quad_cus),
       .i_quad_close  (quad_close),
+      .o_stop_ready  (stop_ready),
+      .i_drop        (drop),
       .o_decide8     (decide8),
       .o_chroma8     (take_chroma8),
       .o_regen_chroma(take_regen_chroma),
@@ -620,6 +641,47 @@ module gve_dec_tree
       .o_ctu_ready   (ctu_ready),
       .o_ctu_regen   (ctu_regen)
   );
+
+  // Early stop of the quadrant and the drop of its split-path jobs
+  logic split_take;
+  logic split_pop;
+
+  assign split_take = req_take[REQ_CAND_8] || req_take[REQ_INTER_8] ||
+      (req_take[REQ_CHROMA] && chroma_head.kind == RESULT_CHROMA_8);
+  assign split_pop = result_pop && (result.kind == RESULT_LUMA_8 || result.kind == RESULT_CHROMA_8);
+
+  gve_dec_stop u_stop (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_stop_ready  (stop_ready),
+      .i_state       (state_r),
+      .i_inter_slice (inter_slice),
+      .i_quad        (quad_r),
+      .i_zidx        (zidx_r),
+      .i_quad_blocks (quad_blocks),
+      .i_cand        (cand_r),
+      .i_inter8      (inter8_r),
+      .i_cu_take     (req_take[REQ_CAND_8] || (req_take[REQ_INTER_8] && state_r == ST_CU_ISSUE)),
+      .i_ahead       (ahead_r),
+      .i_ahead_take  (req_take[REQ_INTER_8] && state_r == ST_CU_WAIT),
+      .i_split_take  (split_take),
+      .i_split_pop   (split_pop),
+      .i_alloc_valid (o_clear_valid && !o_clear_chroma),
+      .i_alloc_slot  (o_clear_slot),
+      .i_decide8     (decide8),
+      .i_winner_slot (winner8_slot),
+      .i_slot_release(slot_release | drop_release),
+      .o_stop        (quad_stop),
+      .o_skipped     (o_quad_stop_skipped),
+      .o_drop        (drop),
+      .o_drop_open   (o_drop),
+      .o_slot_release(drop_release),
+      .o_cancel_valid(cancel_valid),
+      .o_cancel_cus  (cancel_cus)
+  );
+
+  assign o_quad_stop  = quad_stop;
 
   // Records and commits
   assign regen_record = regen_start;

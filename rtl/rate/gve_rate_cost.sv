@@ -602,10 +602,11 @@ module gve_rate_cost
       o_freeze |-> i_gate.kind == BANK_GATE && i_gate.chroma == i_job.chroma)
   else $error("gate does not match its job");
 
-  // The working bank must hold exactly the records before the job's CU
+  // The working bank must hold exactly the records before the job's CU,
+  // unless the job is dropped and its rate thrown away
   a_work_bank_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_freeze && i_job.bank == BANK_WORK |->
+      o_freeze && i_job.bank == BANK_WORK && !i_gate_pass |->
       (i_job.chroma ? i_chroma_count : i_luma_count) == i_gate.seq)
   else $error("working bank frozen past the job's CU");
 
