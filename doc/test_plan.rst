@@ -1206,7 +1206,8 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
    * - ``top_early_stop_cancel``
      - Early stop enabled on inter content with early wins of the unsplit node. No hang, no leaked candidate
        block, and the same bytes as with early stop off. It can run only once early stop is built.
-     - planned, not built, because early stop is not built, so outside ``make test`` and not run
+     - planned, not built. Early stop is built (microarchitecture specification, section Early stop), but
+       the case is not written, so it is outside ``make test`` and not run
    * - ``top_cycles_qp_sweep``
      - Cycles per CTU of every clip at 256x144, at QP 22, 27, 32 and 37 separately, with AXI ready in every
        cycle, reads at the memory model's minimum latency and a ring that never fills. The figure is the
@@ -1890,6 +1891,49 @@ On commit ba10b5e the sweep gives, at QP 22, 27, 32 and 37: testsrc2 4,151, 4,13
 gradient 4,723, 4,547, 4,478 and 4,445; noise 5,472, 5,465, 5,333 and 4,960; scroll 4,016, 3,985, 3,963
 and 3,957 cycles per CTU. Noise still misses 5,200 at QP 22 to 32, because a CU's record, and with it the
 luma replay, still waits for the CU's chroma cost.
+
+Cycle profile of the early stop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives ``make test-top_cycles_qp_sweep`` (seed 1) with ``+cycle_profile`` on commit 45bd02f
+(without the early stop) and with the early stop of a quadrant (microarchitecture specification, section
+Early stop). Figures are cycles per CTU in decision, and the stops and the 8x8 CUs that no job reached are
+per CTU. Every slice was bit-exact in both runs, and the worst figure stays 4,719 (noise at QP 22), where
+the split path wins every quadrant and no stop is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Without the stop, QP 22 / 27 / 32 / 37
+     - With the stop, QP 22 / 27 / 32 / 37
+     - Stopped quadrants
+     - Skipped 8x8 CUs
+   * - testsrc2
+     - 3,959 / 3,956 / 3,959 / 3,970
+     - 3,645 / 3,696 / 3,694 / 3,645
+     - 1.80 / 1.88 / 1.82 / 2.08
+     - 1.23 / 0.80 / 0.85 / 1.15
+   * - gradient
+     - 4,604 / 4,441 / 4,376 / 4,344
+     - 4,306 / 3,964 / 3,827 / 3,774
+     - 2.65 / 3.10 / 3.25 / 3.25
+     - 0.55 / 1.68 / 2.10 / 2.27
+   * - noise
+     - 4,719 / 4,716 / 4,635 / 4,534
+     - 4,719 / 4,716 / 4,635 / 4,534
+     - 0 / 0 / 0 / 0
+     - 0 / 0 / 0 / 0
+   * - scroll
+     - 3,837 / 3,833 / 3,830 / 3,844
+     - 3,496 / 3,469 / 3,439 / 3,425
+     - 1.88 / 1.88 / 1.93 / 2.02
+     - 1.43 / 1.57 / 1.75 / 1.88
+
+``make test-top_cycles_inter`` gives the same figures with and without the stop (5,225 to 5,495, worst
+scroll at QP 32) and takes no stop, because in P slices the 16x16 winner's chroma cost comes back only
+after the quadrant's last 8x8 CU has been decided. The stop in P slices waits for the 16x16 candidates and
+the winner's chroma job to be issued earlier in the quadrant.
 
 Later CI targets
 ----------------
