@@ -180,7 +180,8 @@ every slot, and the recon plane holds the five recon slots above its split-path 
 of its 256 words). A luma store job takes the luma half of a free slot, in round-robin order, and the chroma
 job of an 8x8 winner takes the chroma half of the slot that holds the winner's luma. ``gve_dec`` does not
 issue a luma store job until a luma half is free, nor a chroma job until its chroma half is free. A
-candidate returns its slot as soon as a later one of its CU has been costed and one of the two has lost. A
+candidate returns its slot as soon as a later one of its CU has been costed and one of the two has lost,
+or, if an early stop drops it, once the last dropped job has come back (section Early stop). A
 winner returns its luma half once its luma commit has been accepted and the luma part of its record is
 written, and its chroma half once the same holds for the chroma commit and the chroma part. An 8x8 CU with
 two inter candidates has five luma store jobs, one for each luma half, so the candidates of the CU in
@@ -202,7 +203,8 @@ one after the other in coding order, since intra prediction of each one needs th
 decided. A 16x16 candidate in quadrant q only needs recon from earlier quadrants and from outside the CTU, and
 a 32x32 candidate only needs recon from outside the CTU. After the fourth 8x8 decision of a quadrant,
 ``gve_dec`` adds up the four 8x8 costs and the cost of the split flag and sets the total against the cheapest
-16x16 candidate. If the 16x16 candidate is cheaper, it is regenerated. The same test at 32x32 closes the CTU,
+16x16 candidate. If the 16x16 candidate is cheaper, it is regenerated. An early stop (below) takes the same
+decision as soon as the CUs decided so far already cost as much. The same test at 32x32 closes the CTU,
 after which the CTU is committed.
 
 Whenever several jobs have their inputs ready, the scheduler takes the first one in this list:

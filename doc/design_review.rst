@@ -233,8 +233,11 @@ fixes.
        undecided candidates are returned when it closes, and ``gve_fetch`` frees the blocks of every
        undecided CU through ordinary frees of both candidates. The stop is taken only when no decided CU
        waits for its chroma cost. Assertions in ``gve_dec``, ``gve_dec_stop`` and ``gve_rate`` check the
-       drop. ``top_early_stop_cancel``, the dedicated case with random stream and memory timing, is not
-       written yet
+       drop. With ``+cycle_profile`` at seed 1, ``top_full_decision`` takes 432 stops in I slices,
+       ``top_inter_decision`` 49 in I and 208 in P slices, and ``top_inter_latency_sweep``,
+       ``top_inter_regen_quadrant`` and ``top_inter_stream_timing`` 5, 7 and 3 in P slices, and all pass
+       bit-exact. No test counts the candidate blocks at the end of a stopped CTU, and
+       ``top_early_stop_cancel``, the dedicated case with random stream and memory timing, is not written yet
 
 Look-ahead of the split path
 ----------------------------

@@ -1216,7 +1216,8 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        With ``+cycle_profile`` the test also prints, per slice, the sequencer's cycles by state, issue to
        result latencies and gate waits by job kind, replay lane busy cycles, regenerations, and the
        quadrants stopped early with the 8x8 CUs that no job reached (``quad_stop`` and
-       ``quad_stop_skipped`` of ``gve_dec``), per CTU. ``+sweep_clip`` and ``+sweep_qp`` restrict the run to
+       ``quad_stop_skipped`` of ``gve_dec``), per CTU. With ``+cycle_profile`` every test prints the early
+       stops of its run by slice type when it ends. ``+sweep_clip`` and ``+sweep_qp`` restrict the run to
        one clip or QP.
      - passes in ``make test`` (CI of commit a470cab), so every clip and QP was within 5,200 there. On commit
        8a90878 ``make test-top_cycles_qp_sweep`` (seed 1) passed with a worst figure of 4,719 (noise, QP 22),

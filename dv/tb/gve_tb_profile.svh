@@ -95,6 +95,8 @@ int unsigned ahead_gate_wait;
 int unsigned cost_only_in_pipe;
 int unsigned stop_quads;
 int unsigned stop_skipped;
+int unsigned stop_run_intra;
+int unsigned stop_run_inter;
 int unsigned profile_ctus;
 int unsigned profile_start;
 int unsigned profile_end;
@@ -173,6 +175,11 @@ function automatic void profile_sample();
       profile_start  = now;
     end
     profile_ctus++;
+  end
+  // Early stops of the whole run by slice type
+  if (g_instance[0].u_top.u_dec.quad_stop) begin
+    if (g_instance[0].u_top.u_dec.u_tree.inter_slice) stop_run_inter++;
+    else stop_run_intra++;
   end
   if (!profile_active) return;
   if (g_instance[0].u_top.commit_valid && g_instance[0].u_top.commit_ready &&
@@ -398,3 +405,10 @@ function automatic void profile_report(string label);
   end
   gve_tb_log::info(text);
 endfunction
+
+// Report the early stops of the run, which every test can print
+final begin
+  if (profile_on)
+    gve_tb_log::info($sformatf("profile: %0d early stops in I slices and %0d in P slices over the run",
+                               stop_run_intra, stop_run_inter));
+end
