@@ -329,7 +329,9 @@ quadrant ends, and that every slot is free at the final commit of a CTU.
 
 The stop costs 18 flip-flops in ``gve_dec`` (10,760 before and 10,778 after, ``make synth SYN_TOP=gve_dec``):
 the registered test, the drop window and its count of jobs in flight, the mask of undecided slots and the
-cancel mask with its quadrant. ``gve_rate`` gains no storage. On intra clips the stop saves up to about
+cancel mask with its quadrant. ``gve_rate`` gains no storage. The stop reaches the pipe only through
+registers and a few gates, and ``make synth-timing SYN_TOP=gve_dec`` on that netlist gives a worst setup
+slack of 322 ps, on the lambda multiply of ``gve_dec_cost``. On intra clips the stop saves up to about
 570 cycles per CTU (verification plan, section Cycle profile of the early stop).
 
 Prediction cores
