@@ -343,8 +343,9 @@ The stop costs 18 flip-flops in ``gve_dec`` (10,760 before and 10,778 after, ``m
 the registered test, the drop window and its count of jobs in flight, the mask of undecided slots and the
 cancel mask with its quadrant. ``gve_rate`` gains no storage. The stop reaches the pipe only through
 registers and a few gates, and ``make synth-timing SYN_TOP=gve_dec`` on that netlist gives a worst setup
-slack of 322 ps, on the lambda multiply of ``gve_dec_cost``. On intra clips the stop saves up to about
-570 cycles per CTU (verification plan, section Cycle profile of the early stop).
+slack of 322 ps, on the lambda multiply of ``gve_dec_cost``. The stop saves up to about 570 cycles per CTU
+on intra clips and 240 to 650 on the P slices of ``make test-top_cycles_inter``, which then stay within
+5,200 (verification plan, section Cycle profile of the early stop).
 
 Prediction cores
 ----------------
@@ -1360,5 +1361,6 @@ intra candidates for a free luma half and for room in the pipe behind the candid
 the chain. The verification plan, section Cycle profile, gives the measured split. A fifth level and recon
 slot pair and the deferred quadrant mark take the slot wait and the mark wait off the 8x8 chain (about 130
 cycles per CTU), but the 16x16 costs of a quadrant and the last 32x32 candidate of a P slice then remain on
-it, so P slices still take up to 5,495 cycles per CTU (``make test-top_cycles_inter``, commit a63d5f6).
-The remedies left are giving cost-only jobs room in the 8x8 chain and early stop.
+it, so P slices still took up to 5,495 cycles per CTU (``make test-top_cycles_inter``, commit a63d5f6).
+The early issue of a P-slice quadrant's 16x16 jobs and the early stop (section Early stop) take them off the
+chain, and P slices then take 4,535 to 4,866 cycles per CTU in the same test.

@@ -116,8 +116,8 @@ Findings
        of commit a470cab), and it checks the frees and that every block is free after each CTU. ``make formal``
        on commit 648e6fb checked ``cand:buf_blocks`` to depth 24 with no failure. ``top_cycles_inter`` is
        bit-exact with two candidates on every CU, but no stall counter of the candidate buffer is built, so the
-       tail of each CTU is not measured on its own. The cycle target of P frames is missed for other reasons
-       (README, Known issues)
+       tail of each CTU is not measured on its own. ``top_cycles_inter`` meets the cycle target of P frames
+       with the early stop
    * - Replay load
      - Dense residuals make a CTU replay as many as 6,771 context bins. A single lane at one bin per cycle,
        doing luma and then chroma, lengthens each 8x8 step until the worst chain is about 5,580 cycles, above
@@ -233,9 +233,10 @@ fixes.
        undecided candidates are returned when it closes, and ``gve_fetch`` frees the blocks of every
        undecided CU through ordinary frees of both candidates. The stop is taken only when no decided CU
        waits for its chroma cost. Assertions in ``gve_dec``, ``gve_dec_stop`` and ``gve_rate`` check the
-       drop. With ``+cycle_profile`` at seed 1, ``top_full_decision`` takes 432 stops in I slices,
-       ``top_inter_decision`` 49 in I and 208 in P slices, and ``top_inter_latency_sweep``,
-       ``top_inter_regen_quadrant`` and ``top_inter_stream_timing`` 5, 7 and 3 in P slices, and all pass
+       drop. With ``+cycle_profile`` at seed 1 and the early 16x16 issue of P slices,
+       ``top_full_decision`` takes 432 stops in I slices, ``top_inter_decision`` 49 in I and 637 in P
+       slices, ``top_inter_latency_sweep``, ``top_inter_regen_quadrant``, ``top_inter_stream_timing`` and
+       ``top_abort_during_hold`` 163, 82, 76 and 20 in P slices, and ``top_cycles_inter`` 746, and all pass
        bit-exact. No test counts the candidate blocks at the end of a stopped CTU, and
        ``top_early_stop_cancel``, the dedicated case with random stream and memory timing, is not written yet
 
@@ -279,9 +280,10 @@ document contains both fixes.
      - Fixed in ``gve_dec_seq`` and ``gve_dec_request``, whose assertions fail on a cost-only job issued or
        requested behind an inter candidate issued ahead. ``top_inter_regen_quadrant`` passes in ``make test``
        (CI of commit a470cab), and it fails if no candidate is costed ahead while the CU's chroma cost is
-       outstanding in a quadrant after a 16x16 regeneration. The rule leaves the quadrant's cost-only jobs
-       waiting about 1,295 cycles per CTU in P slices, which the README lists under the missed cycle target
-       (Known issues)
+       outstanding in a quadrant after a 16x16 regeneration. The rule left the quadrant's cost-only jobs
+       waiting about 1,295 cycles per CTU in P slices. The 16x16 jobs of a P-slice quadrant are now issued
+       after its first CU's luma jobs and ahead of the look-ahead candidates, and with the early stop
+       ``top_cycles_inter`` stays within 5,200
 
 Chroma-aware pre-selection
 --------------------------

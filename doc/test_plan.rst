@@ -1243,11 +1243,11 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - fails, listed in ``dv/known_issues.txt``. On commit 8a90878 ``make test-top_cycles_inter`` (seed 1) gave
-       P slices equal to the model's, but 5,225 to 5,495 cycles per CTU (worst scroll at QP 32, and 5,258 for
-       scroll and 5,290 for testsrc2 at QP 22). Commit 648e6fb gave 5,261 to 5,540, commit b3374ee 5,302 to
-       5,581, commit 8815f63 5,441 to
-       5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile gives where the cycles go
+     - passes with the early stop and the early 16x16 issue of P slices. ``make test-top_cycles_inter`` (seed
+       1) gave 4,535 to 4,866 cycles per CTU (worst testsrc2 at QP 22), bit-exact with the model. Before
+       them, commit 8a90878 gave 5,225 to 5,495 (worst scroll at QP 32), commit 648e6fb 5,261 to 5,540,
+       commit b3374ee 5,302 to 5,581, commit 8815f63 5,441 to 5,710 and commit 3882cc3 5,681 to 5,953.
+       Sections Cycle profile and Cycle profile of the early stop give where the cycles go
    * - ``make rd-check``
      - The rate-distortion check described above, outside ``make test``. The limit is a mean ratio of 1.04
        on each frame type.
@@ -1942,10 +1942,35 @@ the split path wins every quadrant and no stop is taken.
      - 1.88 / 1.88 / 1.93 / 2.02
      - 1.43 / 1.57 / 1.75 / 1.88
 
-``make test-top_cycles_inter`` gives the same figures with and without the stop (5,225 to 5,495, worst
-scroll at QP 32) and takes no stop, because in P slices the 16x16 winner's chroma cost comes back only
-after the quadrant's last 8x8 CU has been decided. The stop in P slices waits for the 16x16 candidates and
-the winner's chroma job to be issued earlier in the quadrant.
+In P slices the stop needs the 16x16 winner's full J early in the quadrant, which the early issue of the
+16x16 candidates and of the winner's chroma job gives (microarchitecture specification, section Split-path
+schedule). The table gives ``make test-top_cycles_inter`` (seed 1) with ``+cycle_profile`` with that issue
+order, without and with the stop. The run without the stop used a copy of the sources in which the stop is
+never taken. Every slice was bit-exact in both runs. Before the early 16x16 issue, the stop took no stop in
+these P slices, because the 16x16 winner's chroma cost came back only after the quadrant's last 8x8 CU.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Without the stop, QP 22 / 27 / 32 / 37
+     - With the stop, QP 22 / 27 / 32 / 37
+     - Stopped quadrants
+     - Skipped 8x8 CUs
+   * - scroll P
+     - 5,054 / 5,199 / 5,310 / 5,297
+     - 4,715 / 4,822 / 4,844 / 4,650
+     - 1.85 / 2.10 / 2.55 / 3.27
+     - 0.05 / 0.17 / 0.25 / 0.70
+   * - testsrc2 P
+     - 5,107 / 5,032 / 5,070 / 5,032
+     - 4,866 / 4,721 / 4,666 / 4,535
+     - 1.95 / 1.95 / 2.27 / 2.70
+     - 0.05 / 0.00 / 0.12 / 0.23
+
+Few CUs are skipped in P slices, because the stop mostly comes while the quadrant's last CU is in
+decision. The saving comes from the dropped candidates of that CU and from the 16x16 regeneration that
+starts without waiting for its decision.
 
 Later CI targets
 ----------------
