@@ -85,20 +85,20 @@ module gve_dec_stop
   // Luma halves of undecided candidates
   // They are returned together once the last dropped job has left the pipe,
   // because a dropped job still writes its levels and recon into its slot.
-  logic [SLOTS-1:0] spec_r;
+  logic [SLOTS-1:0] undecided_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      spec_r <= '0;
+      undecided_r <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (i_slot_release[s] || (i_decide8 && i_winner_slot == SLOT_W'(s))) spec_r[s] <= 1'b0;
-        else if (i_alloc_valid && i_alloc_slot == SLOT_W'(s)) spec_r[s] <= 1'b1;
+        if (i_slot_release[s] || (i_decide8 && i_winner_slot == SLOT_W'(s))) undecided_r[s] <= 1'b0;
+        else if (i_alloc_valid && i_alloc_slot == SLOT_W'(s)) undecided_r[s] <= 1'b1;
       end
     end
   end
 
-  assign o_slot_release = drop_close ? spec_r : '0;
+  assign o_slot_release = drop_close ? undecided_r : '0;
 
   // The rate estimator sees the registered window. Its dropped jobs wait one
   // cycle longer, and no store job that is kept reaches it inside the window.
@@ -134,9 +134,9 @@ module gve_dec_stop
       split_out_r <= 5'd16 && !(i_split_pop && split_out_r == '0))
   else $error("split-path jobs in flight miscounted");
 
-  a_spec_busy :
+  a_undecided_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      !(i_alloc_valid && spec_r[i_alloc_slot]))
+      !(i_alloc_valid && undecided_r[i_alloc_slot]))
   else $error("luma half taken twice by undecided candidates");
 
   a_restore_after_drop :
@@ -144,9 +144,9 @@ module gve_dec_stop
       i_state inside {ST_QUAD_REGEN, ST_CTU_REGEN} |-> !o_drop && split_out_r == '0)
   else $error("bank restored before the last dropped job left the rate estimator");
 
-  a_spec_quad_end :
+  a_undecided_quad_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_state == ST_QUAD_NEXT |-> spec_r == '0 && !o_drop)
+      i_state == ST_QUAD_NEXT |-> undecided_r == '0 && !o_drop)
   else $error("quadrant ends with an undecided candidate holding a slot");
 `endif
 
