@@ -2510,6 +2510,74 @@ gradient 4,723, 4,547, 4,478 and 4,445; noise 5,472, 5,465, 5,333 and 4,960; scr
 and 3,957 cycles per CTU. Noise still misses 5,200 at QP 22 to 32, because a CU's record, and with it the
 luma replay, still waits for the CU's chroma cost.
 
+Cycle profile of the early stop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives ``make test-top_cycles_qp_sweep`` (seed 1) with ``+cycle_profile`` on commit 45bd02f
+(without the early stop) and with the early stop of a quadrant (microarchitecture specification, section
+Early stop). Figures are cycles per CTU in decision, and the stops and the 8x8 CUs that no job reached are
+per CTU. Every slice was bit-exact in both runs, and the worst figure stays 4,719 (noise at QP 22), where
+the split path wins every quadrant and no stop is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Without the stop, QP 22 / 27 / 32 / 37
+     - With the stop, QP 22 / 27 / 32 / 37
+     - Stopped quadrants
+     - Skipped 8x8 CUs
+   * - testsrc2
+     - 3,959 / 3,956 / 3,959 / 3,970
+     - 3,645 / 3,696 / 3,694 / 3,645
+     - 1.80 / 1.88 / 1.82 / 2.08
+     - 1.23 / 0.80 / 0.85 / 1.15
+   * - gradient
+     - 4,604 / 4,441 / 4,376 / 4,344
+     - 4,306 / 3,964 / 3,827 / 3,774
+     - 2.65 / 3.10 / 3.25 / 3.25
+     - 0.55 / 1.68 / 2.10 / 2.27
+   * - noise
+     - 4,719 / 4,716 / 4,635 / 4,534
+     - 4,719 / 4,716 / 4,635 / 4,534
+     - 0 / 0 / 0 / 0
+     - 0 / 0 / 0 / 0
+   * - scroll
+     - 3,837 / 3,833 / 3,830 / 3,844
+     - 3,496 / 3,469 / 3,439 / 3,425
+     - 1.88 / 1.88 / 1.93 / 2.02
+     - 1.43 / 1.57 / 1.75 / 1.88
+
+In P slices the stop needs the 16x16 winner's full J early in the quadrant, which the early issue of the
+16x16 candidates and of the winner's chroma job gives (microarchitecture specification, section Split-path
+schedule). The table gives ``make test-top_cycles_inter`` (seed 1) with ``+cycle_profile`` with that issue
+order, without and with the stop. The run without the stop used a copy of the sources in which the stop is
+never taken. Every slice was bit-exact in both runs. Before the early 16x16 issue, the stop took no stop in
+these P slices, because the 16x16 winner's chroma cost came back only after the quadrant's last 8x8 CU.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Without the stop, QP 22 / 27 / 32 / 37
+     - With the stop, QP 22 / 27 / 32 / 37
+     - Stopped quadrants
+     - Skipped 8x8 CUs
+   * - scroll P
+     - 5,054 / 5,199 / 5,310 / 5,297
+     - 4,715 / 4,822 / 4,844 / 4,650
+     - 1.85 / 2.10 / 2.55 / 3.27
+     - 0.05 / 0.17 / 0.25 / 0.70
+   * - testsrc2 P
+     - 5,107 / 5,032 / 5,070 / 5,032
+     - 4,866 / 4,721 / 4,666 / 4,535
+     - 1.95 / 1.95 / 2.27 / 2.70
+     - 0.05 / 0.00 / 0.12 / 0.23
+
+Few CUs are skipped in P slices, because the stop mostly comes while the quadrant's last CU is in
+decision. The saving comes from the dropped candidates of that CU and from the 16x16 regeneration that
+starts without waiting for its decision.
+
 Later CI targets
 ----------------
 

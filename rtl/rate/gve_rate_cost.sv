@@ -15,6 +15,8 @@ module gve_rate_cost
     input  rdo_job_t                                    i_job,
     input  logic                                        i_gate_valid,
     input  bank_op_t                                    i_gate,
+    // A dropped job passes its gate, and its rate is thrown away
+    input  logic                                        i_gate_pass,
     output logic                                        o_job_pop,
     // Levels of the job
     input  logic                                        i_level_valid,
@@ -77,7 +79,7 @@ module gve_rate_cost
   assign chroma_open = seq_reached(
       i_chroma_count, i_gate.seq
   ) && !(i_chroma_op_valid && i_chroma_op_seq == i_chroma_count);
-  assign gate_open = i_job.chroma ? chroma_open : luma_open;
+  assign gate_open = i_gate_pass || (i_job.chroma ? chroma_open : luma_open);
 
   // Pipeline registers
   logic  valid0_r;
@@ -600,10 +602,11 @@ module gve_rate_cost
       o_freeze |-> i_gate.kind == BANK_GATE && i_gate.chroma == i_job.chroma)
   else $error("gate does not match its job");
 
-  // The working bank must hold exactly the records before the job's CU
+  // The working bank must hold exactly the records before the job's CU,
+  // unless the job is dropped and its rate thrown away
   a_work_bank_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_freeze && i_job.bank == BANK_WORK |->
+      o_freeze && i_job.bank == BANK_WORK && !i_gate_pass |->
       (i_job.chroma ? i_chroma_count : i_luma_count) == i_gate.seq)
   else $error("working bank frozen past the job's CU");
 
