@@ -1292,12 +1292,14 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        tag, a queued job's first beat held until the job starts, the 32x32 chroma hold, frees in three
        orders per CU with skipped quadrants, frees held back until the full buffer stops the stream, every
        malformed cause with an abort and a following packet, CTUs released before, during and after their
-       packets by a decision that takes no entries (with releases that meet the start of a block of the
-       same table, and a job that ends before its last packet), and a packet cut by a reset and by a host
-       abort. It checks each candidate entry, every read port beat, that every block is free after each
-       CTU, and that each malformed packet is reported in the cycle after its failing beat, with no beat
-       accepted in that cycle. The second drives the source walk, the AXI read port and the source buffer of ``gve_fetch`` with six
-       jobs (whole and partial CTUs, slices that start mid-row, one CTU of 8x8 samples, and strides that
+       packets by a decision that takes no entries (with a job that ends before its last packet, and 12
+       releases that each wait for the writer to take the first beat of a block of the same table, after
+       a random number of beats), and a packet cut by a reset and by a host abort. It checks each
+       candidate entry, every read port beat, that every block is free after each CTU, that a block taken
+       in the cycle of its table's release is free in the next cycle, and that each malformed packet is
+       reported in the cycle after its failing beat, with no beat accepted in that cycle. The second
+       drives the source walk, the AXI read port and the source buffer of ``gve_fetch`` with six jobs
+       (whole and partial CTUs, slices that start mid-row, one CTU of 8x8 samples, and strides that
        split row segments at 4 KB boundaries) from a memory model with random AR backpressure, latencies
        and gaps in the read data, and an error response on about one burst in 40. It checks every AR
        against the picture rows and the 4 KB rule, each CTU offered to decision in order, every source

@@ -14,6 +14,7 @@ module tb_gve_fetch_cand #(
 
   localparam int ENTRIES = 8;
   localparam int BLOCKS = 48;
+  localparam int BLOCK_START_ROUNDS = 12;
 
   // Beat kinds of the packet layout
   localparam int KIND_FIRST = 0;
@@ -399,10 +400,15 @@ module tb_gve_fetch_cand #(
   // Watch the 32x32 chroma hold, stalls, reset and stop
   initial begin : monitor
     bit accepted_before;
+    int met_block;
     accepted_before = 0;
+    met_block = -1;
     forever begin
       @(negedge clk);
       #2;
+      if (rst_n && met_block >= 0 && !u_dut.u_buf.free_map_r[met_block])
+        fail($sformatf("block %0d taken in the cycle of its table's release was kept", met_block));
+      met_block = -1;
       if (reset_cycle && tready) fail("TREADY high in a reset cycle");
       if (stop && tready) fail("TREADY high during an abort");
       if (tvalid && stream_queue.size() != 0 && stream_queue[0].hold_point) begin
@@ -422,8 +428,10 @@ module tb_gve_fetch_cand #(
       if (rst_n && u_dut.u_buf.drop_fire && u_dut.u_buf.i_beat.index == '0) sections_dropped++;
       if (rst_n && u_dut.u_buf.walk_cut) sections_cut++;
       if (rst_n && u_dut.u_buf.write_fire && u_dut.u_buf.block_start
-          && u_dut.u_buf.release_hit[u_dut.u_buf.i_beat.table_idx])
+          && u_dut.u_buf.release_hit[u_dut.u_buf.i_beat.table_idx]) begin
         release_meets_write++;
+        met_block = int'(u_dut.u_buf.write_block);
+      end
       // The report must come in the cycle after the failing beat, and no beat
       // may be accepted with it
       if (err_valid && !accepted_before)
@@ -782,10 +790,36 @@ module tb_gve_fetch_cand #(
     release_valid = 1'b0;
   endtask
 
+  function automatic bit writer_starts_block(ctu_key_t key);
+    return u_dut.u_buf.write_fire && u_dut.u_buf.block_start
+        && u_dut.u_buf.table_key_r[u_dut.u_buf.i_beat.table_idx] == key;
+  endfunction
+
+  // Release a CTU in the first cycle from the next falling edge in which the
+  // writer takes the first beat of a block of its table
+  task automatic release_at_block_start(int entry, int ctu_addr, int stop_beats);
+    ctu_key_t key;
+    key.job  = job_idx_t'(entry);
+    key.addr = CTU_ADDR_W'(ctu_addr);
+    forever begin
+      @(negedge clk);
+      #1;
+      if (writer_starts_block(key) || beats_accepted >= stop_beats) break;
+    end
+    release_valid = 1'b1;
+    release_key   = key;
+    @(posedge clk);
+    #1;
+    release_valid = 1'b0;
+  endtask
+
   // Send a packet and release its CTU after a random number of its beats,
   // never past its first 32x32 chroma beat, which the release frees, nor
-  // past the 384 beats that the buffer holds without a free
-  task automatic release_during(cand_packet packet);
+  // past the 384 beats that the buffer holds without a free. With
+  // at_block_start set, the release then waits for the writer to take the
+  // first beat of a block, which a release at a random beat meets only about
+  // once in eight.
+  task automatic release_during(cand_packet packet, bit at_block_start = 1'b0);
     int start;
     int point;
     int hold;
@@ -797,7 +831,8 @@ module tb_gve_fetch_cand #(
     expect_cus(packet);
     send_packet(packet);
     while (beats_accepted < start + point) @(negedge clk);
-    release_key_now(packet.entry, packet.ctu_addr);
+    if (at_block_start) release_at_block_start(packet.entry, packet.ctu_addr, start + hold);
+    else release_key_now(packet.entry, packet.ctu_addr);
     winner_named[packet.id] = 1'b1;
     while (stream_queue.size() != 0) @(negedge clk);
     while (cu_expect.size() != 0) @(negedge clk);
@@ -846,12 +881,12 @@ module tb_gve_fetch_cand #(
     end_job(3);
 
     // Releases that meet the start of a block of the same table
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < BLOCK_START_ROUNDS; round++) begin
       cand_packet packet;
       set_job(4, 90 + round, 1'b1, 32, 32, 0, 1);
       start(4);
       packet = make_packet(4, 90 + round, 32, 32, 0, 2);
-      release_during(packet);
+      release_during(packet, 1'b1);
       end_job(4);
     end
   endtask
@@ -940,8 +975,12 @@ module tb_gve_fetch_cand #(
     if (err_seen != 0 && name != "malformed") fail("unexpected malformed-packet report");
     if (name == "frees_cancel" && sections_dropped == 0)
       fail("no section of a freed candidate was dropped");
-    if (name == "release_ahead" && release_meets_write == 0)
-      fail("no release met the start of a block of its table");
+    if (name == "release_ahead" && release_meets_write < BLOCK_START_ROUNDS)
+      fail($sformatf(
+           "%0d releases met the start of a block of their table, fewer than the %0d rounds",
+           release_meets_write,
+           BLOCK_START_ROUNDS
+           ));
     if (name == "release_ahead")
       $display(
           "tb_gve_fetch_cand: %0d releases met the start of a block of their table",
