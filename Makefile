@@ -66,7 +66,8 @@ common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w unit_dec_sfifo
 MODEL_TESTS := model xfm_scipy_check
 HARD_UNIT_TESTS := unit_xfm unit_xfm_scan unit_inv unit_cabac unit_cabac_ff_carry unit_nbr unit_intra unit_presel \
-	unit_bin unit_regs unit_regs_push_range unit_fetch unit_rate unit_rate_inter_ahead unit_rate_lane unit_pack
+	unit_bin unit_regs unit_regs_push_range unit_fetch unit_fetch_cand_seed4 unit_rate unit_rate_inter_ahead \
+	unit_rate_lane unit_pack
 TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write \
 	top_coder_rate top_carry_chain top_reset_mid_read top_reset_mid_write
@@ -207,7 +208,8 @@ include dv/unit/pack/pack.mk
 
 .PHONY: test-unit_xfm test-unit_xfm_scan test-unit_inv test-unit_cabac test-unit_cabac_ff_carry test-unit_nbr \
 	test-unit_intra test-unit_presel test-unit_bin test-unit_regs test-unit_regs_push_range test-unit_fetch \
-	test-unit_rate test-unit_rate_inter_ahead test-unit_rate_lane test-unit_pack test-prebuild
+	test-unit_fetch_cand_seed4 test-unit_rate test-unit_rate_inter_ahead test-unit_rate_lane test-unit_pack \
+	test-prebuild
 test-unit_xfm: unit-xfm
 test-unit_xfm_scan: unit-xfm-scan
 test-unit_inv: unit-inv
@@ -228,8 +230,8 @@ test-unit_pack: unit-pack
 # Compile the unit testbenches at -O0. A unit run takes seconds while its
 # build takes minutes, and the mutant copies rebuild them for every row.
 UNIT_COMPILER := $(CURDIR)/dv/scripts/unoptimized_cxx.sh
-$(addprefix test-,$(UNIT_TESTS) $(HARD_UNIT_TESTS) unit_fetch_cand unit_fetch_src) $(REGS_BUILD)/sim $(RATE_BUILD)/sim: \
-	export OBJCACHE := $(UNIT_COMPILER)
+$(addprefix test-,$(UNIT_TESTS) $(HARD_UNIT_TESTS) unit_fetch_cand unit_fetch_src) $(REGS_BUILD)/sim $(RATE_BUILD)/sim \
+	$(FETCH_BUILD)/cand/sim: export OBJCACHE := $(UNIT_COMPILER)
 
 # Run one of the two fetch testbenches, for the mutant rows that it kills alone
 .PHONY: test-unit_fetch_cand test-unit_fetch_src
@@ -238,6 +240,17 @@ test-unit_fetch_cand test-unit_fetch_src: test-unit_fetch_%: $(FETCH_BUILD)/%/si
 	@$(FETCH_BUILD)/$*/sim +seed=$(FETCH_SEED) +verilator+seed+$(FETCH_SEED) +verilator+rand+reset+2 \
 		$(call coverage_file,unit_fetch_$*) | tee $(FETCH_BUILD)/$*.log
 	@grep -q "^PASS tb_gve_fetch_$*" $(FETCH_BUILD)/$*.log || { echo "FAIL unit-fetch: $* testbench"; exit 1; }
+
+# Run the candidate testbench at a second seed too, because its cases draw
+# their release points, frees and stalls at random
+FETCH_SECOND_SEED := 4
+
+test-unit_fetch_cand_seed4: $(FETCH_BUILD)/cand/sim
+	@echo "unit-fetch: running the cand testbench (seed $(FETCH_SECOND_SEED))"
+	@$(FETCH_BUILD)/cand/sim +seed=$(FETCH_SECOND_SEED) +verilator+seed+$(FETCH_SECOND_SEED) +verilator+rand+reset+2 \
+		$(call coverage_file,unit_fetch_cand_seed4) | tee $(FETCH_BUILD)/cand_seed4.log
+	@grep -q "^PASS tb_gve_fetch_cand" $(FETCH_BUILD)/cand_seed4.log \
+		|| { echo "FAIL unit-fetch: cand testbench at seed $(FETCH_SECOND_SEED)"; exit 1; }
 
 # Mutants: draw once, then run every row or the rows of the units in CI
 MUTANT_SEED ?= 20261220
@@ -286,7 +299,7 @@ test-formal:
 # top-level testbenches build under a lock, in the test tb_build.
 test-prebuild:
 	@$(MAKE) --no-print-directory $(MODEL_LIB) $(MODEL_CLI) $(MODEL_SHARED) $(MODEL_TEST_BIN) $(CABAC_MODEL_LIB) \
-		$(REGS_BUILD)/sim $(RATE_BUILD)/sim tb-cases $(TB_CARRY_SEARCH)
+		$(REGS_BUILD)/sim $(RATE_BUILD)/sim $(FETCH_BUILD)/cand/sim tb-cases $(TB_CARRY_SEARCH)
 
 # Build both top-level testbenches side by side on four or more processors
 TB_BUILD_PARALLEL := $(shell [ $$(nproc) -ge 4 ] && echo -j2)

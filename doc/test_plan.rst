@@ -1308,6 +1308,10 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        last beat twice, flushing in the cycle after the beat, when the report must be dropped, and in the
        cycle after that, when it must be made.
      - passes in ``make test`` (CI of commit a470cab)
+   * - ``unit_fetch_cand_seed4``
+     - The candidate testbench of ``unit_fetch`` at seed 4, which draws other release points, frees and
+       stalls than seed 1. It shares the build of ``unit_fetch`` and runs in about a second.
+     - passes in ``make test-unit_fetch_cand_seed4``, not yet run in a full ``make test``
    * - ``unit_nbr``
      - The ``gve_nbr`` testbench: a picture of three by two CTUs, partial at the right and bottom, in two
        slices, decided by a script of store, cost-only and regeneration jobs with 16x16 and 32x32
@@ -1612,7 +1616,7 @@ The concurrent forms run in these unit tests:
      - Unit tests
    * - ``gve_order_check`` on every ``gve_fifo``
      - ``common_fifo_d5``, ``common_fifo_d8``, ``unit_cabac``, ``unit_cabac_ff_carry``, ``unit_regs``,
-       ``unit_regs_push_range``, ``unit_fetch``, ``unit_pack``
+       ``unit_regs_push_range``, ``unit_fetch``, ``unit_fetch_cand_seed4``, ``unit_pack``
    * - ``gve_order_check`` on every ``gve_skid``
      - ``common_skid``
    * - ``gve_cabac_range_check``
@@ -1626,7 +1630,7 @@ The concurrent forms run in these unit tests:
    * - ``gve_dec_sfifo_check``
      - ``unit_dec_sfifo``
    * - ``gve_fetch_cand_buf_check``
-     - ``unit_fetch`` (candidate path)
+     - ``unit_fetch`` (candidate path), ``unit_fetch_cand_seed4``
 
 These parts are not proved:
 
