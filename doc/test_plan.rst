@@ -1394,12 +1394,14 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        tag, a queued job's first beat held until the job starts, the 32x32 chroma hold, frees in three
        orders per CU with skipped quadrants, frees held back until the full buffer stops the stream, every
        malformed cause with an abort and a following packet, CTUs released before, during and after their
-       packets by a decision that takes no entries (with releases that meet the start of a block of the
-       same table, and a job that ends before its last packet), and a packet cut by a reset and by a host
-       abort. It checks each candidate entry, every read port beat, that every block is free after each
-       CTU, and that each malformed packet is reported in the cycle after its failing beat, with no beat
-       accepted in that cycle. The second drives the source walk, the AXI read port and the source buffer of ``gve_fetch`` with six
-       jobs (whole and partial CTUs, slices that start mid-row, one CTU of 8x8 samples, and strides that
+       packets by a decision that takes no entries (with a job that ends before its last packet, and 12
+       releases that each wait for the writer to take the first beat of a block of the same table, after
+       a random number of beats), and a packet cut by a reset and by a host abort. It checks each
+       candidate entry, every read port beat, that every block is free after each CTU, that a block taken
+       in the cycle of its table's release is free in the next cycle, and that each malformed packet is
+       reported in the cycle after its failing beat, with no beat accepted in that cycle. The second
+       drives the source walk, the AXI read port and the source buffer of ``gve_fetch`` with six jobs
+       (whole and partial CTUs, slices that start mid-row, one CTU of 8x8 samples, and strides that
        split row segments at 4 KB boundaries) from a memory model with random AR backpressure, latencies
        and gaps in the read data, and an error response on about one burst in 40. It checks every AR
        against the picture rows and the 4 KB rule, each CTU offered to decision in order, every source
@@ -1408,6 +1410,10 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        last beat twice, flushing in the cycle after the beat, when the report must be dropped, and in the
        cycle after that, when it must be made.
      - passes in ``make test`` (CI of commit a470cab)
+   * - ``unit_fetch_cand_seed4``
+     - The candidate testbench of ``unit_fetch`` at seed 4, which draws other release points, frees and
+       stalls than seed 1. It shares the build of ``unit_fetch`` and runs in about a second.
+     - passes in ``make test-unit_fetch_cand_seed4``, not yet run in a full ``make test``
    * - ``unit_nbr``
      - The ``gve_nbr`` testbench: a picture of three by two CTUs, partial at the right and bottom, in two
        slices, decided by a script of store, cost-only and regeneration jobs with 16x16 and 32x32
@@ -1722,7 +1728,7 @@ The concurrent forms run in these unit tests:
      - Unit tests
    * - ``gve_order_check`` on every ``gve_fifo``
      - ``common_fifo_d5``, ``common_fifo_d8``, ``unit_cabac``, ``unit_cabac_ff_carry``, ``unit_regs``,
-       ``unit_regs_push_range``, ``unit_fetch``, ``unit_pack``
+       ``unit_regs_push_range``, ``unit_fetch``, ``unit_fetch_cand_seed4``, ``unit_pack``
    * - ``gve_order_check`` on every ``gve_skid``
      - ``common_skid``
    * - ``gve_cabac_range_check``
@@ -1736,7 +1742,7 @@ The concurrent forms run in these unit tests:
    * - ``gve_dec_sfifo_check``
      - ``unit_dec_sfifo``
    * - ``gve_fetch_cand_buf_check``
-     - ``unit_fetch`` (candidate path)
+     - ``unit_fetch`` (candidate path), ``unit_fetch_cand_seed4``
 
 These parts are not proved:
 
