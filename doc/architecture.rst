@@ -1540,7 +1540,9 @@ it.
 Issuing a P-slice quadrant's 16x16 candidates right after its first CU halves the quadrant's wait for its
 16x16 costs, but the 16x16 jobs then delay the second CU's candidates in the pipe. I slices add 5 luma and
 10 chroma jobs per CTU. Their 16x16 jobs fill waits of the 8x8 chain, but the 32x32 jobs, longer than any
-such wait, delay each quadrant's decision by about 200 cycles. The target is judged at 256x160, where every
-CTU is of full height. There P slices take 5,735 to 6,053 cycles per CTU (``make test-top_cycles_inter``)
-and I slices 5,363 to 6,209 (``make test-top_cycles_qp_sweep``), both above 5,200. The
-remedies left are the early stop, and issuing the 32x32 jobs of I slices where they hold no decision back.
+such wait, delay each quadrant's decision by about 200 cycles. The early stop (section Early stop) then takes
+about 300 to 650 cycles per CTU off P slices and off every I-slice clip but noise, where the split always
+wins. The target is judged at 256x160, where every CTU is of full height. There P slices take 5,221 to 5,531
+cycles per CTU (``make test-top_cycles_inter``) and I slices 5,266 to 6,215 (``make
+test-top_cycles_qp_sweep``), both above 5,200, and 4,541 to 4,835 and 4,535 to 5,481 at 256x144. The remedy
+left is to issue the 32x32 jobs of I slices where they hold no decision back.

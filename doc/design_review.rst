@@ -338,8 +338,8 @@ Three intra candidates, early 16x16 issue and early stop
 I slices keep three intra candidates at 16x16 and 32x32, each costed with its chroma, the 16x16 jobs of a
 P-slice quadrant are issued early, and a quadrant's split path stops as soon as it cannot win. A reviewer
 who had no part in this change read it against the requirements. The microarchitecture document contains
-the fixes. The early stop is not in this build, so every test below that needs a stop fails and is listed in
-``dv/known_issues.txt``. Its bit-exact, slot and block checks pass on this build.
+the fixes, and the states below are those of the merged sources of the stop, the three I-slice candidates
+and the early 16x16 issue, at seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -360,18 +360,20 @@ the fixes. The early stop is not in this build, so every test below that needs a
        when it leaves the pipe and writes no record part and no cost. The working bank is restored only
        after the last dropped job has passed ``gve_rate``, and the blocks of skipped entries are freed once
        the entry has arrived and its last job, if any, has returned.
-     - Open, the stop is not in this build. ``top_stop_quadrant`` (I and P slices, random stream and memory
-       timing, a stop with two or more slots held in each) and ``top_stop_many_inter32`` (a P CTU with three
-       or more stops before its 32x32 record) check every slice against the model, every slot free at each
-       final commit and every block free after the jobs
+     - Fixed. ``top_stop_quadrant`` (I and P slices, random stream and memory timing) passes with 37 stops,
+       each with two or more slots held, and ``top_stop_many_inter32`` with 47 stops in P slices before the
+       32x32 inter records. Both check every slice against the model, every slot free at each final commit
+       and every block free after the jobs. Neither stop skipped an 8x8 CU, because the stop waits for the
+       16x16 costs and for the chroma cost of every decided CU, so the skip of a CU whose entry is still on
+       the stream is not tested
    * - Chroma of the 16x16 winner in P slices
      - The stop compares full J, so it needs the 16x16 winner's chroma cost. As a cost-only job it may not
        follow the waiting look-ahead candidates of CU 2 and CU 3, so it returns only after CU 3, and the stop
        never skips a CU.
      - medium
      - The winner's chroma job is issued before the look-ahead candidates of the quadrant's third CU.
-     - Open, the stop is not in this build. ``top_cycles_inter`` with ``+cycle_profile`` prints the stopped
-       quadrants and the skipped 8x8 CUs of each slice
+     - Fixed. ``top_cycles_inter`` with ``+cycle_profile`` prints the stopped quadrants and the skipped 8x8
+       CUs of each slice. P slices take about 2 to 3 stops and 0.05 to 0.7 skipped CUs per CTU
    * - Two modes on flat content
      - On flat content every 8x8 child keeps planar and DC first, so the 16x16 list holds planar and DC only,
        and three candidates cannot be kept.
@@ -396,6 +398,6 @@ the fixes. The early stop is not in this build, so every test below that needs a
        the model would decide differently.
      - low
      - The stop uses the final comparison's own rule, in which the split wins only when strictly cheaper.
-     - Open, the stop is not in this build. ``top_stop_equal_cost`` codes a picture on which the split side
-       equals the unsplit cost exactly at the stop point, bit-exact with the model, and requires a stop in
-       that CTU
+     - Fixed. ``top_stop_equal_cost`` codes a picture on which the split side equals the unsplit cost
+       exactly at the stop point and passes, bit-exact with the model, with a stop in that CTU (16 stops in
+       its 4 CTUs)

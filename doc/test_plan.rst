@@ -1580,19 +1580,13 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        such nodes among others, so the next CU's candidates and the last CU's chroma job are in flight when
        the stop comes. The checks of section Early stop apply. The test fails unless a stop is seen with two
        or more slots held in an I slice and in a P slice.
-     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. On the merged
-       sources of commit 925205c (``make test-top_stop_quadrant``, seed 1, 127,439 cycles in 34 s) every slice
-       equalled the model and decoded, every slot was free at each of the 32 final commits and every block
-       after the jobs, and the test failed only on its two stop requirements
+     - passes on the merged sources of the early stop (``make test-top_stop_quadrant``, seed 1, 131,366 cycles). It took 37 stops, 21 in I and 16 in P slices, each with two or more slots held and at most 5, against 37 stop points of the model, and skipped no 8x8 CU
    * - ``top_stop_many_inter32``
      - P frames of flat (QP 32 and 37) and gradient (QP 37) at 64x64, with two candidates on every CU. In the
        model every quadrant of these CTUs reaches the unsplit cost before its last CU, and their 32x32 inter
        record follows the four stopped quadrants. The checks of section Early stop apply, the model must code
        a 32x32 inter CU, and the test fails unless a P CTU has three or more stops.
-     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. On the merged
-       sources of commit 925205c (``make test-top_stop_many_inter32``, seed 1, 85,243 cycles in 11 s) all 12
-       CTUs were coded as 32x32 inter CUs equal to the model's, slots and blocks were free where required, and
-       the test failed only on its stop requirement
+     - passes on the merged sources of the early stop (``make test-top_stop_many_inter32``, seed 1, 76,222 cycles). It took 47 stops in P slices, as many as the model's stop points, before the 32x32 inter records, and skipped no 8x8 CU
    * - ``top_stop_equal_cost``
      - A picture on which the split side equals the unsplit cost exactly at the stop point. The test paints
        64x64 pictures of flat 16x16 luma squares with flat chroma, drawn from seeds 5000 and up, encodes each
@@ -1601,20 +1595,14 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        distortion difference this takes equal fractional rates, and the first such picture is number 25.
        The block must code it bit-exactly and stop in that CTU. No searched content made the final
        comparison itself equal, so a tie of all four CUs against the unsplit side is not tested.
-     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. On the merged
-       sources of commit 925205c (``make test-top_stop_equal_cost``, seed 1, 8 s) the search took picture 25
-       at QP 27, whose node at 16,32 reaches the unsplit cost exactly after its first CU, the slice equalled
-       the model and decoded, and the test failed only on the missing stop in CTU 2
+     - passes on the merged sources of the early stop (``make test-top_stop_equal_cost``, seed 1). The search took picture 25 at QP 27, and the block took 16 stops in its 4 CTUs, the one at the equal-cost node among them
    * - ``top_stop_abort``
      - Two rounds, an I job of flat at 200x120 and a P job of flat at 200x120, each followed by an I job of
        testsrc2 at 72x40 in the queue. The host aborts in the cycle after the third stop, while the stopped
        quadrant's dropped jobs drain, and the records, registers and a clean job afterwards are checked as in
        ``top_abort_mid_frame``. After each abort every slot and candidate block must be free. The test fails
        if no stop came before an abort. Without the stop nets it aborts after the third CTU.
-     - fails, listed in ``dv/known_issues.txt``, because the early stop is not in this build. On the merged
-       sources of commit 925205c (``make test-top_stop_abort``, seed 1, 70,934 cycles in 23 s) both aborts
-       came after the third CTU, the records, registers, slots, blocks and clean jobs were as required, and
-       the test failed only because no stop came before either abort
+     - passes on the merged sources of the early stop (``make test-top_stop_abort``, seed 1, 48,272 cycles). Each round aborted after 3 stops, with 3 and 5 slots held, and the records, registers, slots, blocks and clean jobs were as required
    * - ``top_flat_intra``
      - Flat and single-colour intra frames at QP 22, 27, 32 and 37: the flat clip at 72x40 and a 64x64
        picture of one colour per QP (luma, Cb and Cr of 128, 128, 128 at QP 22, 255, 255, 255 at QP 27, 16,
@@ -1650,9 +1638,11 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        job kind, replay lane busy cycles, regenerations, and the stopped quadrants and skipped 8x8 CUs counted
        through ``u_dec.quad_stop``, or a note that the stop nets are not in the build. ``+sweep_clip`` and ``+sweep_qp`` restrict the run
        to one clip or QP.
-     - fails, listed in ``dv/known_issues.txt``. With three costed intra candidates at 16x16 and 32x32 in I
-       slices, ``make test-top_cycles_qp_sweep`` (seed 1) gave slices equal to the model's and 5,363 (scroll,
-       QP 32) to 6,209 (noise, QP 27) cycles per CTU at 256x160, above 5,200 on every clip and QP, and 4,624 to
+     - fails, listed in ``dv/known_issues.txt``. With the early stop on the merged sources, ``make
+       test-top_cycles_qp_sweep`` (seed 1) gave slices equal to the model's and 5,266 (scroll, QP 37) to 6,215
+       (noise, QP 27) cycles per CTU at 256x160, and 4,535 to 5,481 at 256x144. Before the stop, with three
+       costed intra candidates at 16x16 and 32x32 in I slices, it gave 5,363 (scroll, QP 32) to 6,209 (noise,
+       QP 27) at 256x160, above 5,200 on every clip and QP, and 4,624 to
        5,478 at 256x144. With two candidates, on the commit that moved the judged size to 256x160, it gave
        4,460 to 5,324 at 256x160, above 5,200 for gradient at QP 22 and noise at QP 22, 27 and 32, and 3,830
        to 4,718 at 256x144, as on commit 8a90878 (worst 4,719). Earlier figures at 256x144 only: 4,743 on
@@ -1665,9 +1655,10 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - fails, listed in ``dv/known_issues.txt``. With the pre-selection of modes 10 and 26 and the early
-       16x16 issue, ``make test-top_cycles_inter`` (seed 1, run with ``+cycle_profile``) gave P slices equal to
-       the model's but 5,735 to 6,053 cycles per CTU at 256x160 (worst scroll at QP 32) and 4,975 to 5,308 at
+     - fails, listed in ``dv/known_issues.txt``. With the early stop on the merged sources, ``make
+       test-top_cycles_inter`` (seed 1) gave P slices equal to the model's but 5,221 (testsrc2, QP 37) to 5,531
+       (testsrc2, QP 22) cycles per CTU at 256x160 and 4,541 to 4,835 at 256x144. Before the stop, with the
+       pre-selection of modes 10 and 26 and the early 16x16 issue, it gave 5,735 to 6,053 cycles per CTU at 256x160 (worst scroll at QP 32) and 4,975 to 5,308 at
        256x144. With the early 16x16 issue and the earlier pre-selection it gave 5,710 to 6,066 and 5,032 to
        5,310. At 256x144 commit 8a90878 gave 5,225 to 5,495, commit 648e6fb 5,261 to 5,540, commit b3374ee
        5,302 to 5,581, commit 8815f63 5,441 to 5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile
