@@ -146,7 +146,7 @@ The rate-distortion figure compares two runs of the reference model. The block's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
 `make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area
-script. On commit 3c323e1, whose RTL differs from this README's only in white space, it took 36 minutes and
+script. On commit 3c323e1, whose RTL is older than this README's (see Known issues), it took 36 minutes and
 3.7 GB (a flat run had not finished technology mapping after 2 hours). Against commit 648e6fb (100,260.8
 um2, 72,625 flip-flops), the two intra prediction cores multiply the angle once a beat and weigh each lane
 with two multipliers, the pre-selection predictor takes its window base from a known lane, the transform
@@ -282,15 +282,18 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   1,076 s) took most of it, and the top-level simulations 1,510 s of processor time in all. The mutant
   step holds one of the two test slots for about 26 minutes there, and no other order was tried.
 - Layout and netlist simulation. `make pnr` has laid out `gve_bin`, `gve_regs` and `gve_cabac` (commit
-  648e6fb, whose RTL of these units is that of this README) with no DRC error and positive setup and hold
-  slack at both corners (`syn/README.rst`, section Layouts). `gve_pack` and `gve_nbr` have not been laid
-  out.
+  648e6fb) and `gve_nbr` (commit 45bd02f, 31,366 cells, 2 h 31 min), whose RTL is that of this README apart
+  from the syntax group type that `gve_bin` reads, with no DRC error and positive setup and hold slack at
+  both corners (`syn/README.rst`, section Layouts). `gve_pack` and no piece of the six larger units have
+  been laid out.
   In the netlist of `make synth SYN_TOP=gve_top` on commit 648e6fb, six units are above the
   50,000 cells of one layout piece and are split by submodule in `syn/README.rst` (section Layout pieces),
   but `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are above that size as their own tops,
-  and the rest of each split unit is no module and so has no layout top. `make gls` passes on the netlist
-  of `make synth SYN_TOP=gve_top` of commit 3c323e1 (692,060 cells), whose RTL is this README's apart from
-  white space, and passed on that of commit 648e6fb. On 3c323e1 the Icarus X check took 78 s and 7.1 GB to
+  and the rest of each split unit is no module and so has no layout top. `make gls` passed on the netlist
+  of `make synth SYN_TOP=gve_top` of commit 3c323e1 (692,060 cells) and on that of commit 648e6fb. Neither
+  has the RTL of this README: the decision with three I-slice candidates, the early stop, the packer's flush
+  and W timing and the FIFO depths of `gve_rate` came later, and no whole-design synthesis or netlist
+  simulation was run on them. On 3c323e1 the Icarus X check took 78 s and 7.1 GB to
   compile and 70 s to run, and the intra picture took 38 minutes to build the eleven unit libraries and
   125 s to run (seed 1). The X check reads only the valid, ready, APB response and interrupt outputs,
   through reset and 64 idle cycles, and `gls-top` encodes one picture of 6 CTUs. On commit 648e6fb its
