@@ -2575,6 +2575,73 @@ Few CUs are skipped in P slices, because the stop mostly comes while the quadran
 decision. The saving comes from the dropped candidates of that CU and from the 16x16 regeneration that
 starts without waiting for its decision.
 
+Cycle profile of the merged early stop and three I-slice candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the ``+cycle_profile`` output at QP 22 at 256x160, seed 1, on the merged sources of the
+early stop, the three costed I-slice candidates and the early 16x16 issue (the testbench of commit
+83e24f3, run as ``top_cycles_qp_sweep`` with ``+sweep_qp=22`` and as ``top_cycles_inter``). Every slice was
+bit-exact with the model. The states are those of the decision sequencer in cycles per CTU: the issue of
+an 8x8 CU's candidates, the wait for its decision, the wait for the quadrant bank snapshot, the wait for a
+quadrant's decision, the drain of a stopped or decided quadrant, and the wait for the CTU's decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Cycles per CTU
+     - Stops / skipped CUs per CTU
+     - 8x8 issue
+     - 8x8 wait
+     - Quadrant snapshot
+     - Quadrant wait
+     - Quadrant drain
+     - CTU wait
+   * - testsrc2 I
+     - 5,431
+     - 2.15 / 0.00
+     - 2,179
+     - 1,695
+     - 334
+     - 663
+     - 82
+     - 1
+   * - gradient I
+     - 6,070
+     - 2.80 / 0.00
+     - 2,555
+     - 1,672
+     - 505
+     - 281
+     - 115
+     - 1
+   * - noise I
+     - 6,215
+     - 0.00 / 0.00
+     - 2,451
+     - 1,911
+     - 4
+     - 1,380
+     - 20
+     - 1
+   * - scroll P
+     - 5,355
+     - 2.58 / 0.00
+     - 2,105
+     - 1,001
+     - 4
+     - 276
+     - 171
+     - 1,063
+
+In I slices no stop skips a CU, because a quadrant's three 16x16 luma and chroma pairs go one into the wait
+of each of its first three CUs, so the 16x16 winner's full J is known only while the last CU is in
+decision. The stop then saves the dropped candidates of that CU. On noise the split always wins and no
+quadrant stops, and the quadrant waits for the 32x32 jobs that were issued into its last CU's wait. In P
+slices the CTU waits about 1,000 cycles per CTU at this size for its last 32x32 inter candidate. The
+snapshot wait of I slices is the quadrant bank's load, which waits for the chroma replay of the quadrant
+before.
+
 Later CI targets
 ----------------
 
