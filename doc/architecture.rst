@@ -212,8 +212,8 @@ The chosen-cost invariant is checked by assertions in ``gve_dec_choice`` on the 
 candidates: a winner's full J is never above that of another intra candidate of an I-slice 16x16 or 32x32
 CU, a winner's luma J never above that of another candidate of any other CU, and every split comparison
 takes the full J of both sides. A regenerated 16x16 or 32x32 winner must also cost exactly its luma J and its
-chroma J of the cost-only run, because it is costed against a bank restored from the same snapshot. That
-check does not hold yet, so it is switched on only in ``top_regen_cost_check`` (verification plan).
+chroma J of the cost-only run, because both runs are costed against the same snapshot bank. Two more
+assertions of ``gve_dec_choice`` check this in every test.
 
 Holding a candidate's luma J and the winner's full J at 16x16 and 32x32 takes 190 flip-flops: ``make synth
 SYN_TOP=gve_dec`` gives 10,953 flip-flops and 10,196.2 um2 of cells against 10,763 and 9,892.7 um2 with two
@@ -711,6 +711,11 @@ The banks follow these rules:
   quadrant into that half is done. The CTU bank is refreshed in the same way, half by half, when a CTU
   starts.
 * A job that costs against a snapshot is held until the half it reads has been copied.
+* A regenerated record is written when its regeneration starts, before its jobs are costed. Each lane holds
+  it after its header until the regeneration job of its half has frozen its bank. Without the hold, a record
+  with no level groups in a half is done at once, and the next quadrant's snapshot can overwrite the
+  quadrant bank before the job has read it. ``gve_rate`` counts the frozen regeneration jobs that wait for
+  their records in two bits per half.
 * A job that costs against the working bank finds exactly the records before its CU replayed into its
   half. The luma part of a CU is written at the decision and its chroma part before the luma part of the
   next CU, because the CU's chroma job is issued before the next CU's intra candidates.

@@ -1514,18 +1514,16 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        slice, so the banks around inter regenerations are not compared.
      - passes in ``make test`` (CI of commit a470cab), intra slices only
    * - ``top_regen_cost_check``
-     - The content of ``top_full_decision`` with the two assertions of ``gve_dec_choice`` switched on that
-       compare a regenerated 16x16 or 32x32 winner with its cost-only run: its luma J and its chroma J must be
-       exactly those of the first run, since both are costed against the same snapshot of the context banks.
-       The testbench sets ``regen_cost_check`` in ``gve_dec_choice`` for this test only, and every other test
-       leaves the two assertions off.
-     - fails, listed in ``dv/known_issues.txt``. On the first commit with the check, the first 16x16
-       regeneration that differs costs 58,840 in chroma against 67,666 in its cost-only run, and with the
-       three I-slice candidates the first one costs 186,817 in luma against 201,527. A print of every
-       regenerated 16x16 job in the content of ``top_full_decision`` (seed 1, added to a copy of the sources)
-       showed 216 of 1,608 jobs that differ (97 luma and 119 chroma), the regenerated one always cheaper, 48
-       of them in quadrant 0, whose references all lie outside the CTU. The bitstreams of the same runs equal
-       the model's. Whether the bank or the references of the cost-only run differ has not been found
+     - The content of ``top_full_decision``, kept under its own name for the two assertions of
+       ``gve_dec_choice`` that compare a regenerated 16x16 or 32x32 winner with its cost-only run. Its luma J
+       and its chroma J must be exactly those of the first run, since both are costed against the same
+       snapshot bank. The assertions are on in every test, so this test runs the same checks as
+       ``top_full_decision`` with the same seed and adds no coverage.
+     - ``make test-top_regen_cost_check`` (seed 1) passes, with 4,895 cycles per CTU as in
+       ``make test-top_full_decision``. Before each lane held a regenerated record after its header, the
+       first regeneration that differed (noise at 64x96, frame 1, QP 32, quadrant 1) had the cost-only
+       run's distortion (0) but a rate of 127 against 137, because it was costed against the quadrant bank
+       after the next quadrant's snapshot had overwritten it (section Rate estimator)
    * - ``top_slow_fetch_preselect``
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
@@ -1794,6 +1792,8 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        random and apply snapshots, restores and resets of the banks between records, and every segment
        starts after a reset or a flush. The test fails if no cycle applies two bins of one context in a
        header and in a residual. It prints the context bins per busy cycle of each lane for each content.
+       With no cost engine, the lanes' hold of a regenerated record is tied open, so only ``unit_rate`` and
+       the top-level tests run it.
      - passes in ``make test`` (CI of commit a470cab). On commit ba10b5e the luma lane applied 1.962 bins per
        busy cycle on dense, 1.828 on sparse, 1.963 on large-level and 1.915 on same-context content, and the
        chroma lane 0.96 to 0.99

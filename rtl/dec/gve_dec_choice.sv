@@ -475,20 +475,14 @@ module gve_dec_choice
   // Node of the regeneration in flight
   logic regen_node_quad_r;
 
-  // The two checks below are off unless the testbench sets this bit, because
-  // a regenerated winner does not yet always cost what its cost-only run cost
-  bit   regen_cost_check;
-
-  initial regen_cost_check = 1'b0;
-
   always_ff @(posedge i_clk) begin
     if (i_regen_start) regen_node_quad_r <= i_regen_quad;
   end
 
-  // A regenerated winner must cost what its cost-only run cost, since it is
-  // costed against a bank restored from the same snapshot
+  // A regenerated winner must cost what its cost-only run cost, since both
+  // are costed against the same snapshot bank
   a_regen_luma_cost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || !regen_cost_check)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       cost_take && i_result.kind == RESULT_REGEN && i_result.index == 2'd0 |->
       cost == (regen_node_quad_r ? best16_cost_r : best32_cost_r))
   else
@@ -500,7 +494,7 @@ module gve_dec_choice
     );
 
   a_regen_chroma_cost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || !regen_cost_check)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_regen_chroma |-> cost == (regen_node_quad_r ? chroma16_cost_r : chroma32_cost_r))
   else
     $error(

@@ -253,6 +253,16 @@ module gve_rate
   assign luma_beat   = replay_widen(luma_narrow);
   assign chroma_beat = replay_widen(chroma_narrow);
 
+  // Regeneration jobs frozen ahead of their records, per half
+  // A regenerated record is written before its jobs are costed, so each lane
+  // holds it after its header until the job of its half has frozen.
+  logic [1:0] luma_regen_r;
+  logic [1:0] chroma_regen_r;
+  logic luma_regen_freeze;
+  logic chroma_regen_freeze;
+  logic luma_whole_take;
+  logic chroma_whole_take;
+
   // Replay lanes
   localparam int unsigned LUMA_LANE_BINS = 2;
   localparam int unsigned CHROMA_LANE_BINS = 1;
@@ -285,6 +295,8 @@ module gve_rate
       .o_op_kind     (luma_op_kind),
       .o_update_valid(luma_update_valid),
       .o_update      (luma_update),
+      .i_whole_ready (luma_regen_r != '0),
+      .o_whole_take  (luma_whole_take),
       .o_count       (luma_count)
   );
 
@@ -305,6 +317,8 @@ module gve_rate
       .o_op_kind     (chroma_op_kind),
       .o_update_valid(chroma_update_valid),
       .o_update      (chroma_update),
+      .i_whole_ready (chroma_regen_r != '0),
+      .o_whole_take  (chroma_whole_take),
       .o_count       (chroma_count)
   );
 
@@ -334,6 +348,20 @@ module gve_rate
       .i_freeze_chroma      (freeze_chroma),
       .o_frozen             (frozen)
   );
+
+  // Count the regeneration jobs frozen and not yet matched by their records
+  assign luma_regen_freeze   = freeze && (job.run == RUN_REGEN) && !job.chroma;
+  assign chroma_regen_freeze = freeze && (job.run == RUN_REGEN) && job.chroma;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      luma_regen_r   <= '0;
+      chroma_regen_r <= '0;
+    end else begin
+      luma_regen_r   <= luma_regen_r + 2'(luma_regen_freeze) - 2'(luma_whole_take);
+      chroma_regen_r <= chroma_regen_r + 2'(chroma_regen_freeze) - 2'(chroma_whole_take);
+    end
+  end
 
   // Last motion vector predictor hand-over
   // One register is enough: the hand-over for a CU comes at the decision of
@@ -490,6 +518,12 @@ module gve_rate
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_rate_valid && i_rate_ready |-> job_valid && o_rate.tag == job.tag)
   else $error("rate result out of issue order");
+
+  a_regen_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !(luma_regen_freeze && !luma_whole_take && luma_regen_r == 2'd3) &&
+      !(chroma_regen_freeze && !chroma_whole_take && chroma_regen_r == 2'd3))
+  else $error("regeneration freeze count overflow");
 
   a_drop_no_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -23,6 +23,10 @@ module gve_rate_lane
     // Working bank updates, applied in slot order
     output logic         [BINS-1:0] o_update_valid,
     output ctx_bin_t     [BINS-1:0] o_update,
+    // A regenerated record goes past its header only once the regeneration
+    // job of this half has frozen its bank
+    input  logic                    i_whole_ready,
+    output logic                    o_whole_take,
     // Records replayed so far
     output seq_t                    o_count
 );
@@ -156,6 +160,17 @@ module gve_rate_lane
     head_left_nxt = left;
   end
 
+  // Hold a regenerated record after its header until its half's job has
+  // frozen its bank. A record without groups in this half would close at
+  // once, and the next quadrant's snapshot would overwrite the bank that the
+  // job is costed against.
+  logic whole;
+  logic head_done;
+
+  assign whole = (header_r.size != CU_8);
+  assign head_done = (head_left_nxt == '0) && (!whole || i_whole_ready);
+  assign o_whole_take = (state_r == ST_HEAD) && head_done && whole;
+
   // Choose the residual state after the header
   state_e resid_first;
 
@@ -176,7 +191,7 @@ module gve_rate_lane
       ST_HEAD: begin
         o_update_valid = head_valid;
         o_update = head_pick;
-        if (head_left_nxt == '0) state_nxt = resid_first;
+        if (head_done) state_nxt = resid_first;
       end
       ST_RESID, ST_RESID_CR: begin
         o_update_valid = resid_bin_valid;

@@ -52,6 +52,7 @@ package gve_rate_pkg;
   localparam int unsigned REPLAY_LEVEL_W = 2;
 
   typedef struct packed {
+    cu_size_e   size;
     logic       split0_coded;
     logic       split0;
     logic [1:0] split0_inc;
@@ -109,6 +110,7 @@ package gve_rate_pkg;
       end
     end else begin
       mvd = {beat.header.mvd.y, beat.header.mvd.x};
+      header.size = beat.header.size;
       header.split0_coded = beat.header.split0_coded;
       header.split0 = beat.header.split0;
       header.split0_inc = beat.header.split0_inc;
@@ -146,6 +148,7 @@ package gve_rate_pkg;
     end
     beat = '0;
     beat.is_group = narrow.is_group;
+    beat.header.size = header.size;
     beat.header.split0_coded = header.split0_coded;
     beat.header.split0 = header.split0;
     beat.header.split0_inc = header.split0_inc;

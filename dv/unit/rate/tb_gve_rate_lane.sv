@@ -90,6 +90,10 @@ module tb_gve_rate_lane #(
 
   logic [NUM_CTX_LUMA-1:0][PROB_W-1:0] frozen;
 
+  // No cost engine here, so a regenerated record never waits for its job
+  logic luma_whole_take;
+  logic chroma_whole_take;
+
   gve_rate_lane #(
       .CHROMA(1'b0),
       .BINS  (LUMA_BINS)
@@ -107,6 +111,8 @@ module tb_gve_rate_lane #(
       .o_op_kind     (luma_op_kind),
       .o_update_valid(luma_update_valid),
       .o_update      (luma_update),
+      .i_whole_ready (1'b1),
+      .o_whole_take  (luma_whole_take),
       .o_count       (luma_count)
   );
 
@@ -127,6 +133,8 @@ module tb_gve_rate_lane #(
       .o_op_kind     (chroma_op_kind),
       .o_update_valid(chroma_update_valid),
       .o_update      (chroma_update),
+      .i_whole_ready (1'b1),
+      .o_whole_take  (chroma_whole_take),
       .o_count       (chroma_count)
   );
 
@@ -475,6 +483,6 @@ module tb_gve_rate_lane #(
   end
 
   logic unused_frozen;
-  assign unused_frozen = ^frozen;
+  assign unused_frozen = ^{frozen, luma_whole_take, chroma_whole_take};
 
 endmodule
