@@ -795,6 +795,10 @@ flip-flops and each operation FIFO from 51 to 39. The total area differs by less
 200 um2 between mapping runs. Synthesis had already removed the level FIFO's tag bits, which no logic read,
 so that FIFO keeps 422 flip-flops.
 
+The hold of regenerated records adds 8 flip-flops, the two counts of frozen regeneration jobs and the CU size
+that each lane keeps of its header. ``make synth SYN_TOP=gve_rate`` gives 8,702 flip-flops and 10,724.4 um2
+of cell area with it, against 8,694 and 10,679.5 um2 without it.
+
 A beat FIFO keeps only what a lane walks. A level is kept as its magnitude saturated at 3, which gives the
 same significance and greater-than flags, and the motion vector difference of a header as its nonzero and
 above-one flag per component. A header beat travels in the low bits of the group fields.
