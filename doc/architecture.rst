@@ -1551,5 +1551,5 @@ Issuing a P-slice quadrant's 16x16 candidates right after its first CU halves th
 10 chroma jobs per CTU. Their 16x16 jobs fill waits of the 8x8 chain, but the 32x32 jobs, longer than any
 such wait, delay each quadrant's decision by about 200 cycles. The target is judged at 256x160, where every
 CTU is of full height. There P slices take 5,735 to 6,053 cycles per CTU (``make test-top_cycles_inter``)
-and I slices 5,363 to 6,209 (``make test-top_cycles_qp_sweep``), both above 5,200. The
+and I slices 5,266 to 6,215 (``make test-top_cycles_qp_sweep``), both above 5,200. The
 remedies left are the early stop, and issuing the 32x32 jobs of I slices where they hold no decision back.

@@ -1648,7 +1648,11 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        job kind, replay lane busy cycles, regenerations, and the stopped quadrants and skipped 8x8 CUs counted
        through ``u_dec.quad_stop``, or a note that the stop nets are not in the build. ``+sweep_clip`` and ``+sweep_qp`` restrict the run
        to one clip or QP.
-     - fails, listed in ``dv/known_issues.txt``. With three costed intra candidates at 16x16 and 32x32 in I
+     - fails, listed in ``dv/known_issues.txt``. With the hold of regenerated records,
+       ``make test-top_cycles_qp_sweep`` (seed 1) gives slices equal to the model's and 5,266 (scroll, QP 37)
+       to 6,215 (noise, QP 27) cycles per CTU at 256x160, and 4,535 to 5,481 at 256x144. Without the hold, the
+       same test per clip (``+sweep_clip``) gave the same figures within 3 cycles (6,212 for noise at QP 27).
+       On an earlier commit with three costed intra candidates at 16x16 and 32x32 in I
        slices, ``make test-top_cycles_qp_sweep`` (seed 1) gave slices equal to the model's and 5,363 (scroll,
        QP 32) to 6,209 (noise, QP 27) cycles per CTU at 256x160, above 5,200 on every clip and QP, and 4,624 to
        5,478 at 256x144. With two candidates, on the commit that moved the judged size to 256x160, it gave
