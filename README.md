@@ -169,11 +169,6 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   (microarchitecture specification, section Early stop) takes about 300 to 650 cycles per CTU off P slices
   and off I slices other than noise. Issuing the I-slice 32x32 jobs where they hold no decision back is the
   remedy left.
-- A regenerated 16x16 or 32x32 winner does not always cost exactly what its cost-only run cost
-  (`make test-top_regen_cost_check`, listed as failing), although its levels, reconstruction and the
-  bitstream equal the model's. The first that differs (noise 64x96, frame 1, QP 32) costs 58,840 in chroma
-  against 67,666. The cause was not found, so the exactness of the bank restore is not shown by that check,
-  and the two assertions are off in every other test.
 - Pre-selection takes 8 cycles per SATD block plus about 170 to 270 cycles per CTU, so a CTU near the worst
   case of 480 blocks would exceed its budget of 3,840 cycles by up to about 270, still below the decision's
   5,200. `make test-unit_presel` fails above the budget, but its content reaches at most 435 blocks.
@@ -233,7 +228,6 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   TREADY must be low from the first cycle of an abort, and `o_run_ready` of `gve_pack` is combinational.
   Both pass the whole-design timing of commits 5352ec5 and 3c323e1, in which no path fails.
 - The packer buffers one bitstream burst, which relies on the coder making well under one byte per cycle.
-- Regeneration costs are not compared with the costs of the first run.
 - Test gaps. No stall counters exist for the buffer ports of `gve_fetch` or for pre-selection.
   `top_stop_equal_cost` makes the split side equal the unsplit cost at a stop point, but no content was
   found that makes the final comparison of all four CUs a tie.
