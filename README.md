@@ -75,7 +75,9 @@ memory. The bitstream format is the project's own and is given in the format spe
 - A C reference encoder with the same decision and an exhaustive search over every intra mode and split,
   which is the baseline of the rate-distortion target, and decision variants for the rate-distortion study.
 - Verification: unit testbenches of the hardest units, top-level tests against the reference model over
-  DPI, formal proofs of the FIFOs, the job queue and its abort bound, the coder's range and the AXI drains,
+  DPI, which also fail on any chosen-cost violation or context-bank mismatch that the model counts in its
+  own encode, checks of the early stop against the model's stop points with slot and candidate-block counts
+  at every CTU end, a check of every start of decision against the job-gap rule, formal proofs of the FIFOs, the job queue and its abort bound, the coder's range and the AXI drains,
   bounded checks of the syntax FIFO's regions and the candidate buffer, with the same properties as
   concurrent assertions in simulation, line, branch and cover-point coverage, and 30 mutants.
 
