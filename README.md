@@ -67,7 +67,8 @@ memory. The bitstream format is the project's own and is given in the format spe
 - Arithmetic coder with one context bin and four bypass bins per cycle, and carry resolution through a
   counter of outstanding 0xFF bytes passed on as runs. The binarizer offers a bin in every cycle in which
   it has syntax, apart from two cycles each time the syntax FIFO fills again after running dry.
-- Packer with slice headers from the queue entry, AXI4 bursts into the ring under the host read pointer,
+- Packer with slice headers from the queue entry, AXI4 bursts into the ring under the host read pointer
+  with each burst's W beats from the cycle after its AW is presented (never waiting for AWREADY),
   and recon write-out on its own ID that never waits for ring space.
 - Abort and AXI error handling: one completion record per pushed job, with the failing job's status,
   `ABORTED` for the other jobs in flight and `DISCARDED` for queued jobs, and the failing burst's address
