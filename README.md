@@ -136,9 +136,9 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
 | Context bins per busy cycle of the luma replay lane of `gve_rate` | 2 per cycle at most | 1.83 (sparse) to 1.96 (dense), 1.92 on runs of one context, commit ba10b5e | `make test-unit_rate_lane` |
 | Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, 256x144, reference model | at most 1.04 | I frames 1.0304 and P frames 1.0183, both met (worst gradient at QP 37, 1.130 and 1.048). Not judged: the 200x120 hold-out gives 1.0388 and 1.0202, and a second clip set (mandelbrot, smptehdbars, life and zoneplate at 256x144, `RD_ARGS=--second-set`) 1.0386 and 1.0164. Per clip and QP in the verification plan | `make rd-check` |
-| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 3c323e1 | `make synth` |
-| Cell area of `gve_top` at the slow corner, macros included | none | 94,000.7 um2 (85,926.4 without macros), 692,091 cells, 69,283 flip-flops, commit 3c323e1 | `make synth` |
-| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 643.4 ps, no failing endpoint, commit 3c323e1 | `make synth-timing` |
+| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 83e24f3 | `make synth` |
+| Cell area of `gve_top` at the slow corner, macros included | none | 94,391.2 um2 (86,316.9 without macros), 696,144 cells, 69,470 flip-flops, commit 83e24f3 (94,000.7 um2 and 69,283 flip-flops on commit 3c323e1) | `make synth` |
+| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 455.7 ps, no failing endpoint, commit 83e24f3, on a path from the luma replay lane into the working bank of `gve_rate` | `make synth-timing` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
 | `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | with top-level coverage 52 min 52 s and 6,723 s of processor time on four processors (`taskset -c 4-7`); without it 32 min 33 s and 5,518 s on the other four (`taskset -c 0-3`); both at once, beside a netlist simulation and a layout, commit 8ad27aa | `make lint elab test COVERAGE=1` in `.ci/run` |
 | `.ci/run` confined to two processors, clean clone, empty HOME | at most 90 minutes | without top-level coverage 45 min 38 s and 5,374 s of processor time, commit 84799af; with it not measured | `make lint elab test` in `.ci/run` of commit 84799af |
@@ -149,7 +149,9 @@ The rate-distortion figure compares two runs of the reference model. The block's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
 `make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area
-script. On commit 3c323e1, whose RTL is older than this README's (see Known issues), it took 36 minutes and
+script. Commit 83e24f3 differs from this README's RTL only by the hold of regenerated records in the replay
+lanes of `gve_rate` (8 flip-flops in `make synth SYN_TOP=gve_rate`), and it took about 65 minutes there
+beside two CI runs. On commit 3c323e1 it took 36 minutes and
 3.7 GB (a flat run had not finished technology mapping after 2 hours). Against commit 648e6fb (100,260.8
 um2, 72,625 flip-flops), the two intra prediction cores multiply the angle once a beat and weigh each lane
 with two multipliers, the pre-selection predictor takes its window base from a known lane, the transform
@@ -289,8 +291,8 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   and the rest of each split unit is no module and so has no layout top. `make gls` passed on the netlist
   of `make synth SYN_TOP=gve_top` of commit 3c323e1 (692,060 cells) and on that of commit 648e6fb. Neither
   has the RTL of this README: the decision with three I-slice candidates, the early stop, the packer's flush
-  and W timing and the FIFO depths of `gve_rate` came later, and no whole-design synthesis or netlist
-  simulation was run on them. On 3c323e1 the Icarus X check took 78 s and 7.1 GB to
+  and W timing and the FIFO depths of `gve_rate` came later. `make synth` ran on commit 83e24f3, but no netlist
+  simulation was run on it. On 3c323e1 the Icarus X check took 78 s and 7.1 GB to
   compile and 70 s to run, and the intra picture took 38 minutes to build the eleven unit libraries and
   125 s to run (seed 1). The X check reads only the valid, ready, APB response and interrupt outputs,
   through reset and 64 idle cycles, and `gls-top` encodes one picture of 6 CTUs. On commit 648e6fb its
