@@ -140,10 +140,10 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cell area of `gve_top` at the slow corner, macros included | none | 94,391.2 um2 (86,316.9 without macros), 696,144 cells, 69,470 flip-flops, commit 83e24f3 (94,000.7 um2 and 69,283 flip-flops on commit 3c323e1) | `make synth` |
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 455.7 ps, no failing endpoint, commit 83e24f3, on a path from the luma replay lane into the working bank of `gve_rate` | `make synth-timing` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
-| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | with top-level coverage 52 min 52 s and 6,723 s of processor time on four processors (`taskset -c 4-7`); without it 32 min 33 s and 5,518 s on the other four (`taskset -c 0-3`); both at once, beside a netlist simulation and a layout, commit 8ad27aa | `make lint elab test COVERAGE=1` in `.ci/run` |
-| `.ci/run` confined to two processors, clean clone, empty HOME | at most 90 minutes | without top-level coverage 45 min 38 s and 5,374 s of processor time, commit 84799af; with it not measured | `make lint elab test` in `.ci/run` of commit 84799af |
+| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 49 min 18 s with top-level coverage on six processors (`taskset -c 2-7`), commit 9bdb85e, with 11,279 s of processor time in the tests, beside a second CI run, a whole-design synthesis and other builds | `make lint elab test COVERAGE=1` in `.ci/run` |
+| `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | not shown: a run on commit 83e24f3 (`taskset -c 0,1`) lost mutant row M05 when the shared machine ran out of memory and a compile was killed, and had not finished when this README was written; from the processor time above it would take about 100 minutes, an estimate, not a measurement | `make lint elab test COVERAGE=1` in `.ci/run` |
 | Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` without `COVERAGE=1`, where the whole check below takes its place | `make test-coverage_units` |
-| Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,277 of 7,331) and 98.9% of branches (2,378 of 2,404), all 243 cover points hit and none waived, commit 8ad27aa | `make test COVERAGE=1` in `.ci/run` |
+| Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,410 of 7,464) and 99.0% of branches (2,437 of 2,462), all 258 cover points hit and none waived, commit 9bdb85e | `make test COVERAGE=1` in `.ci/run` |
 
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
@@ -270,16 +270,14 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   the three. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
   is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where its line moved when the
   decision tree was split.
-- CI time. No run on all 8 processors of this machine was made for the current sources. On four of them,
-  with the other four running a second CI run, a netlist simulation and a layout, `.ci/run` on a clean
-  clone of commit 8ad27aa passed in 52 min 52 s with top-level coverage (`taskset -c 4-7`) and in 32 min
-  33 s without it (`taskset -c 0-3`), and the last landing CI on 8 shared processors (commit a470cab, without
-  top-level coverage) took 2,371 s. The half-hour aim is therefore not shown with coverage in CI. Confined to two processors (`taskset -c 0,1`, both otherwise
-  idle while the other six ran other builds), `.ci/run` without top-level coverage on a clean clone of
-  84799af passed in 45 min 38 s. With coverage no two-processor run was made.
-  The mutant step (1,551 s, 1,810 s of processor time) and the two top-level builds (`tb_build`, 1,387 s,
-  1,076 s) took most of it, and the top-level simulations 1,510 s of processor time in all. The mutant
-  step holds one of the two test slots for about 26 minutes there, and no other order was tried.
+- CI time. The half-hour aim is missed and the two-processor figure is not shown. On a clean clone of
+  commit 9bdb85e, `.ci/run` passed in 49 min 18 s on six processors (`taskset -c 2-7`) while a second CI
+  run, a whole-design synthesis and other builds shared the machine. Its tests took 11,279 s of processor
+  time, against 6,723 s on commit 8ad27aa: the two cycle tests now also run 256x160 (1,062 s and 503 s
+  with coverage), `top_partial_ctu` runs all its sizes and P frames, and seven top-level tests were added.
+  On four or more processors the two top-level testbenches now build side by side. A two-processor run on
+  commit 83e24f3 lost mutant row M05 (a build error, no kill) when the machine ran out of memory and a
+  compile was killed, and it had not finished at the end of the session. No check was moved out of CI.
 - Layout and netlist simulation. `make pnr` has laid out `gve_bin`, `gve_regs` and `gve_cabac` (commit
   648e6fb) and `gve_nbr` (commit 45bd02f, 31,366 cells, 2 h 31 min), whose RTL is that of this README apart
   from the syntax group type that `gve_bin` reads, with no DRC error and positive setup and hold slack at
