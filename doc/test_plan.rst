@@ -3078,7 +3078,10 @@ built its own testbenches, and take the lock of its top-level builds. The two fe
 alone as ``unit_fetch_src`` and ``unit_fetch_cand``, so that a row of the source path does not wait for
 the build of the candidate testbench. ``MUTANT_JOBS`` (2 by default)
 sets how many rows run at once. Survivors and their reasons are listed in ``dv/mutants/survivors.txt``, and
-an unlisted survivor fails the run.
+an unlisted survivor fails the run. A row that did not build, did not start its test or hit the wall-clock
+limit runs once more alone after the others, because a compile killed for memory beside other builds gives
+no result. Its second outcome stands, and if it again gives no result, the runner prints a ``FAIL mutants``
+line with the row, its test and the first error of its log, which the test summary of ``make test`` shows.
 
 Rows by where they run
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -3109,6 +3112,12 @@ only from differing power-up contents.
 
 Results
 ^^^^^^^
+
+The landing CI of commit d3d35db failed in ``make test-mutants_units`` after 803 s, on a row that gave no
+result or an unlisted survivor. Its summary printed only ``FAIL mutants``, so the row is not known, which
+is why the runner now names each such row. The same step on a clean clone of that commit, run alone under
+``taskset -c 0-3`` on the shared build machine, passed in 2,727 s: 27 rows killed and the lines of M16, M17
+and M25 found and skipped.
 
 In the landing CI of commit a470cab, ``make test-mutants_units`` passed with all 30 rows. The runner fails
 on any unlisted survivor, lost line, build error or time-out, so the 27 rows that

@@ -203,6 +203,21 @@ printf '%s\n' "$rows" | while IFS=$'\t' read -r id unit file line class operator
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "${test%% *}"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
 
+# Run a row that did not build or run once more, alone, because a compile killed
+# for memory beside other builds is no result; its second outcome stands
+retry=$(grep -E ' (BUILD_ERROR|NOT_RUN|TIMEOUT) ' "$results" | cut -d' ' -f1)
+for id in $retry; do
+  echo "mutants: $id did not build or run ($(grep "^$id " "$results" | cut -d' ' -f3-)), running it again alone"
+  cp "$work/$id.log" "$work/$id.first.log"
+  row=$(printf '%s\n' "$rows" | awk -F'\t' -v id="$id" '$1 == id')
+  IFS=$'\t' read -r _ unit file line _ _ old new test _ <<< "$row"
+  again=$(run_one "$id" "$unit" "$file" "$line" "$old" "$new" "${test%% *}")
+  echo "$again"
+  grep -v "^$id " "$results" > "$results.tmp"
+  echo "$again" >> "$results.tmp"
+  mv "$results.tmp" "$results"
+done
+
 # Count the outcomes and check every survivor against the list of reasons
 killed=$(grep -c ' KILLED ' "$results" || true)
 survived=$(grep -c ' SURVIVED ' "$results" || true)
@@ -211,10 +226,16 @@ broken=$(grep -cE ' (BUILD_ERROR|NOT_RUN|TIMEOUT) ' "$results" || true)
 unlisted=0
 while read -r id _; do
   if ! grep -q "^$id " "$survivors" 2>/dev/null; then
-    echo "mutants: $id survived and has no reason in $survivors"
+    echo "FAIL mutants: $id survived and has no reason in $survivors ($(grep "^$id " "$results" | cut -d' ' -f4-))"
     unlisted=$((unlisted + 1))
   fi
 done < <(grep ' SURVIVED ' "$results")
+
+# Name each row that did not build or run, with the first error of its log
+while read -r id unit outcome test _; do
+  first=$(grep -m1 -E '%Error|error:|Killed|FAIL' "$work/$id.log" | cut -c1-160)
+  echo "FAIL mutants: $id $outcome $test twice, first error: ${first:-none in $work/$id.log}"
+done < <(grep -E ' (BUILD_ERROR|NOT_RUN|TIMEOUT) ' "$results")
 while read -r id unit _ where _; do
   echo "mutants: the line of $id (${where%,}) is gone, so the row must leave the table; it is not a kill"
 done < <(grep ' LINE_GONE ' "$results")
