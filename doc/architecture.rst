@@ -767,9 +767,12 @@ run on a copy of the RTL in which one FIFO at a time accepts fewer entries.
      - 2
      - 211
      - The engine takes a group every second cycle and the FIFO passes a push and a pop in the same cycle,
-       so two entries, the least that the FIFO allows, keep the scan at the engine's rate. The group's job
-       tag is left out, because only the cost engine's order check reads it. Simulation keeps the tags in
-       a FIFO of their own, and synthesis passes a zero tag.
+       so two entries, the least that the FIFO allows, keep the scan at the engine's rate. A group is kept
+       without its job tag, because only the cost engine's order check reads it. The stored type
+       (``level_body_t``) names every field of ``level_group_t`` but the tag and is filled field by field,
+       so a reordered ``level_group_t`` loses no bit. An elaboration check in ``gve_rate`` fails if
+       ``level_body_t`` is not exactly the tag narrower than ``level_group_t``, which catches a field added
+       to one type only. Simulation keeps the tags in a FIFO of their own, and synthesis passes a zero tag.
    * - Luma and chroma beat FIFOs
      - 4 each
      - 51
@@ -798,6 +801,10 @@ so that FIFO keeps 422 flip-flops.
 The hold of regenerated records adds 8 flip-flops, the two counts of frozen regeneration jobs and the CU size
 that each lane keeps of its header. ``make synth SYN_TOP=gve_rate`` gives 8,702 flip-flops and 10,724.4 um2
 of cell area with it, against 8,694 and 10,679.5 um2 without it.
+
+Keeping the level FIFO's groups as ``level_body_t`` changes no flip-flop. ``make synth SYN_TOP=gve_rate``
+gives 8,702 flip-flops and 3,171.9 um2 of sequential area both before and after the change, with 422
+flip-flops in the level FIFO, and 10,712.4 um2 of cell area against 10,724.4 um2 before.
 
 A beat FIFO keeps only what a lane walks. A level is kept as its magnitude saturated at 3, which gives the
 same significance and greater-than flags, and the motion vector difference of a header as its nonzero and

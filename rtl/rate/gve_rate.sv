@@ -86,20 +86,24 @@ module gve_rate
   );
 
   // Levels
-  // The FIFO stores a group without its job tag, which only the cost engine's
-  // order check reads. Simulation keeps the tags in a FIFO of their own, and
-  // synthesis passes a zero tag.
-  localparam int unsigned LEVEL_PAYLOAD_W = $bits(level_group_t) - TAG_W;
+  // The FIFO stores a group without its job tag. Simulation keeps the tags in
+  // a FIFO of their own for the cost engine's order check, and synthesis
+  // passes a zero tag.
+  localparam int unsigned LEVEL_BODY_W = $bits(level_body_t);
+
+  if (LEVEL_BODY_W + $bits(tag_t) != $bits(level_group_t)) begin : g_level_width_check
+    $error("gve_rate: level_body_t misses a field of level_group_t");
+  end
 
   logic level_valid;
   logic level_pop;
   level_group_t level;
-  logic [LEVEL_PAYLOAD_W-1:0] level_payload;
+  level_body_t level_stored;
   tag_t level_tag;
   logic [$clog2(LEVEL_DEPTH+1)-1:0] level_count;
 
   gve_fifo #(
-      .WIDTH(LEVEL_PAYLOAD_W),
+      .WIDTH(LEVEL_BODY_W),
       .DEPTH(LEVEL_DEPTH)
   ) u_level_fifo (
       .i_clk       (i_clk),
@@ -107,14 +111,14 @@ module gve_rate
       .i_flush     (i_flush),
       .i_push_valid(i_level_push),
       .o_push_ready(o_level_ready),
-      .i_push_data (i_level[LEVEL_PAYLOAD_W-1:0]),
+      .i_push_data (level_body(i_level)),
       .o_pop_valid (level_valid),
       .i_pop_ready (level_pop),
-      .o_pop_data  (level_payload),
+      .o_pop_data  (level_stored),
       .o_count     (level_count)
   );
 
-  assign level = level_group_t'({level_tag, level_payload});
+  assign level = level_join(level_tag, level_stored);
 
   // Bank channel: gates to the cost engine, operations to each half
   logic gate_push;

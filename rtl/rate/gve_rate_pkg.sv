@@ -173,6 +173,54 @@ package gve_rate_pkg;
     return beat;
   endfunction
 
+  // Level group as the level FIFO keeps it
+  // The job tag is left out because only the cost engine's order check reads
+  // it. Fields are copied by name, so reordering level_group_t moves no bit.
+  typedef struct packed {
+    comp_e                              comp;
+    tb_size_e                           coded_size;
+    logic                               empty;
+    logic                               first;
+    logic                               last;
+    logic [GROUP_IDX_W-1:0]             group;
+    logic [3:0]                         last_x;
+    logic [3:0]                         last_y;
+    logic [GROUP_SIZE-1:0][LEVEL_W-1:0] levels;
+  } level_body_t;
+
+  // Drop the job tag of a level group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic level_body_t level_body(input level_group_t group);
+    level_body_t body;
+    body.comp = group.comp;
+    body.coded_size = group.coded_size;
+    body.empty = group.empty;
+    body.first = group.first;
+    body.last = group.last;
+    body.group = group.group;
+    body.last_x = group.last_x;
+    body.last_y = group.last_y;
+    body.levels = group.levels;
+    return body;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Join a job tag to a level group body
+  function automatic level_group_t level_join(input tag_t tag, input level_body_t body);
+    level_group_t group;
+    group.tag = tag;
+    group.comp = body.comp;
+    group.coded_size = body.coded_size;
+    group.empty = body.empty;
+    group.first = body.first;
+    group.last = body.last;
+    group.group = body.group;
+    group.last_x = body.last_x;
+    group.last_y = body.last_y;
+    group.levels = body.levels;
+    return group;
+  endfunction
+
   // One context bin applied by a replay lane
   typedef struct packed {
     ctx_idx_t ctx;
