@@ -1632,10 +1632,13 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        CTU row is 16 lines high, are printed beside it. The figure is the span from the start of decision of
        a slice's first CTU to the commit of its last, over the CTU count, printed beside the whole slice from
        push to record. Every slice is also compared with the model's bytes. With ``+cycle_profile`` the test
-       also prints, per slice, the sequencer's cycles by state, issue to result latencies and gate waits by
-       job kind, replay lane busy cycles, regenerations, and the stopped quadrants and skipped 8x8 CUs counted
-       through ``u_dec.quad_stop``, or a note that the stop nets are not in the build. ``+sweep_clip`` and ``+sweep_qp`` restrict the run
-       to one clip or QP.
+       also prints, per slice, the mean 8x8 CU chain, the jobs of each kind per CTU with their issue to
+       result latencies and gate waits, replay lane busy cycles, regenerations, 8x8 issue waits, level
+       stalls by consumer, slot waits, the inter candidates issued ahead with their cycles at the rate
+       gate, the sequencer's cycles by state, and on one line the stopped quadrants and skipped 8x8 CUs
+       counted through ``u_dec.quad_stop``, in total and per CTU, or a note that the stop nets are not in
+       the build. At the end of the run it prints the early stops of the whole run by slice type.
+       ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
      - fails, listed in ``dv/known_issues.txt``. With the hold of regenerated records,
        ``make test-top_cycles_qp_sweep`` (seed 1) gives slices equal to the model's and 5,266 (scroll, QP 37)
        to 6,215 (noise, QP 27) cycles per CTU at 256x160, and 4,535 to 5,481 at 256x144. Without the hold, the
@@ -1651,10 +1654,10 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 with two candidates on every CU, at QP 22, 27, 32 and
        37, judged at 256x160 and printed at 256x144 as in ``top_cycles_qp_sweep``. The limit is 5,200. With
-       ``+cycle_profile`` it prints the profile of each slice, which adds the cycles per CTU in which a luma
-       candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
-       its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
-       pre-selection counter and the stall counters of the buffer ports are not built.
+       ``+cycle_profile`` it prints the profile of ``top_cycles_qp_sweep`` for each slice. Its slot waits
+       are the cycles per CTU in which a luma candidate of the CU in decision or of the next CU waits for a
+       free luma half, and a chroma job for its chroma half. The pre-selection counter and the stall
+       counters of the buffer ports are not built.
      - fails, listed in ``dv/known_issues.txt``. With the early stop on the merged sources, ``make
        test-top_cycles_inter`` (seed 1) gave P slices equal to the model's but 5,221 (testsrc2, QP 37) to 5,531
        (testsrc2, QP 22) cycles per CTU at 256x160 and 4,541 to 4,835 at 256x144. Before the stop, with the

@@ -310,7 +310,9 @@ endfunction
 function automatic void profile_report(string label);
   int unsigned span = profile_end - profile_start;
   string text;
+  string stop_note = "";
   if (!profile_on) return;
+  if (!STOP_IN_BUILD) stop_note = " (u_dec.quad_stop is not in this build)";
   if (profile_ctus == 0 || cu_count == 0) begin
     gve_tb_log::error($sformatf("profile %s: nothing observed", label));
     return;
@@ -374,14 +376,6 @@ function automatic void profile_report(string label);
   text = {
     text,
     $sformatf(
-        "\n  per CTU: early stops %0.2f quadrants, %0.2f 8x8 CUs skipped",
-        real'(profile_stops) / profile_ctus,
-        real'(profile_stop_skipped) / profile_ctus
-    )
-  };
-  text = {
-    text,
-    $sformatf(
         "\n  per CTU: level stalls by rate %0d, decision %0d",
         level_stall_rate / profile_ctus,
         level_stall_dec / profile_ctus
@@ -401,11 +395,12 @@ function automatic void profile_report(string label);
   text = {
     text,
     $sformatf(
-        "\n  stopped quadrants %0d (%0.2f per CTU), 8x8 CUs skipped %0d%s",
+        "\n  early stops: %0d quadrants (%0.2f per CTU), %0d 8x8 CUs skipped (%0.2f per CTU)%s",
         profile_stops,
         real'(profile_stops) / profile_ctus,
         profile_stop_skipped,
-        STOP_IN_BUILD ? "" : " (u_dec.quad_stop is not in this build)"
+        real'(profile_stop_skipped) / profile_ctus,
+        stop_note
     )
   };
   text = {text, "\n  sequencer states (cycles per CTU):"};
