@@ -1514,16 +1514,27 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        slice, so the banks around inter regenerations are not compared.
      - passes in ``make test`` (CI of commit a470cab), intra slices only
    * - ``top_regen_cost_check``
-     - The content of ``top_full_decision``, kept under its own name for the two assertions of
-       ``gve_dec_choice`` that compare a regenerated 16x16 or 32x32 winner with its cost-only run. Its luma J
-       and its chroma J must be exactly those of the first run, since both are costed against the same
-       snapshot bank. The assertions are on in every test, so this test runs the same checks as
-       ``top_full_decision`` with the same seed and adds no coverage.
-     - ``make test-top_regen_cost_check`` (seed 1) passes, with 4,895 cycles per CTU as in
-       ``make test-top_full_decision``. Before each lane held a regenerated record after its header, the
-       first regeneration that differed (noise at 64x96, frame 1, QP 32, quadrant 1) had the cost-only
-       run's distortion (0) but a rate of 127 against 137, because it was costed against the quadrant bank
-       after the next quadrant's snapshot had overwritten it (section Rate estimator)
+     - Two assertions of ``gve_dec_choice`` compare a regenerated 16x16 or 32x32 winner with its cost-only
+       run. Its luma J and its chroma J must be exactly those of the first run, since both are costed
+       against the same snapshot bank. The assertions are on in every test, and this test drives many
+       regenerations through them. It codes I frames of gradient and testsrc2 at 96x64, each cut into
+       three slices, at QP 27, 32 and 37, then P frames 1 and 2 of scroll (two candidates per CU) and of
+       testsrc2 (0 to 2 candidates) at QP 32, 37 and 27. The block is drained before each round, which
+       takes the next of the random, write-heavy and slow-read memory profiles, and each P round takes a
+       stream timing drawn from the seed. The test runs at seed 5, set for it in ``dv/tb/tb.mk`` and
+       overridden by ``TB_SEED`` on the command line. It counts the regenerated winners that reach the two
+       assertions by slice type and node size, prints the counts, and fails if any of the four is zero.
+     - ``make test-top_regen_cost_check`` (seed 5) passes, with 30 slices equal to the model's and 454
+       regenerated winners checked, each on its luma and its chroma J: 110 at 16x16 and 17 at 32x32 in I
+       slices, and 203 and 24 in P slices. Its simulation took 93 s and 140 s in two runs on the shared
+       machine, without the testbench build. A deliberate test bug in a copy of the RTL, which tied open the
+       hold of regenerated records in both lanes of ``gve_rate`` and kept its counts of frozen regeneration
+       jobs at zero, made the test fail in its first round, where ``a_regen_luma_cost`` found a regenerated
+       16x16 luma cost of 5,494,663 against 5,550,691 in its cost-only run. Before each lane held a
+       regenerated record after its header, the first regeneration that differed in ``top_full_decision``'s
+       content (noise at 64x96, frame 1, QP 32, quadrant 1) had the cost-only run's distortion (0) but a rate
+       of 127 against 137, because it was costed against the quadrant bank after the next quadrant's snapshot
+       had overwritten it (section Rate estimator)
    * - ``top_slow_fetch_preselect``
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is

@@ -242,6 +242,129 @@ task automatic test_full_decision();
                    ));
 endtask
 
+// Regenerated 16x16 and 32x32 winners of instance 0 that reach the two cost
+// assertions of gve_dec_choice, by slice type (I, P) and node (16x16, 32x32)
+int unsigned regen_luma_checked  [2][2];
+int unsigned regen_chroma_checked[2][2];
+
+always @(posedge clk) begin
+  if (g_instance[0].u_top.i_rst_n === 1'b1 && g_instance[0].u_top.u_dec.i_flush !== 1'b1) begin
+    automatic int slice = int'(g_instance[0].u_top.u_dec.u_tree.inter_slice);
+    automatic int node = g_instance[0].u_top.u_dec.u_tree.u_choice.regen_node_quad_r ? 0 : 1;
+    if (g_instance[0].u_top.u_dec.u_tree.u_choice.cost_take &&
+        g_instance[0].u_top.u_dec.u_tree.u_choice.i_result.kind == gve_dec_pkg::RESULT_REGEN &&
+        g_instance[0].u_top.u_dec.u_tree.u_choice.i_result.index == 2'd0)
+      regen_luma_checked[slice][node]++;
+    if (g_instance[0].u_top.u_dec.u_tree.u_choice.o_regen_chroma)
+      regen_chroma_checked[slice][node]++;
+  end
+end
+
+function automatic string regen_counts();
+  string text = "";
+  string slice_name[2] = '{"I", "P"};
+  string node_name [2] = '{"16x16", "32x32"};
+  foreach (regen_luma_checked[slice, node]) begin
+    if (text != "") text = {text, ", "};
+    text = {
+      text,
+      $sformatf(
+          "%s %s %0d luma and %0d chroma",
+          slice_name[slice],
+          node_name[node],
+          regen_luma_checked[slice][node],
+          regen_chroma_checked[slice][node]
+      )
+    };
+  end
+  return text;
+endfunction
+
+// Flat and scrolling content at high QP, where 16x16 and 32x32 winners are
+// regenerated often, under random memory and stream timing. Every round
+// drains first, so that its memory profile covers all of its jobs.
+task automatic test_regen_cost_check();
+  gve_tb_env env = envs[0];
+  string memory[3] = '{"random", "write_heavy", "slow_read"};
+  string intra_clips[2] = '{"gradient", "testsrc2"};
+  string inter_clips[2] = '{"scroll", "testsrc2"};
+  int intra_qps[3] = '{27, 32, 37};
+  int inter_qps[3] = '{32, 37, 27};
+  int round = 0;
+  int intra_ctus = $size(intra_clips) * $size(intra_qps) * 6;
+  int inter_ctus = $size(inter_clips) * $size(inter_qps) * 2 * 6;
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  foreach (regen_luma_checked[slice, node]) begin
+    regen_luma_checked[slice][node]   = 0;
+    regen_chroma_checked[slice][node] = 0;
+  end
+  arm_inter_watchdog(intra_ctus + inter_ctus);
+
+  // Code I frames of each clip at three QPs
+  foreach (intra_clips[c]) begin
+    foreach (intra_qps[q]) begin
+      gve_tb_picture picture = env.new_picture(intra_clips[c], 96, 64, q, FRAME_I);
+      int counts[$];
+      env.drain();
+      inter_memory(env.port, memory[round%3]);
+      mid_row_slices(picture, counts);
+      env.push_picture(picture, intra_qps[q], counts);
+      gve_tb_log::info($sformatf(
+                       "top_regen_cost_check: round %0d, %s at QP %0d pushed; checked so far %s",
+                       round,
+                       picture.label(),
+                       intra_qps[q],
+                       regen_counts()
+                       ));
+      round++;
+    end
+  end
+
+  // Code two P frames of each clip at three QPs, with 0 to 2 candidates on testsrc2
+  foreach (inter_clips[c]) begin
+    gve_tb_picture pictures[$];
+    env.cand_vary_seed = (c == 1) ? int'(seed) * 11 + 3 : 0;
+    inter_sequence(env, inter_clips[c], 96, 64, 3, 1, 32, pictures);
+    foreach (inter_qps[q]) begin
+      string timing;
+      env.drain();
+      inter_memory(env.port, memory[round%3]);
+      timing = env.cand.choose_timing();
+      env.push_picture(pictures[1], inter_qps[q]);
+      env.push_picture(pictures[2], inter_qps[q]);
+      gve_tb_log::info($sformatf(
+                       "top_regen_cost_check: round %0d, %s P frames at QP %0d with %s stream pushed; checked so far %s",
+                       round,
+                       inter_clips[c],
+                       inter_qps[q],
+                       timing,
+                       regen_counts()
+                       ));
+      round++;
+    end
+  end
+  env.cand_vary_seed = 0;
+  env.drain();
+  inter_memory(env.port, "zero");
+  env.check_idle();
+
+  // Require every kind of regeneration
+  gve_tb_log::info($sformatf(
+                   "top_regen_cost_check: %0d slices matched the model; regenerations checked: %s",
+                   env.scoreboard.slices_matched,
+                   regen_counts()
+                   ));
+  foreach (regen_luma_checked[slice, node]) begin
+    if (regen_luma_checked[slice][node] == 0 || regen_chroma_checked[slice][node] == 0)
+      gve_tb_log::error($sformatf(
+                        "no %s-slice %s regeneration was checked, so the case was not reached",
+                        slice == 0 ? "I" : "P",
+                        node == 0 ? "16x16" : "32x32"
+                        ));
+  end
+endtask
+
 // Cycles per CTU at each QP with no memory stalls. The limit is judged at
 // 256x160, where every CTU is of full height, and the 256x144 figure, whose
 // last CTU row is 16 lines high, is reported beside it.

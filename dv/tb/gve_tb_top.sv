@@ -873,7 +873,7 @@ module gve_tb_top;
       "top_reset_mid_read": test_reset_mid_read();
       "top_reset_mid_write": test_reset_mid_write();
       "top_full_decision": test_full_decision();
-      "top_regen_cost_check": test_full_decision();
+      "top_regen_cost_check": test_regen_cost_check();
       "top_cycles_qp_sweep": test_cycles_qp_sweep();
       "top_slow_fetch_preselect": test_slow_fetch_preselect();
       "top_slice_start_reset": test_slice_start_reset();

@@ -101,6 +101,9 @@ $(TB_BUILD)/one/sim $(TB_BUILD)/two/sim: $(TB_BUILD)/%/sim: $(TB_DEPS) $(TB_RTL_
 		|| { tail -n 40 $(TB_BUILD)/$*/build.log; echo "FAIL tb build ($*): see $(TB_BUILD)/$*/build.log"; exit 1; }
 endif
 
+# Give the regeneration cost check a seed apart from top_full_decision
+top-regen-cost-check: TB_SEED = 5
+
 # Run one test; the simulator prints PASS or FAIL, and anything else is a failure
 TB_TWO_TARGETS := top-two-instances top-two-instances-inter top-presel-slow-two top-abort-repeat-two
 $(filter-out $(TB_TWO_TARGETS),$(TB_TARGETS)): $(TB_BUILD)/one/sim
