@@ -120,7 +120,8 @@ endif
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(BUILD_JOBS) $(COVERAGE_FLAGS)
 SIM_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-SV_SOURCES := $(shell find rtl dv -name '*.sv' 2>/dev/null)
+# Sources that Verible formats: modules, included files and hand-written Verilog
+FORMAT_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.v' 2>/dev/null)
 
 .PHONY: all lint elab test coverage format-check clean
 .PHONY: $(addprefix lint-verilator-,$(LINT_TOPS)) $(addprefix lint-slang-,$(LINT_TOPS))
@@ -318,7 +319,7 @@ print-%:
 
 # Check the Verible formatting without changing files
 format-check:
-	@status=0; for file in $(SV_SOURCES); do \
+	@status=0; for file in $(FORMAT_SOURCES); do \
 		verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "format: $$file"; status=1; }; \
 	done; exit $$status
 

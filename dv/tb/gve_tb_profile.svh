@@ -414,6 +414,9 @@ endfunction
 // Report the early stops of the run, which every test can print
 final begin
   if (profile_on)
-    gve_tb_log::info($sformatf("profile: %0d early stops in I slices and %0d in P slices over the run",
-                               stop_run_intra, stop_run_inter));
+    gve_tb_log::info($sformatf(
+                     "profile: %0d early stops in I slices and %0d in P slices over the run",
+                     stop_run_intra,
+                     stop_run_inter
+                     ));
 end

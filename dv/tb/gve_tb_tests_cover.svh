@@ -26,17 +26,14 @@ task automatic test_intra32_modes();
     gve_tb_picture picture = env.new_picture("stripes", 96, 64, n, FRAME_I);
     gve_tb_job job;
     int wins;
+    string mode;
     env.push(picture, 0, picture.ctu_total(), STRIPE_QP, job);
     wins = count_cu32_mode(job, stripe_modes[n]);
+    mode = $sformatf("mode %0d", stripe_modes[n]);
     gve_tb_log::info($sformatf(
-                     "stripes frame %0d: the model codes %0d 32x32 CUs with mode %0d",
-                     n,
-                     wins,
-                     stripe_modes[n]
-                     ));
+                     "stripes frame %0d: the model codes %0d 32x32 CUs with %s", n, wins, mode));
     if (wins == 0)
-      gve_tb_log::error($sformatf(
-                        "stripes frame %0d: mode %0d wins no 32x32 CU in the model", n, stripe_modes[n]));
+      gve_tb_log::error($sformatf("stripes frame %0d: %s wins no 32x32 CU in the model", n, mode));
   end
   env.drain();
   env.check_idle();
@@ -65,8 +62,8 @@ always @(posedge clk) begin
     virtual gve_tb_apb_if apb;
     virtual gve_tb_axi_if axi;
     int unsigned cycle;
-    apb = apb_vifs[0];
-    axi = axi_vifs[0];
+    apb   = apb_vifs[0];
+    axi   = axi_vifs[0];
     cycle = gve_tb_cycle();
     if (!owed_started) begin
       if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b1 &&
@@ -80,13 +77,19 @@ always @(posedge clk) begin
     end else begin
       if (axi.awvalid === 1'b1 && !owed_aw_live) begin
         owed_new_requests++;
-        gve_tb_log::error($sformatf("AW at 0x%08h presented %0d cycles after the abort started",
-                                    axi.awaddr, cycle - owed_abort_cycle));
+        gve_tb_log::error($sformatf(
+                          "AW at 0x%08h presented %0d cycles after the abort started",
+                          axi.awaddr,
+                          cycle - owed_abort_cycle
+                          ));
       end
       if (axi.arvalid === 1'b1 && !owed_ar_live) begin
         owed_new_requests++;
-        gve_tb_log::error($sformatf("AR at 0x%08h presented %0d cycles after the abort started",
-                                    axi.araddr, cycle - owed_abort_cycle));
+        gve_tb_log::error($sformatf(
+                          "AR at 0x%08h presented %0d cycles after the abort started",
+                          axi.araddr,
+                          cycle - owed_abort_cycle
+                          ));
       end
       if (axi.awvalid === 1'b1 && axi.awready === 1'b1) owed_aw_live = 0;
       if (axi.arvalid === 1'b1 && axi.arready === 1'b1) owed_ar_live = 0;
@@ -150,8 +153,8 @@ task automatic abort_with_owed_writes(bit beats);
   in_flight = status_field(status, STATUS_IN_FLIGHT_LSB);
   done = jobs.size() - status_field(status, STATUS_QUEUE_LEVEL_LSB);
   foreach (jobs[i])
-  allowed.push_back(
-      (i < done) ? ALLOW_OK : (i < done + in_flight) ? ALLOW_OK | ALLOW_ABORTED : ALLOW_DISCARDED);
+    allowed.push_back(
+        (i < done) ? ALLOW_OK : (i < done + in_flight) ? ALLOW_OK | ALLOW_ABORTED : ALLOW_DISCARDED);
   if (beats ? port.write_beats_owed() == 0 : port.responses_owed() == 0 || port.write_beats_owed() > 0)
     gve_tb_log::error($sformatf("no longer only %s owed at the abort", owed));
   owed_started = 0;
@@ -180,8 +183,8 @@ task automatic abort_with_owed_writes(bit beats);
                    ));
 
   // Release the memory and time the end of the abort
-  port.w_ready_percent  = 100;
-  port.b_valid_percent  = 100;
+  port.w_ready_percent = 100;
+  port.b_valid_percent = 100;
   port.aw_ready_percent = 100;
   start = gve_tb_cycle();
   forever begin

@@ -418,9 +418,10 @@ task automatic test_cycles_qp_sweep();
         gve_tb_picture picture = env.new_picture(
             clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 0, FRAME_I
         );
-        cycles_slice(env, picture, qps[q],
-                     $sformatf("%s %0dx%0d QP %0d", clips[c], CYCLE_SIZES[s][0],
-                               CYCLE_SIZES[s][1], qps[q]), decision_cycles[s], whole_cycles[s]);
+        string label = $sformatf(
+            "%s %0dx%0d QP %0d", clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], qps[q]
+        );
+        cycles_slice(env, picture, qps[q], label, decision_cycles[s], whole_cycles[s]);
       end
       if (decision_cycles[0] > worst) worst = decision_cycles[0];
       summary = {
@@ -446,8 +447,8 @@ task automatic test_cycles_qp_sweep();
     end
   end
   gve_tb_log::info($sformatf("top_cycles_qp_sweep: cycles per CTU at 256x160%s", summary));
-  gve_tb_log::info($sformatf("top_cycles_qp_sweep: worst %0d at 256x160, limit %0d", worst,
-                             FULL_CYCLE_LIMIT));
+  gve_tb_log::info(
+      $sformatf("top_cycles_qp_sweep: worst %0d at 256x160, limit %0d", worst, FULL_CYCLE_LIMIT));
 
   // No memory stall: the ring never filled and every AXI channel was ready
   if (env.max_unread > env.ring_size / 2)

@@ -203,12 +203,11 @@ always @(posedge clk) begin
       ahead_costed++;
       if (g_instance[0].u_top.u_dec.u_tree.pend_valid) begin
         ahead_chroma_open++;
-        if (regen16_seen &&
-            g_instance[0].u_top.u_dec.u_tree.quad_r == regen16_quad + 2'd1) begin
+        if (regen16_seen && g_instance[0].u_top.u_dec.u_tree.quad_r == regen16_quad + 2'd1) begin
           ahead_after_regen++;
-          if (g_instance[0].u_top.u_dec.u_tree.regen_out_r ||
-              !gve_rate_pkg::seq_reached(g_instance[0].u_top.u_rate.chroma_count,
-                                         regen16_seq + 1'b1))
+          if (g_instance[0].u_top.u_dec.u_tree.regen_out_r || !gve_rate_pkg::seq_reached(
+                  g_instance[0].u_top.u_rate.chroma_count, regen16_seq + 1'b1
+              ))
             ahead_regen_open++;
         end
       end
@@ -304,17 +303,18 @@ task automatic test_cycles_inter();
     gve_tb_picture coded[2];
     foreach (CYCLE_SIZES[s]) begin
       gve_tb_picture pictures[$];
-      inter_sequence(env, inter_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 2, 1, 27,
-                     pictures);
+      inter_sequence(env, inter_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 2, 1, 27, pictures);
       coded[s] = pictures[1];
     end
     foreach (qps[q]) begin
       int unsigned decision_cycles[2];
       int unsigned whole_cycles[2];
-      foreach (CYCLE_SIZES[s])
-        cycles_slice(env, coded[s], qps[q],
-                     $sformatf("%s %0dx%0d P QP %0d", inter_clips[c], CYCLE_SIZES[s][0],
-                               CYCLE_SIZES[s][1], qps[q]), decision_cycles[s], whole_cycles[s]);
+      foreach (CYCLE_SIZES[s]) begin
+        string label = $sformatf(
+            "%s %0dx%0d P QP %0d", inter_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], qps[q]
+        );
+        cycles_slice(env, coded[s], qps[q], label, decision_cycles[s], whole_cycles[s]);
+      end
       if (decision_cycles[0] > worst) worst = decision_cycles[0];
       summary = {
         summary,
@@ -338,8 +338,8 @@ task automatic test_cycles_inter();
   end
   env.check_idle();
   gve_tb_log::info($sformatf("top_cycles_inter: cycles per CTU at 256x160%s", summary));
-  gve_tb_log::info($sformatf("top_cycles_inter: worst %0d at 256x160, limit %0d", worst,
-                             INTER_CYCLE_LIMIT));
+  gve_tb_log::info($sformatf(
+                   "top_cycles_inter: worst %0d at 256x160, limit %0d", worst, INTER_CYCLE_LIMIT));
 endtask
 
 // A P job's first packet offered while the job is queued
