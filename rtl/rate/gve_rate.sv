@@ -92,7 +92,7 @@ module gve_rate
   localparam int unsigned LEVEL_BODY_W = $bits(level_body_t);
 
   if (LEVEL_BODY_W + $bits(tag_t) != $bits(level_group_t)) begin : g_level_width_check
-    $error("gve_rate: level_body_t misses a field of level_group_t");
+    $error("gve_rate: level_body_t differs in width from level_group_t without its tag");
   end
 
   logic level_valid;
