@@ -1514,16 +1514,27 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        slice, so the banks around inter regenerations are not compared.
      - passes in ``make test`` (CI of commit a470cab), intra slices only
    * - ``top_regen_cost_check``
-     - The content of ``top_full_decision``, kept under its own name for the two assertions of
-       ``gve_dec_choice`` that compare a regenerated 16x16 or 32x32 winner with its cost-only run. Its luma J
-       and its chroma J must be exactly those of the first run, since both are costed against the same
-       snapshot bank. The assertions are on in every test, so this test runs the same checks as
-       ``top_full_decision`` with the same seed and adds no coverage.
-     - ``make test-top_regen_cost_check`` (seed 1) passes, with 4,895 cycles per CTU as in
-       ``make test-top_full_decision``. Before each lane held a regenerated record after its header, the
-       first regeneration that differed (noise at 64x96, frame 1, QP 32, quadrant 1) had the cost-only
-       run's distortion (0) but a rate of 127 against 137, because it was costed against the quadrant bank
-       after the next quadrant's snapshot had overwritten it (section Rate estimator)
+     - Two assertions of ``gve_dec_choice`` compare a regenerated 16x16 or 32x32 winner with its cost-only
+       run. Its luma J and its chroma J must be exactly those of the first run, since both are costed
+       against the same snapshot bank. The assertions are on in every test, and this test drives many
+       regenerations through them. It codes I frames of gradient and testsrc2 at 96x64, each cut into
+       three slices, at QP 27, 32 and 37, then P frames 1 and 2 of scroll (two candidates per CU) and of
+       testsrc2 (0 to 2 candidates) at QP 32, 37 and 27. The block is drained before each round, which
+       takes the next of the random, write-heavy and slow-read memory profiles, and each P round takes a
+       stream timing drawn from the seed. The test runs at seed 5, set for it in ``dv/tb/tb.mk`` and
+       overridden by ``TB_SEED`` on the command line. It counts the regenerated winners that reach the two
+       assertions by slice type and node size, prints the counts, and fails if any of the four is zero.
+     - ``make test-top_regen_cost_check`` (seed 5) passes, with 30 slices equal to the model's and 454
+       regenerated winners checked, each on its luma and its chroma J: 110 at 16x16 and 17 at 32x32 in I
+       slices, and 203 and 24 in P slices. Its simulation took 93 s and 140 s in two runs on the shared
+       machine, without the testbench build. A deliberate test bug in a copy of the RTL, which tied open the
+       hold of regenerated records in both lanes of ``gve_rate`` and kept its counts of frozen regeneration
+       jobs at zero, made the test fail in its first round, where ``a_regen_luma_cost`` found a regenerated
+       16x16 luma cost of 5,494,663 against 5,550,691 in its cost-only run. Before each lane held a
+       regenerated record after its header, the first regeneration that differed in ``top_full_decision``'s
+       content (noise at 64x96, frame 1, QP 32, quadrant 1) had the cost-only run's distortion (0) but a rate
+       of 127 against 137, because it was costed against the quadrant bank after the next quadrant's snapshot
+       had overwritten it (section Rate estimator)
    * - ``top_slow_fetch_preselect``
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
@@ -1632,10 +1643,13 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        CTU row is 16 lines high, are printed beside it. The figure is the span from the start of decision of
        a slice's first CTU to the commit of its last, over the CTU count, printed beside the whole slice from
        push to record. Every slice is also compared with the model's bytes. With ``+cycle_profile`` the test
-       also prints, per slice, the sequencer's cycles by state, issue to result latencies and gate waits by
-       job kind, replay lane busy cycles, regenerations, and the stopped quadrants and skipped 8x8 CUs counted
-       through ``u_dec.quad_stop``, or a note that the stop nets are not in the build. ``+sweep_clip`` and ``+sweep_qp`` restrict the run
-       to one clip or QP.
+       also prints, per slice, the mean 8x8 CU chain, the jobs of each kind per CTU with their issue to
+       result latencies and gate waits, replay lane busy cycles, regenerations, 8x8 issue waits, level
+       stalls by consumer, slot waits, the inter candidates issued ahead with their cycles at the rate
+       gate, the sequencer's cycles by state, and on one line the stopped quadrants and skipped 8x8 CUs
+       counted through ``u_dec.quad_stop``, in total and per CTU, or a note that the stop nets are not in
+       the build. At the end of the run it prints the early stops of the whole run by slice type.
+       ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
      - fails, listed in ``dv/known_issues.txt``. With the hold of regenerated records,
        ``make test-top_cycles_qp_sweep`` (seed 1) gives slices equal to the model's and 5,266 (scroll, QP 37)
        to 6,215 (noise, QP 27) cycles per CTU at 256x160, and 4,535 to 5,481 at 256x144. Without the hold, the
@@ -1651,10 +1665,10 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 with two candidates on every CU, at QP 22, 27, 32 and
        37, judged at 256x160 and printed at 256x144 as in ``top_cycles_qp_sweep``. The limit is 5,200. With
-       ``+cycle_profile`` it prints the profile of each slice, which adds the cycles per CTU in which a luma
-       candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
-       its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
-       pre-selection counter and the stall counters of the buffer ports are not built.
+       ``+cycle_profile`` it prints the profile of ``top_cycles_qp_sweep`` for each slice. Its slot waits
+       are the cycles per CTU in which a luma candidate of the CU in decision or of the next CU waits for a
+       free luma half, and a chroma job for its chroma half. The pre-selection counter and the stall
+       counters of the buffer ports are not built.
      - fails, listed in ``dv/known_issues.txt``. With the early stop on the merged sources, ``make
        test-top_cycles_inter`` (seed 1) gave P slices equal to the model's but 5,221 (testsrc2, QP 37) to 5,531
        (testsrc2, QP 22) cycles per CTU at 256x160 and 4,541 to 4,835 at 256x144. Before the stop, with the
