@@ -990,67 +990,81 @@ are never held back by a full ring.
 RAMs
 ----
 
-Any array above 4,096 bits is a one-port macro without write masks behind the RAM wrapper. The transposes
-use small macros behind the same wrapper, and everything smaller is built from flip-flops. The peak column
-states how many 8-byte accesses per cycle a buffer has to serve. Each buffer is organized (banked, with
-prefetch) so that one-port macros reach that rate.
+Any array above 4,096 bits is a one-port macro without write masks behind the RAM wrapper, apart from the
+syntax FIFO, which uses a register file of one read and one write port. The transposes use small macros
+behind the same wrapper, and everything smaller is built from flip-flops. The wrapper tiles an array over
+as many macros of the named shape as its depth and width need. The peak column states how many accesses per
+cycle a buffer has to serve. Each buffer is organized (banked, with prefetch) so that one-port macros reach
+that rate.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 8 40 20 8
+   :widths: 16 7 31 16 22 8
 
    * - RAM
      - Unit
      - Contents
      - Peak accesses
+     - Macros
      - Kbit
    * - Source buffer
      - fetch
-     - luma and chroma of two CTUs
-     - 2 reads, fetch writes in between
+     - luma and chroma of two CTUs, one slot of 64 words of 256 bits (4 rows of 8 samples) per CTU
+     - 3 read ports of 8 samples per cycle, shared round robin, fetch writes to the other slot
+     - 2 x ``fakeram7_64x256``
      - 32
    * - Candidate buffer
      - fetch
-     - 48 blocks of 64 bytes, allocated from a free list
-     - 1 write, 2 reads
+     - 48 blocks of 64 bytes, allocated from a free list, striped over three banks
+     - 1 write, 2 reads, each in its own bank
+     - 3 x ``fakeram7_128x64``
      - 24
    * - Top line samples
      - nbr
-     - last recon row of the CTU row above, right columns of the inner 8x8 blocks of the CTU
+     - last recon row of the CTU row above (240 luma and 240 chroma words of 8 samples), right columns of
+       the inner 8x8 blocks of the CTU
      - low
+     - 2 x ``fakeram_256x64`` (512 x 64)
      - 32
    * - Top line information
      - nbr
-     - depth, type, mode or motion vector for every 8 columns
+     - depth, type, mode or motion vector for every 8 columns, 240 words of 25 bits
      - low
-     - 8
+     - 4 x ``fakeram7_64x25``
+     - 6.25
    * - Recon plane
      - nbr
      - split-path recon of one CTU, 8x8 recon slots
      - 1 write, 1 read
+     - 1 x ``fakeram_256x64``
      - 16
    * - Forward transpose
      - xfm
      - 16-bit intermediates in eight 64x20 banks
      - 8 samples each way
+     - 8 x ``fakeram_64x20``
      - 10
    * - Inverse transpose
      - inv
      - 16-bit intermediates in eight 64x20 banks
      - 8 samples each way
+     - 8 x ``fakeram_64x20``
      - 10
    * - Syntax FIFO
      - dec
-     - CU records, 12-bit levels
-     - low
+     - CU records, 128 words of 192 bits (16 levels of 12 bits or a header)
+     - 1 write, 1 read
+     - 3 x ``fakeregfile_128x64``
      - 24
    * - Total
      -
      -
      -
-     - 156
+     - 31
+     - 154.25
 
-The macros add up to 156 Kbit, under the specification's limit of 160 Kbit.
+The 31 macros hold 154.25 Kbit (157,952 bits), under the specification's limit of 160 Kbit. The top line
+information uses 240 of the 256 words of its four macros.
 
 In each cycle a transpose either writes a row of 8 samples or reads a column of 8. The banks are skewed, with
 a sample at (row, column) placed in bank (row + column) mod 8, so a row and a column each hit all eight banks

@@ -5,9 +5,10 @@ The plan of this block was reviewed before design work began, by reviewers who h
 worked concrete cases through it step by step, recomputed its budgets, and reported only faults they could
 demonstrate with a failing case. The plan was then fixed, and the microarchitecture document describes the
 fixed design. The tables below keep the result. The test names are those of the verification plan. The last
-column gives the state of each case on the sources of commit 648e6fb: the unit that holds the fix and the
-tests that check it, or the README known issue that keeps the case open. A test said to pass is registered in
-``make test`` and not listed in ``dv/known_issues.txt``, so it passed in the landing CI of commit a470cab.
+column gives the state of each case on the sources of commit 9bdb85e, whose RTL and tests are those of
+commit d3d35db: the unit that holds the fix and the tests that check it, or the README known issue that
+keeps the case open. A test said to pass is registered in ``make test`` and not listed in
+``dv/known_issues.txt``, so it passed in the CI run of commit 9bdb85e.
 
 Findings
 --------
@@ -29,7 +30,7 @@ Findings
      - Split-path luma enters the pipe in coding order. A quadrant or CTU boundary is crossed only after the
        node has been decided and its regeneration jobs issued.
      - Fixed in the sequencer of ``gve_dec`` (``gve_dec_seq``), which asserts that no inter candidate is issued
-       ahead past its quadrant. ``top_inter_latency_sweep`` passes in ``make test`` (CI of commit a470cab). Its
+       ahead past its quadrant. ``top_inter_latency_sweep`` passes in ``make test`` (CI of commit 9bdb85e). Its
        20 rounds of stream and memory timing run under the cycle watchdog and give the model's bytes
    * - Predictor of an early inter candidate
      - CU 2 is still in the pipe when the inter candidates of CU 3 arrive and are costed. Their MVD cost
@@ -40,7 +41,7 @@ Findings
        which applies them to the candidates it is holding.
      - Fixed in ``gve_dec`` and ``gve_rate`` (the predictor hand-over ``i_mvp_valid`` and ``i_mvp`` of
        ``gve_rate``, with an assertion against a hand-over while a late job is costed).
-       ``top_inter_stream_timing`` and ``unit_rate`` pass in ``make test`` (CI of commit a470cab). The fast and
+       ``top_inter_stream_timing`` and ``unit_rate`` pass in ``make test`` (CI of commit 9bdb85e). The fast and
        the throttled stream give the same slice, equal to the model's
    * - Look-ahead across a quadrant
      - The inter candidates that open quadrant 1 go into the pipe while quadrant 0's last CU is running. They
@@ -51,7 +52,7 @@ Findings
      - The pipe never looks ahead across a quadrant or CTU boundary. Cost-only 16x16 and 32x32 jobs are the
        only filler while a boundary is pending.
      - Fixed in ``gve_dec_seq``, whose assertion fails on an inter candidate issued ahead past the quadrant.
-       ``top_inter_regen_quadrant`` passes in ``make test`` (CI of commit a470cab)
+       ``top_inter_regen_quadrant`` passes in ``make test`` (CI of commit 9bdb85e)
    * - Job parameters across jobs
      - Job A (intra, QP 22) covers CTUs up to 59, job B (inter, QP 37) starts at 60, and job C follows. With
        CTU 59 in the coder, CTU 60 in decision and C in fetch, the packer takes the QP of B's header from C.
@@ -63,7 +64,7 @@ Findings
      - Fixed in ``gve_regs`` (``gve_regs_queue``) and in the job index that every CTU carries. The
        ``regs:queue`` proof gives one record per accepted push, in push order. ``top_intra_dc8``,
        ``top_full_decision``, ``top_inter_decision``, ``top_abort_mid_frame``, ``top_axi_error_read`` and
-       ``top_axi_error_write`` pass in ``make test`` (CI of commit a470cab)
+       ``top_axi_error_write`` pass in ``make test`` (CI of commit 9bdb85e)
    * - Recon plane overwritten
      - A full ring or slow AXI writes hold up the recon write-out of CTU n. Meanwhile CTU n+1 is decided and
        its first quadrant lands in the single recon plane over data that was not yet written out. Memory
@@ -74,7 +75,7 @@ Findings
      - Fixed in ``gve_nbr``, which asserts that no recon is written into a quadrant not yet written out, and in
        ``gve_pack``, whose recon writes on ID 1 never wait for ring space. ``top_ring_full``,
        ``top_two_instances``, ``top_ring_full_inter`` and ``top_two_instances_inter`` pass in ``make test`` (CI
-       of commit a470cab)
+       of commit 9bdb85e)
    * - Parser restart mid-packet
      - An abort during the 32x32 chroma hold, a reset or a malformed packet stops the parser mid-packet. It
        restarts expecting a first beat, reads a chroma beat as job tag and CTU address, and may match the
@@ -84,7 +85,7 @@ Findings
        packet skips beats up to the next marked one and checks its tag before accepting the packet.
      - Fixed in the candidate parser of ``gve_fetch`` (``gve_fetch_cand_parse``). ``top_abort_during_hold``,
        ``top_reset_mid_packet``, ``top_malformed_packet`` and ``unit_fetch`` pass in ``make test`` (CI of
-       commit a470cab). ``top_malformed_packet`` sends a packet of each of the seven causes and a packet after
+       commit 9bdb85e). ``top_malformed_packet`` sends a packet of each of the seven causes and a packet after
        the job's last, and checks the cause that the model's parser finds
    * - Chroma lost in a snapshot
      - The quadrant bank for quadrant 1 is copied while the chroma replay of quadrant 0's last CU is still
@@ -94,7 +95,7 @@ Findings
      - Banks are split into luma and chroma halves. A half is copied only after its own last replay, and a
        job is held until the half it needs is ready.
      - Fixed in ``gve_rate_banks``, which asserts that a replay updates only its own lane's half.
-       ``top_bank_snapshot_check`` and ``unit_rate`` pass in ``make test`` (CI of commit a470cab).
+       ``top_bank_snapshot_check`` and ``unit_rate`` pass in ``make test`` (CI of commit 9bdb85e).
        ``top_bank_snapshot_check`` runs intra slices only, and ``unit_rate`` compares every rate of its random
        CTUs, with 16x16 and 32x32 regenerations, against the model
    * - Pre-selection references replaced
@@ -105,7 +106,7 @@ Findings
      - Pre-selection latched both when it started a CTU. That fix was itself too late and was replaced by
        the pre-selection case of the second reading.
      - Fixed in ``gve_intra_presel`` by the change of the second reading (microarchitecture document, section
-       Intra pre-selection). ``top_slow_fetch_preselect`` passes in ``make test`` (CI of commit a470cab)
+       Intra pre-selection). ``top_slow_fetch_preselect`` passes in ``make test`` (CI of commit 9bdb85e)
    * - Candidate buffer freed in order
      - If candidates are kept in a ring that frees from its tail only, the 32x32 luma (2 KB) finds no room
        until quadrant 3 has been decided. Each CTU then ends with about 890 cycles of almost serial work.
@@ -113,11 +114,12 @@ Findings
      - The candidate buffer is managed as 48 blocks of 64 bytes through a free list, and a candidate's
        blocks return to the list as soon as nothing can read them.
      - Fixed in ``gve_fetch_cand_buf``, with 48 blocks of 8 beats. ``unit_fetch`` passes in ``make test`` (CI
-       of commit a470cab), and it checks the frees and that every block is free after each CTU. ``make formal``
+       of commit 9bdb85e), and it checks the frees and that every block is free after each CTU. ``make formal``
        on commit 648e6fb checked ``cand:buf_blocks`` to depth 24 with no failure. ``top_cycles_inter`` is
        bit-exact with two candidates on every CU, but no stall counter of the candidate buffer is built, so the
-       tail of each CTU is not measured on its own. ``top_cycles_inter`` meets the cycle target of P frames
-       with the early stop
+       tail of each CTU is not measured on its own. ``top_cycles_inter`` misses the cycle target of P frames
+       at 256x160 and is a listed known issue, in which the CTU waits several hundred cycles for its last
+       32x32 inter candidate
    * - Replay load
      - Dense residuals make a CTU replay as many as 6,771 context bins. A single lane at one bin per cycle,
        doing luma and then chroma, lengthens each 8x8 step until the worst chain is about 5,580 cycles, above
@@ -126,21 +128,21 @@ Findings
      - Separate luma and chroma replay lanes that skip bypass bins. The chain is in the cycle budget, with a
        two-bin luma lane and early stop as remedies.
      - Fixed in ``gve_rate``: separate luma and chroma lanes (``gve_rate_lane``), the luma lane at two bins per
-       cycle. ``top_cycles_qp_sweep`` passes in ``make test`` (CI of commit a470cab), so every clip and QP
-       stays within 5,200 cycles per CTU there, and on commit 8a90878 it gave a worst of 4,719 (noise at QP
-       22). Its ``+cycle_profile`` option counts replay lane busy cycles and gate waits. Early stop is not
-       built
+       cycle, and the early stop (``gve_dec_stop``). ``top_cycles_qp_sweep`` misses 5,200 cycles per CTU at
+       256x160 on every clip (5,266 to 6,215) and is a listed known issue, because the three costed intra
+       candidates of I slices added jobs after this review. With two candidates it stayed within the limit at
+       256x144 (worst 4,719 on commit 8a90878). Its ``+cycle_profile`` option counts replay lane busy cycles
+       and gate waits
    * - Transpose in one macro
      - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it
        writes and eight for the column it reads, while the macro gives one.
      - high
      - Each transpose uses eight skewed single-port 64x20 banks, and blocks up to 8x8 go through a
-       ping-pong buffer of flip-flops. This brings the SRAM total to 156 Kbit.
+       ping-pong buffer of flip-flops. This brings the SRAM total to 154.25 Kbit.
      - Fixed in ``gve_xfm_tpose``, with eight single-port banks of 64x20 and two flip-flop slots for blocks up
        to 8x8. ``unit_xfm`` and ``unit_inv`` time back-to-back 8x8 blocks at 16 cycles each and pass in
-       ``make test`` (CI of commit a470cab). ``make synth SYN_TOP=gve_top``, which fails above 160 Kbit, gave
-       154.25 Kbit in 31 macros on commit 5352ec5, and no whole-design synthesis was run on this commit.
-       ``synth_sram_total`` is not built
+       ``make test`` (CI of commit 9bdb85e). ``make synth SYN_TOP=gve_top``, which fails above 160 Kbit, gave
+       154.25 Kbit in 31 macros on commit 83e24f3
    * - Pre-selection load
      - If a parent tries all modes its children kept, a 16x16 CU has up to 14 modes and a 32x32 CU up to 10.
        Together with the idle cycles of the 8x8 refinement rounds, pre-selection takes about 4,990 cycles
@@ -148,10 +150,12 @@ Findings
      - low
      - A parent tries planar, DC and its children's two best modes only (10 at most), and the core
        alternates between two CUs.
-     - Fixed in ``gve_intra_presel`` (microarchitecture document, section Intra pre-selection). ``unit_presel``
-       passes in ``make test`` (CI of commit a470cab). It prints the core's cycles per CTU without stalls
-       beside its budget of 3,520, but does not fail above it. A pre-selection counter beside the decision's in
-       ``top_cycles_qp_sweep`` is not built
+     - Fixed in ``gve_intra_presel`` (microarchitecture document, section Intra pre-selection). Modes 10 and
+       26 were added later (last table), so a 16x16 list holds up to 12 modes and a CTU up to 480 SATD blocks.
+       ``unit_presel`` passes in ``make test`` (CI of commit 9bdb85e) and fails when a CTU without stalls
+       exceeds the budget of that section, but its content reaches at most 435 blocks. A CTU near 480 blocks
+       would exceed the budget by up to about 270 cycles, a known issue found by reasoning. A pre-selection
+       counter beside the decision's in ``top_cycles_qp_sweep`` is not built
    * - Buffer read ports
      - Two readers take 8 samples per cycle each from the source buffer, and the candidate buffer has a
        writer and two readers. Neither rate fits a single-port macro that moves one 8-byte word per cycle.
@@ -159,8 +163,9 @@ Findings
      - The RAM table states each buffer's peak accesses per cycle, and each buffer is organized to reach
        them.
      - Fixed in ``gve_fetch``. The candidate buffer is striped over three banks, whose assertions keep the
-       writer and each read port in its bank. How the source buffer reaches its rate was not read for this
-       table. ``top_cycles_inter`` is bit-exact with two candidates on every CU. Stall counters per buffer port
+       writer and each read port in its bank. The source buffer has one macro per CTU slot, fetch writes only
+       the slot that no reader uses, and its three read ports (transform, inverse and pre-selection) share
+       the other slot round robin, each taking a word of 4 rows of 8 samples and prefetching on its own. ``top_cycles_inter`` is bit-exact with two candidates on every CU. Stall counters per buffer port
        are not built, so the peak rates are not measured
 
 Second reading
@@ -186,7 +191,7 @@ fixes.
      - A first beat whose tag belongs to an allocated entry whose fetch has not started is held with
        ``o_cand_tready`` low. Only packets whose tag matches no allocated entry are discarded.
      - Fixed in ``gve_fetch_cand_parse``. ``top_queued_packet_held`` and ``unit_fetch`` pass in ``make test``
-       (CI of commit a470cab). The first beat is held while the job is queued
+       (CI of commit 9bdb85e). The first beat is held while the job is queued
    * - Reset during AXI traffic
      - A reset arrives during a source read. Beats of the old burst return after reset and are taken as the
        next job's source. A reset during a write burst leaves the burst without its last beats, and the
@@ -198,7 +203,7 @@ fixes.
      - Fixed as a rule of the interconnect port (interface specification, section Reset). The block keeps no
        AXI state across its reset, and the ``fetch:axi_rready`` and ``pack:axi_bready`` proofs show RREADY and
        BREADY high outside reset cycles. ``top_reset_mid_traffic``, ``top_reset_mid_read`` and
-       ``top_reset_mid_write`` pass in ``make test`` (CI of commit a470cab). Each checks an access in the first
+       ``top_reset_mid_write`` pass in ``make test`` (CI of commit 9bdb85e). Each checks an access in the first
        cycle after the reset and a new job against the model
    * - Pre-selection references under slow fetch
      - With slow reads, CTU n becomes final before CTU n+1 has been fetched. Its bottom row has already
@@ -210,7 +215,7 @@ fixes.
        it, and pre-selection of CTU n+1 reads only those.
      - Fixed in ``gve_intra_presel``, which copies the right source column and the top-line sample above it
        (microarchitecture document, section Intra pre-selection). ``top_slow_fetch_preselect`` and
-       ``top_presel_slow_two`` pass in ``make test`` (CI of commit a470cab)
+       ``top_presel_slow_two`` pass in ``make test`` (CI of commit 9bdb85e)
    * - Bank reset at a slice start
      - The previous slice's last chroma replay is still running when the new slice resets the banks. The
        replay then writes the old slice's chroma updates over the reset chroma half, and the new slice's
@@ -218,7 +223,7 @@ fixes.
      - medium
      - Each half is reset only after the previous slice's last replay into it has finished or been
        cancelled, and the new slice's jobs that read it wait for the reset.
-     - Fixed in ``gve_rate``. ``top_slice_start_reset`` passes in ``make test`` (CI of commit a470cab), and it
+     - Fixed in ``gve_rate``. ``top_slice_start_reset`` passes in ``make test`` (CI of commit 9bdb85e), and it
        fails if no replay is seen after the next slice's start
    * - Early stop without a cancel
      - An abandoned split path leaves its jobs held in ``gve_rate`` for replays that never come, and the
@@ -226,7 +231,7 @@ fixes.
        records still arrive and fill the buffer.
      - high
      - A cancel releases the held jobs, whose results ``gve_dec`` drops by tag, and ``gve_fetch`` frees the
-       skipped CUs' blocks and drops their later records. The first release leaves early stop off.
+       skipped CUs' blocks and drops their later records.
      - Fixed in ``gve_dec_stop`` and ``gve_rate`` (microarchitecture document, section Early stop). The
        results of a stopped quadrant are dropped inside a window that closes when the last of its jobs has
        come back, ``gve_rate`` passes a dropped job's gate and predictor wait inside that window, the slots of
@@ -237,8 +242,9 @@ fixes.
        ``top_full_decision`` takes 432 stops in I slices, ``top_inter_decision`` 49 in I and 637 in P
        slices, ``top_inter_latency_sweep``, ``top_inter_regen_quadrant``, ``top_inter_stream_timing`` and
        ``top_abort_during_hold`` 163, 82, 76 and 20 in P slices, and ``top_cycles_inter`` 746, and all pass
-       bit-exact. No test counts the candidate blocks at the end of a stopped CTU, and
-       ``top_early_stop_cancel``, the dedicated case with random stream and memory timing, is not written yet
+       bit-exact. The dedicated cases came with the last review below (``top_stop_quadrant``,
+       ``top_stop_many_inter32`` and ``top_stop_abort``), which count the slots and candidate blocks held
+       after the jobs of every stopped CTU
 
 Look-ahead of the split path
 ----------------------------
@@ -279,11 +285,12 @@ document contains both fixes.
        waiting jobs depend on nothing behind them.
      - Fixed in ``gve_dec_seq`` and ``gve_dec_request``, whose assertions fail on a cost-only job issued or
        requested behind an inter candidate issued ahead. ``top_inter_regen_quadrant`` passes in ``make test``
-       (CI of commit a470cab), and it fails if no candidate is costed ahead while the CU's chroma cost is
+       (CI of commit 9bdb85e), and it fails if no candidate is costed ahead while the CU's chroma cost is
        outstanding in a quadrant after a 16x16 regeneration. The rule left the quadrant's cost-only jobs
        waiting about 1,295 cycles per CTU in P slices. The 16x16 jobs of a P-slice quadrant are now issued
-       after its first CU's luma jobs and ahead of the look-ahead candidates, and with the early stop
-       ``top_cycles_inter`` stays within 5,200
+       after its first CU's luma jobs and ahead of the look-ahead candidates. With the early stop
+       ``top_cycles_inter`` gives 4,541 to 4,835 cycles per CTU at 256x144 but 5,221 to 5,531 at 256x160, and
+       it is a listed known issue
 
 Chroma-aware pre-selection
 --------------------------
@@ -322,7 +329,7 @@ that takes them up.
        it starts a CTU.
      - Not built. Pre-selection is luma only, so the case cannot arise in the block, and its left column and
        above-left luma sample come from the copy of the second reading. ``top_presel_slow_two`` passes in
-       ``make test`` (CI of commit a470cab)
+       ``make test`` (CI of commit 9bdb85e)
    * - Chroma estimate against inter candidates
      - In a P slice an intra candidate ranked by luma J plus its chroma estimate loses to an inter candidate
        ranked by luma J alone although its real cost is lower.
@@ -380,9 +387,10 @@ and the early 16x16 issue, at seed 1.
      - medium
      - In I slices the 16x16 list always holds modes 10 and 26 as well, so at least four distinct modes are
        ranked. Pre-selection grows to at most 480 SATD blocks.
-     - ``top_flat_intra`` codes flat and single-colour I frames at QP 22, 27, 32 and 37, bit-exact with the
-       model, and fails unless every 8x8 list ranks planar and DC first. It prints the fewest modes of a
-       16x16 list
+     - Fixed in ``gve_intra_presel``. ``top_flat_intra`` codes flat and single-colour I frames at QP 22, 27,
+       32 and 37, bit-exact with the model, and fails unless every 8x8 list ranks planar and DC first. It
+       prints the fewest modes of a 16x16 list. It passes in ``make test`` (CI of commit 9bdb85e), and
+       ``unit_presel`` checks that every 16x16 and 32x32 CU of its flat pictures keeps three distinct modes
    * - Added I-slice work
      - The added I-slice work is 5 luma and 10 chroma jobs per CTU, about 960 transform cycles each way.
        The 32x32 jobs are longer than any gap of the 8x8 chain, so each delays the next CU's candidates in the
@@ -391,8 +399,10 @@ and the early 16x16 issue, at seed 1.
      - I-slice 32x32 jobs are issued in the latencies at the quadrant boundaries and the 16x16 jobs right
        after the luma candidates of the quadrant's first CU. The chain on noise at QP 22 is a measured budget
        item.
-     - ``top_cycles_qp_sweep`` measures every clip at QP 22, 27, 32 and 37, and with ``+cycle_profile`` it
-       prints the profile of each slice, with its stops
+     - Open. ``top_cycles_qp_sweep`` measures every clip at QP 22, 27, 32 and 37, and with
+       ``+cycle_profile`` it prints the profile of each slice, with its stops. It misses 5,200 cycles per CTU
+       at 256x160 on every clip and QP (5,266 to 6,215), because the 32x32 jobs still delay each quadrant's
+       decision by about 200 cycles, and it is a listed known issue
    * - Stop on equal costs
      - If the stop fired on equal costs while the final comparison let the split win ties, the block and
        the model would decide differently.

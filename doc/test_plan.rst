@@ -1312,11 +1312,12 @@ Tests
 -----
 
 ``make test`` runs every test of the Makefile's ``TESTS`` on fixed seeds and then ``coverage_units``. The
-status column gives each test's state on the sources of commit 648e6fb, which differ from those of commit
-a470cab only in the synthesis configuration. A test that ``make test`` runs and ``dv/known_issues.txt`` does
-not list passed in the landing CI (``.ci/run``) of commit a470cab, because ``make test`` fails on any other
-failing test. A listed test fails without failing ``make test``, and its row gives the reason. A test
-outside ``make test`` gives the result of its own run on commit 648e6fb, or says that it was not run.
+status column gives each test's state on the sources of commit 9bdb85e, whose RTL, testbench and Makefile
+are those of commit d3d35db. A test that ``make test`` runs and ``dv/known_issues.txt`` does not list passed
+in the CI run (``.ci/run``) of commit 9bdb85e, because ``make test`` fails on any other failing test. A
+listed test fails without failing ``make test``, and its row gives the reason. A test outside ``make test``
+gives the result of its own run, or says that it was not run. Rows marked planned name cases that no test
+covers yet.
 
 .. list-table::
    :header-rows: 1
@@ -1330,26 +1331,27 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        of jobs with changing QP and slice range, through coder and packer. The bytes equal the reference
        encoder's, and the C decoder decodes them. The name is kept from the first release, which coded
        every CU as 8x8 DC.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_intra_full``
      - Intra frames of every clip at QP 22, 27, 32 and 37 with the full decision.
-     - planned, not built, so outside ``make test`` and not run
+     - planned, not built. ``top_cycles_qp_sweep`` codes these frames at 256x160 and 256x144 and compares
+       every slice with the model's bytes, but does not decode them
    * - ``top_full_decision``
      - Intra frames of every clip at 8x8, 32x64, 64x96, 72x40, 200x120 and 256x144 with the full decision,
        cut into slices that start in the middle of a CTU row, as a queue of jobs with changing QP. The bytes
        equal the model's full decision, and the C decoder rebuilds the recon in memory from the block's
        bytes.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_inter_basic``
      - An intra frame of scroll at 72x40 followed by two P frames, two candidates per CU, back-to-back
        stream. The bytes equal the model's and decode to the recon.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_inter_decision``
      - P frames of scroll and testsrc2 at 8x8, 32x64, 64x96, 72x40, 200x120 and 256x144, the second one
        cut into slices that start mid-row, mixed with intra jobs in one queue of changing QP. testsrc2 sends
        0 to 2 candidates per record, drawn from the seed. The stream timing is drawn from the seed. The bytes
        equal the model's and the C decoder rebuilds the recon in memory.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_partial_ctu``
      - Sizes 8x8, 40x24, 72x40 and 200x120 in intra and inter frames, under random memory timing and a
        stream timing drawn from the seed. Every clip is coded as an intra frame at QP 22 and 32 at the three
@@ -1357,23 +1359,28 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        and testsrc2 follow at the three smaller sizes, at QP 27 and 37, and one of scroll at 200x120, each
        from the model's intra frame. Implicit splits, no records for CUs outside the picture, unavailable
        samples past the edge. The bytes equal the model's and decode to the recon in memory.
-     - passes alone on the merged sources of commit 925205c with this testbench (``make test-top_partial_ctu``,
-       seed 1, 873,672 cycles in 121 s)
+     - passes in ``make test`` (CI of commit 9bdb85e). Alone on the merged sources of commit 925205c
+       (``make test-top_partial_ctu``, seed 1) it took 873,672 cycles in 121 s
    * - ``top_narrow_picture``
      - Sizes 32x64 and 64x96, where pre-selection waits for the CTU above or above-right.
-     - planned, not built, so outside ``make test`` and not run
+     - planned, not built. ``top_full_decision`` and ``top_inter_decision`` code both sizes bit-exact with
+       the model, but no test checks that pre-selection waited
    * - ``top_slice_start``
      - Several slices per frame, some starting mid-row. Contexts reset at every slice and no neighbor is
        used across a slice edge.
-     - planned, not built, so outside ``make test`` and not run
+     - planned, not built as a test of its own. ``top_full_decision`` codes slices that start mid-row
+       bit-exact with the model and decodes them, and ``top_bank_snapshot_check`` compares the banks at
+       every CTU start
    * - ``top_back_to_back_jobs``
      - Consecutive jobs that differ in QP, frame type and slice range, with the queue kept full. Each slice
        header carries its own job's fields.
-     - planned, not built, so outside ``make test`` and not run
+     - planned, not built as a test of its own. ``top_inter_decision`` and ``top_job_gap`` queue intra and P
+       jobs of changing QP and slice range, and every slice, header included, must equal the model's
    * - ``top_push_refused``
      - A push to a full queue and pushes with invalid parameters are refused, with the sticky status bit
        and the error interrupt, and get no completion record.
-     - planned, not built, so outside ``make test`` and not run
+     - planned, not built. ``unit_regs`` pushes to a full queue and runs every push check at the ports of
+       ``gve_regs``, and ``top_abort_mid_frame`` checks a push refused during an abort
    * - ``top_coder_rate``
      - The noise clip at 200x120 and QP 22 as one slice, with a ring that never fills and a memory that
        never stalls. From the first bin offered to ``gve_cabac`` to the last bin it takes, the test counts
@@ -1382,120 +1389,122 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        fails if the coder holds a context bin when the packer has not held back its output in that cycle
        or the one before, or if ``gve_bin`` idles with syntax waiting in more than two cycles per refill
        of the syntax FIFO after it ran empty. The bytes must equal the model's and decode to the recon.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_carry_chain``
      - The ``carry`` input, with the QP that the search chose for the decision mode in use. The model's
        coder must resolve a run of at least 16 pending 0xFF bytes with a carry in this slice, and the
        block's bytes must equal the model's and decode to the recon. The test prints the longest run.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_carry_chain_mid``
      - As ``top_carry_chain`` on the ``carry_mid`` input, which the same search finds by zeroing 24 bytes
        of a coded slice instead of 34. The model's longest carry-resolved run of pending 0xFF bytes must be
        16 to 31 bytes.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_intra32_modes``
      - The nine frames of the ``stripes`` clip at 96x64 and QP 37, one slice each. Frame n carries
        sinusoidal stripes with a period of 12 samples along the angle of intra mode 8, 12, 16, 17, 18, 19,
        24, 28 or 29 (format specification, section Angular), so that the model codes 32x32 CUs of that
        mode from their top and left neighbours. The test fails if the model's trace shows no 32x32 CU of
        the frame's mode. The bytes equal the model's and decode to the recon.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_ring_full``
      - A small ring whose read pointer the host holds. The pipeline stalls back to the stream, nothing is
        lost after release, and the reference frame in memory matches the decoder.
-     - passes in ``make test`` (CI of commit a470cab), intra frames only
+     - passes in ``make test`` (CI of commit 9bdb85e), intra frames only
    * - ``top_ring_full_inter``
      - A 4 KB ring that the host holds for 120,000 cycles and then releases slowly, while a P job of noise
        at 200x120 and QP 22 runs. Its slice is about four times the ring. An intra job and a P job of
        scroll follow in the queue. The test fails unless the ring fills and a beat inside a packet waits
        while the ring is held. The bytes match the model, and the reference frames match the decoder.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_two_instances``
      - Two instances on one memory model with heavy write backpressure. Both streams and both reference
        frames match.
-     - passes in ``make test`` (CI of commit a470cab), intra frames only
+     - passes in ``make test`` (CI of commit 9bdb85e), intra frames only
    * - ``top_two_instances_inter``
      - As ``top_two_instances``, with a queue of intra and P jobs on each instance: an intra frame, a P
        frame, an intra frame of another clip and a second P frame. Instance 0 codes scroll at 72x40 with a
        back-to-back stream and its last P frame in two slices, and instance 1 codes testsrc2 at 96x64 with
        random gaps in its stream. The candidates come from the model's motion search. Both streams match
        the model, and both reference frames match the decoder.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_abort_mid_frame``
      - A host abort in mid-frame with a full queue of eight intra jobs, two of them in flight. In one round
        ``CTRL.ENABLE`` is cleared before the abort, so the queued jobs are known exactly, and in the other it
        stays 1. One record per push in push order with the ``OK``, ``ABORTED`` and ``DISCARDED`` codes, a
        push during the abort refused with ``PUSH_ABORT``, the status and interrupt bits, the block idle, and
        a clean job afterwards that matches the model and the decoder.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_axi_error_read``
      - SLVERR on a luma read and DECERR on a Cr read of the second of eight jobs. The failing job reports
        ``READ_ERROR``, the others ``OK``, ``ABORTED`` or ``DISCARDED``, with ``ERR_STATUS``, ``ERR_JOB``,
        ``ERR_ADDR`` (the failing burst's address from the memory model) and the error interrupt checked, and
        a clean job afterwards.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_axi_error_write``
      - As ``top_axi_error_read``, with SLVERR on a recon write and DECERR on a bitstream write inside the
        second job's slice.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_abort_during_hold``
      - An abort while the stream has waited 16 cycles at the first chroma beat of a 32x32 record, then a P
        job on flat content. The rest of the held packet stays on the stream and must be dropped.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_malformed_packet``
      - A packet with the tag of an I job and one with an unknown tag are dropped without an error. Then
        packet 1 of a P job carries each of the seven malformed causes in turn, and one round sends a packet
        after the job's last. Each round checks ``ERR_STATUS``, ``ERR_JOB`` with the cause, the
        ``MALFORMED`` record and the interrupts, and the model's parser must find the same cause in the
        corrupted packet. A good job follows, so the parser resynchronizes on the next first beat.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_reset_first_cycle``
      - Registers read in the first cycle after reset ends, after several resets, then a job encodes
        bit-exactly.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_reset_mid_traffic``
      - A reset with a job in flight, with the memory port reset with the block, then a new job encodes
        bit-exactly.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_reset_mid_packet``
      - A reset after the block has taken 30 beats of a packet. The rest of the packet is offered in the
        first cycle after the reset, when ``STATUS`` is read as well. An intra job and a P job follow and
        must match the model.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_reset_mid_apb``
      - A reset during an APB access and an APB access in the first cycle after reset.
-     - planned, not built, so outside ``make test`` and not run
+     - planned, not built. ``unit_regs`` runs an access whose access phase is under way in the last reset
+       cycle and an access in the first cycle after each reset, and ``top_reset_first_cycle`` reads
+       registers in the first cycle after reset
    * - ``top_reset_mid_read``
      - A reset right after R beat 1, 2 or 3 of a four-beat source read of the noise clip at QP 22, under
        random memory timing. The memory port holds the rest of the burst until the reset and then drops
        it. In the first cycle after the reset an APB read returns the reset value of ``STATUS`` and a
        stream beat is offered. No AXI transaction is left open, and the next job's bytes equal the model's
        and decode to its recon, so no late beat of the old burst reached it.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_reset_mid_write``
      - As ``top_reset_mid_read``, with the reset after W beat 1, 2 and 8 of 16-beat bitstream bursts and
        after W beat 1 of a two-beat recon burst. The next job's writes are complete and correct.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_reset_one_of_two``
      - One of two instances is reset mid-traffic. The other instance's output is unchanged.
-     - planned, not built, so outside ``make test`` and not run
+     - planned, not built, so not run. Listed in ``dv/known_issues.txt``
    * - ``top_reset_random``
      - Resets, aborts and error responses at random points under full traffic on fixed seeds, each followed
        by an access in the first cycle and a checked job.
-     - planned, not built, so outside ``make test`` and not run
+     - planned, not built, so not run. Listed in ``dv/known_issues.txt``
    * - ``top_random_traffic``
      - Random clips, sizes, QPs, slices and memory and stream profiles on fixed seeds.
-     - planned, not built, so outside ``make test`` and not run
+     - planned, not built, so not run. Listed in ``dv/known_issues.txt``
    * - ``top_inter_latency_sweep``
      - P frames of scroll at 64x64, where 16x16 wins in some quadrants, under each of the five stream
        timings and four memory profiles (zero stall, random, write heavy, slow reads), with the watchdog
        armed. The test fails if 16x16 never beats its split in the model.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_inter_stream_timing``
      - The same P job of testsrc2 at 200x120 with a back-to-back stream and zero-stall memory, then with a
        throttled stream and random memory. Both runs give the model's bytes. The test prints the cycles
        the block waited on the stream in each run.
-     - passes in ``make test`` (CI of commit a470cab). On commit 648e6fb
+     - passes in ``make test`` (CI of commit 9bdb85e). On commit 648e6fb
        ``make test-top_inter_stream_timing`` (seed 1) passed, and its throttled run waited 65,403 cycles
        on the stream
    * - ``top_inter_regen_quadrant``
@@ -1507,19 +1516,20 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        the third count is zero. The fourth count is reported only, because the quadrant mark waits for the
        regenerated record, so the regeneration's chroma is always done before the next quadrant's first
        decision.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_bank_snapshot_check``
      - At every CTU start, the CTU bank equals the coder's contexts and the model's contexts, which the
        model exports through DPI. It runs intra slices of three clips, some starting mid-row. It runs no P
        slice, so the banks around inter regenerations are not compared.
-     - passes in ``make test`` (CI of commit a470cab), intra slices only
+     - passes in ``make test`` (CI of commit 9bdb85e), intra slices only
    * - ``top_regen_cost_check``
      - The content of ``top_full_decision``, kept under its own name for the two assertions of
        ``gve_dec_choice`` that compare a regenerated 16x16 or 32x32 winner with its cost-only run. Its luma J
        and its chroma J must be exactly those of the first run, since both are costed against the same
        snapshot bank. The assertions are on in every test, so this test runs the same checks as
        ``top_full_decision`` with the same seed and adds no coverage.
-     - ``make test-top_regen_cost_check`` (seed 1) passes, with 4,895 cycles per CTU as in
+     - passes in ``make test`` (CI of commit 9bdb85e). ``make test-top_regen_cost_check`` (seed 1) gave
+       4,895 cycles per CTU as in
        ``make test-top_full_decision``. Before each lane held a regenerated record after its header, the
        first regeneration that differed (noise at 64x96, frame 1, QP 32, quadrant 1) had the cost-only
        run's distortion (0) but a rate of 127 against 137, because it was costed against the quadrant bank
@@ -1528,7 +1538,7 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
        never seen.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_presel_slow_two``
      - Noise and flat intra frames at 256x144 and 200x120, at QP 22 and 37, on two instances that share
        the memory model, each with the slow reads of ``top_slow_fetch_preselect``. Each instance codes the
@@ -1536,7 +1546,7 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        n, on noise at QP 22 and on flat content at QP 37, so its latched left column and above-left
        sample decide the kept modes. Pre-selection is luma only, so no chroma sample is latched. Both
        streams equal the model's and decode to the recon in memory.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_abort_repeat_two``
      - Two instances on one memory with random timing. Instance 0 fills its queue, freezes it with
        ``CTRL.ENABLE`` at 0 once two jobs are in flight and aborts, then writes ``CTRL.ABORT`` again
@@ -1544,7 +1554,7 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        that step. Every push gets exactly one record with an allowed status, the registers after the abort
        are those of a single abort, and a following job matches the model. Instance 1 keeps encoding
        throughout, and its slices match the model.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_abort_owed_beats``
      - Three intra jobs, the first the noise clip at 200x120 and QP 22. After its first 40 write bursts the
        memory stops taking W beats, and once an AW has been accepted the host clears ``CTRL.ENABLE`` and
@@ -1553,22 +1563,22 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        ``STATUS.ABORTING`` must read 0 within 16 cycles of the last owed transfer (the 10 cycles of
        ``regs:abort_bound``, two for the idle reports and four for the polling read), and the records, the
        registers and the job after the abort are checked as in ``top_abort_mid_frame``.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_abort_owed_response``
      - As ``top_abort_owed_beats``, with the memory holding back B responses and taking no AW, so that at
        the abort every W beat of the accepted bursts has been taken and only their responses are owed,
        and a presented AW waits for its handshake through the abort.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_queued_packet_held``
      - With ``CTRL.ENABLE`` at 0 an intra job and a P job are queued, and the P job's first beat must
        wait 3,000 cycles untaken. Then the jobs run, and a second round queues a P job behind a running
        intra job. No packet is lost, and the P jobs match the model.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_slice_start_reset``
      - Back-to-back slices of one to four CTUs on noise at QP 22, so that a slice's first CTU starts
        decision while replays of the previous slice still run. The bytes equal the model's, and the test
        fails if no replay is seen after the next slice's start.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``top_stop_quadrant``
      - Quadrants that stop with candidates, a chroma job and look-ahead candidates in flight. Intra frames of
        flat (QP 27) and testsrc2 (QP 37) at 72x40 and gradient at 64x64 (QP 32), then P frames of scroll at
@@ -1578,13 +1588,15 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        such nodes among others, so the next CU's candidates and the last CU's chroma job are in flight when
        the stop comes. The checks of section Early stop apply. The test fails unless a stop is seen with two
        or more slots held in an I slice and in a P slice.
-     - passes on the merged sources of the early stop (``make test-top_stop_quadrant``, seed 1, 131,366 cycles). It took 37 stops, 21 in I and 16 in P slices, each with two or more slots held and at most 5, against 37 stop points of the model, and skipped no 8x8 CU
+     - passes in ``make test`` (CI of commit 9bdb85e). On the merged sources of the early stop
+       (``make test-top_stop_quadrant``, seed 1, 131,366 cycles). It took 37 stops, 21 in I and 16 in P slices, each with two or more slots held and at most 5, against 37 stop points of the model, and skipped no 8x8 CU
    * - ``top_stop_many_inter32``
      - P frames of flat (QP 32 and 37) and gradient (QP 37) at 64x64, with two candidates on every CU. In the
        model every quadrant of these CTUs reaches the unsplit cost before its last CU, and their 32x32 inter
        record follows the four stopped quadrants. The checks of section Early stop apply, the model must code
        a 32x32 inter CU, and the test fails unless a P CTU has three or more stops.
-     - passes on the merged sources of the early stop (``make test-top_stop_many_inter32``, seed 1, 76,222 cycles). It took 47 stops in P slices, as many as the model's stop points, before the 32x32 inter records, and skipped no 8x8 CU
+     - passes in ``make test`` (CI of commit 9bdb85e). On the merged sources of the early stop
+       (``make test-top_stop_many_inter32``, seed 1, 76,222 cycles). It took 47 stops in P slices, as many as the model's stop points, before the 32x32 inter records, and skipped no 8x8 CU
    * - ``top_stop_equal_cost``
      - A picture on which the split side equals the unsplit cost exactly at the stop point. The test paints
        64x64 pictures of flat 16x16 luma squares with flat chroma, drawn from seeds 5000 and up, encodes each
@@ -1593,14 +1605,16 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        distortion difference this takes equal fractional rates, and the first such picture is number 25.
        The block must code it bit-exactly and stop in that CTU. No searched content made the final
        comparison itself equal, so a tie of all four CUs against the unsplit side is not tested.
-     - passes on the merged sources of the early stop (``make test-top_stop_equal_cost``, seed 1). The search took picture 25 at QP 27, and the block took 16 stops in its 4 CTUs, the one at the equal-cost node among them
+     - passes in ``make test`` (CI of commit 9bdb85e). On the merged sources of the early stop
+       (``make test-top_stop_equal_cost``, seed 1). The search took picture 25 at QP 27, and the block took 16 stops in its 4 CTUs, the one at the equal-cost node among them
    * - ``top_stop_abort``
      - Two rounds, an I job of flat at 200x120 and a P job of flat at 200x120, each followed by an I job of
        testsrc2 at 72x40 in the queue. The host aborts in the cycle after the third stop, while the stopped
        quadrant's dropped jobs drain, and the records, registers and a clean job afterwards are checked as in
        ``top_abort_mid_frame``. After each abort every slot and candidate block must be free. The test fails
        if no stop came before an abort. Without the stop nets it aborts after the third CTU.
-     - passes on the merged sources of the early stop (``make test-top_stop_abort``, seed 1, 48,272 cycles). Each round aborted after 3 stops, with 3 and 5 slots held, and the records, registers, slots, blocks and clean jobs were as required
+     - passes in ``make test`` (CI of commit 9bdb85e). On the merged sources of the early stop
+       (``make test-top_stop_abort``, seed 1, 48,272 cycles). Each round aborted after 3 stops, with 3 and 5 slots held, and the records, registers, slots, blocks and clean jobs were as required
    * - ``top_flat_intra``
      - Flat and single-colour intra frames at QP 22, 27, 32 and 37: the flat clip at 72x40 and a 64x64
        picture of one colour per QP (luma, Cb and Cr of 128, 128, 128 at QP 22, 255, 255, 255 at QP 27, 16,
@@ -1621,8 +1635,8 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        pre-selection ended by the commit, and the test fails if no job boundary has that case. A result ready
        before the commit is handed over two edges after it, and ``pre_done`` is seen then. The test prints
        every job boundary with its edges, the boundaries of each kind and the longest gap.
-     - passes alone on the merged sources of commit 925205c (``make test-top_job_gap``, seed 1, 239,278
-       cycles in 26 s). All 54 checked starts came at the edge of the rule. Of the 14 job boundaries, 8 had
+     - passes in ``make test`` (CI of commit 9bdb85e). Alone on the merged sources of commit 925205c
+       (``make test-top_job_gap``, seed 1) it took 239,278 cycles in 26 s. All 54 checked starts came at the edge of the rule. Of the 14 job boundaries, 8 had
        the pre-selection done by the commit and a gap of exactly 3 cycles, and 6, each behind a partial CTU
        of 72x40 or 40x24, waited 1,488 to 3,562 cycles for it
    * - ``top_cycles_qp_sweep``
@@ -1670,30 +1684,30 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        frames and 1.0183 on P frames (worst gradient at QP 37, 1.1297 and 1.0481)
    * - ``unit_xfm``
      - The ``gve_xfm`` testbench, including back-to-back 8x8 blocks at 16 cycles each.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_xfm_scan``
      - The level scan of ``gve_xfm`` alone. Two 16x16 blocks follow each other while the output is held on
        each group from 15 down to 2 in turn, and the second block writes every region of four columns by
        eight rows as soon as the scan opens it. Every group is compared with a diagonal scan written in the
        testbench, and no region may be open while one of its groups is unsent.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_inv``
      - The ``gve_inv`` testbench.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_cabac``
      - The ``gve_cabac`` testbench. It measures the sustained context bin rate and checks the range after
        every bin.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_cabac_ff_carry``
      - Bin sequences that leave runs of tens of thousands of pending 0xFF bytes before a carry, compared
        with the model's bytes.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_intra``
      - The forward and reconstruction core of ``gve_intra`` against the reference model's substitution and
        prediction. Random CU sizes, positions, modes, chroma jobs and inter jobs run under random stalls
        on every port, and a CU is revisited after a job of another CTU. A second phase without stalls
        checks that the three 8x8 candidates of a CU are 8 cycles apart.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_presel``
      - The pre-selection core ``gve_intra_presel`` against the reference model. It checks the SATD lambda of
        every QP, then runs six pictures of random and structured content, with partial CTUs, a slice start and
@@ -1704,20 +1718,20 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        stalls, and the test fails when a CTU without stalls takes more cycles than the budget of section Intra
        pre-selection of the architecture document. It prints the SATD blocks and cycles per CTU of every
        picture.
-     - passes in ``make test-unit_presel`` (seed 1, at most 3,601 cycles per CTU at QP 22 without stalls);
-       not yet run in CI with three kept modes at 16x16 and 32x32
+     - passes in ``make test`` (CI of commit 9bdb85e), with three kept modes at 16x16 and 32x32.
+       ``make test-unit_presel`` (seed 1) gave at most 3,601 cycles per CTU at QP 22 without stalls
    * - ``unit_bin``
      - The ``gve_bin`` testbench against the model's binarization, with its bins per cycle without
        backpressure. It fails if ``o_syntax_ready`` is high in a reset cycle.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_regs``
      - The ``gve_regs`` testbench against a model of the register map, the job queue and the abort
        sequence.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_regs_push_range``
      - Pushes with WIDTH or HEIGHT of 2056 and 4088, refused by their size check, must not also fail the
        RANGE check.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_fetch``
      - Two testbenches. The first drives the candidate path of ``gve_fetch`` (parser, buffer and read
        ports) against the testbench's own model of the packet layout. Cases: packets sent early in bursts,
@@ -1740,11 +1754,11 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        burst address in the cycle after its beat. It then reads one burst under a stop with an error on its
        last beat twice, flushing in the cycle after the beat, when the report must be dropped, and in the
        cycle after that, when it must be made.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_fetch_cand_seed4``
      - The candidate testbench of ``unit_fetch`` at seed 4, which draws other release points, frees and
        stalls than seed 1. It shares the build of ``unit_fetch`` and runs in about a second.
-     - passes in ``make test-unit_fetch_cand_seed4``, not yet run in a full ``make test``
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_nbr``
      - The ``gve_nbr`` testbench: a picture of three by two CTUs, partial at the right and bottom, in two
        slices, decided by a script of store, cost-only and regeneration jobs with 16x16 and 32x32
@@ -1760,7 +1774,7 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        recon reaches the store while the luma copy out of that slot runs. A monitor fails the test if a
        job pushed after a slot commit writes the words that the commit copies before the copy has ended,
        and the test fails if no recon was held back that way.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_rate``
      - The ``gve_rate`` testbench, which plays the part of ``gve_dec``. It issues the candidates of random
        CTUs as decision does: 8x8, 16x16 and 32x32 luma jobs, intra and inter, with their chroma jobs, the
@@ -1774,13 +1788,13 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        reference model's bins give on its copy of the banks. Runs start with a job in the first cycle after
        a reset or a flush, three of them are cut by the next flush or reset with jobs in flight, and one
        passes 256 records so the record count wraps.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_rate_inter_ahead``
      - As ``unit_rate``, with every slice a P slice, but the inter candidates of the next 8x8 CU are issued
        before the current CU's decision, as the scheduler's priority list allows. The next CU's jobs wait at
        the head of the in-order rate queue for the current CU's luma part and hand-over, both of which the
        stimulus sends at the decision, while the current CU's chroma job waits behind them.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_rate_lane``
      - The luma and chroma replay lanes of ``gve_rate`` with the context banks, without the cost engine.
        Records of dense, sparse and large-level content, and of runs in which consecutive context bins
@@ -1793,13 +1807,13 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        header and in a residual. It prints the context bins per busy cycle of each lane for each content.
        With no cost engine, the lanes' hold of a regenerated record is tied open, so only ``unit_rate`` and
        the top-level tests run it.
-     - passes in ``make test`` (CI of commit a470cab). On commit ba10b5e the luma lane applied 1.962 bins per
+     - passes in ``make test`` (CI of commit 9bdb85e). On commit ba10b5e the luma lane applied 1.962 bins per
        busy cycle on dense, 1.828 on sparse, 1.963 on large-level and 1.915 on same-context content, and the
        chroma lane 0.96 to 0.99
    * - ``unit_pack``
      - The ``gve_pack`` testbench against the slices, ring positions and recon bytes that it draws, with
        a ring stall, an abort and a reset described above.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``unit_dec_sfifo``
      - A small testbench of the syntax FIFO of ``gve_dec`` that carries the concurrent form of
        ``gve_dec_sfifo_check`` (section Formal proofs). It writes random records in the FIFO's record order
@@ -1808,55 +1822,59 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        rollbacks also follow a CTU rollback or a commit without a new mark. It flushes and resets, with
        random stalls on both outputs, and compares every committed beat and every replay beat with its own
        model. It fails with 100 or fewer quadrant rollbacks to a mark that the FIFO moved (132 on seed 1).
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``common_fifo_d5``
      - ``gve_fifo`` at depth 5 against a cycle model in the testbench, with ``gve_order_check`` bound in. A
        push in the first cycle after reset, random traffic in phases that favour full and empty, and a reset in
        mid-traffic followed by a push in the first cycle after it.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``common_fifo_d8``
      - As ``common_fifo_d5`` at depth 8 with seed 7.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``common_skid``
      - ``gve_skid`` against a cycle model, with ``gve_order_check`` bound in. A transfer in the first cycle
        after reset, a stream at full rate, random traffic and a reset in mid-traffic.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``common_ram_sp``
      - ``gve_ram_sp``: every word written once, then random reads, writes and idle cycles, each read checked
        one cycle later.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``common_ram_1r1w``
      - ``gve_ram_1r1w``: every word written once, then random reads and writes that never read the word being
        written, each read checked after the addresses have moved on.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``formal``
      - Every proof of the section Formal proofs except the candidate buffer check.
-     - passes in ``make test`` (CI of commit a470cab). ``make formal`` on commit 648e6fb passed too, with the
+     - passes in ``make test`` (CI of commit 9bdb85e). ``make formal`` on commit 648e6fb passed too, with the
        candidate buffer check and its cover run
    * - ``mutants_units``
      - Every row of the mutant table (``make test-mutants_units``, section Mutants), run against the
        testbenches of its unit that compile the mutated file and then ``top_partial_ctu``. It fails on a
        survivor that ``dv/mutants/survivors.txt`` does not list, on a row whose line is gone, and on a build
        error, a test that never starts or a time-out.
-     - passes in ``make test`` (CI of commit a470cab), so each of the 27 unlisted rows was killed and the lines
+     - passes in ``make test`` (CI of commit 9bdb85e), so each of the 27 unlisted rows was killed and the lines
        of the listed survivors M16, M17 and M25 were found
    * - ``coverage_units``
      - Lines and branches of the RTL that the unit tests compile, over the data that the unit tests of the
        same ``make test`` wrote (section Coverage). The limit is 90 % of each. It runs after every other
        test.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``model``
      - The reference model's self-tests (``make test-model``, section Reference model): the encoder and decoder
        tests, ``gve_inter_test``, a round trip through the command-line tool, a Python check of the intra
        prediction against a second implementation, and a Verilator build that calls the DPI wrapper.
-     - passes in ``make test`` (CI of commit a470cab)
+     - passes in ``make test`` (CI of commit 9bdb85e)
    * - ``xfm_scipy_check``
      - The matrix and block checks against SciPy described above.
-     - passes in ``make test`` (CI of commit a470cab)
-   * - ``synth_sram_total``
-     - ``make synth`` reports the macro bits per instance. The limit is the specification's 160 Kbit.
-     - planned, outside ``make test``. ``make synth SYN_TOP=gve_top`` fails above 160 Kbit, and on commit
-       5352ec5 it reported 154.25 Kbit in 31 macros. No whole-design synthesis was run on this commit
+     - passes in ``make test`` (CI of commit 9bdb85e)
+   * - ``tb_build``
+     - Builds the one-instance and the two-instance top-level testbenches beside the unit tests, so that
+       the top-level tests that follow find them built (section CI time). It fails on a build error.
+     - passes in ``make test`` (CI of commit 9bdb85e)
+   * - ``make synth`` (SRAM total)
+     - ``make synth SYN_TOP=gve_top`` sums the macro bits per instance and fails above the specification's
+       limit of 160 Kbit. It is a make target outside ``make test``, not a registered test.
+     - passes, outside ``make test``. On commit 83e24f3 it reported 154.25 Kbit in 31 macros
 
 Formal proofs
 -------------
