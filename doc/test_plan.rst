@@ -1994,7 +1994,7 @@ its 8 processors) gave the results in the table and reached the cover of ``cand:
 The proofs took 1 to 13 s each, except ``pack:axi_drain`` (48 s) and ``pack:axi_bready`` (32 s).
 ``sfifo:regions`` took 122 s, ``cand:buf_blocks`` 273 s and ``cand:buf_cover``, which finds the first block
 allocation at step 16, 118 s with its VCD trace turned off. ``make test-formal``, which runs the same proofs
-without the two candidate buffer tasks, passed in the landing CI of commit a470cab.
+without the two candidate buffer tasks, passed in the CI run of commit 9bdb85e.
 
 Since the syntax FIFO rebuilds the group fields from the record order, the checker of ``sfifo:regions``
 assumes that order, and the proof takes longer. Run alone with ``dv/formal/run_formal.sh`` at a load
@@ -2675,8 +2675,8 @@ been run confined to two processors.
 CI time
 ~~~~~~~
 
-``.ci/run`` must finish within 90 minutes on a machine of two processors. It passes one compile job per
-processor to the Verilator builds, and ``make test`` runs half as many tests at a time as there are
+``.ci/run`` aims at half an hour, the requirements' figure once every unit runs at the top level. It passes
+one compile job per processor to the Verilator builds, and ``make test`` runs half as many tests at a time as there are
 processors, but at least two. Most of its processor time goes to the simulations of the top-level tests
 and to the C++ compiles of the Verilator builds, so the run is arranged as follows:
 
@@ -2706,7 +2706,15 @@ of its own (``no_inline``), so its C++ is about twice as large (45.3 MB against 
 build would compile ``gve_top`` once, but it forbids the testbench's references into ``gve_top`` (the
 cycle profile and several tests use about 90), so it was not tried.
 
-Confined to two processors, ``.ci/run`` passes within the aim. The run below used a clean clone of
+The aim is missed. On a clean clone of commit 9bdb85e, ``.ci/run`` passed in 49 min 18 s on six processors
+(``taskset -c 2-7``) while a second CI run, a whole-design synthesis and other builds shared the machine. Its
+tests took 11,279 s of processor time, against 6,723 s on commit 8ad27aa, because the two cycle tests also
+run 256x160, ``top_partial_ctu`` runs all its sizes and P frames, and seven top-level tests were added. A
+two-processor run on commit 83e24f3 lost mutant row M05 (a build error, no kill) when the machine ran out of
+memory and a compile was killed, and it had not finished when this section was written, so no two-processor
+time of the present test set was measured.
+
+The last two-processor run was made before these tests were added. It used a clean clone of
 commit 84799af, an empty HOME and ``taskset -c 0,1``, with processors 0 and 1 otherwise idle and the other
 six running other builds. It took 45 min 38 s and 5,374 s of processor time (5,079 s user and 295 s
 system), and no process used more than 1.5 GB. The test runner prints the processor time of every test,
@@ -2835,7 +2843,9 @@ differs only in the waiver list. It ran the 58 simulated tests two at a time und
 the shared machine, with both coverage builds of the top-level testbench made beforehand, and passed in 64
 minutes and 3,558 s of processor time. ``top_cycles_inter`` failed as its known issue (cycles per CTU) and
 its data was merged with the others. A line is counted once over all tests and instances, and so is a
-branch. Branches are Verilator's if, else and conditional points. Per unit, in lines and then branches:
+branch. Branches are Verilator's if, else and conditional points. The CI run of commit 9bdb85e ended with the
+same check over its own data and passed, and its figures are not given here. Per unit on commit 84799af, in
+lines and then branches:
 
 .. list-table::
    :header-rows: 1
@@ -3128,7 +3138,8 @@ only from differing power-up contents.
 Results
 ^^^^^^^
 
-In the landing CI of commit a470cab, ``make test-mutants_units`` passed with all 30 rows. The runner fails
+In the CI run of commit 9bdb85e, as in the landing CI of commit a470cab, ``make test-mutants_units`` passed
+with all 30 rows. The runner fails
 on any unlisted survivor, lost line, build error or time-out, so the 27 rows that
 ``dv/mutants/survivors.txt`` does not list were killed there, and the lines of M16, M17 and M25 were found
 and skipped. That run's log, which names the test that killed each row, is not quoted here. The table at
