@@ -237,8 +237,9 @@ but their cost waits for the current CU's decision in any case.
 
 The levels reach the slots through a FIFO of two level groups, which gives the broadcast a registered ready.
 Only the groups of a regeneration job wait there, for the replay lane of the rate estimator. Two more
-groups would save up to about 70 cycles per CTU on the noisiest intra clip, where the cycle budget holds
-with room to spare.
+groups saved up to about 70 cycles per CTU on the noisiest intra clip (noise at QP 22, with two intra
+candidates at 16x16 and 32x32). That clip misses the cycle target by several hundred cycles either way
+(``top_cycles_qp_sweep`` is a listed known issue), so the FIFO keeps two groups.
 
 Split-path schedule
 -------------------
