@@ -1272,10 +1272,11 @@ and it fails when that ratio exceeds 1 or when the capture is missing or empty.
 Resets and corner cases
 -----------------------
 
-The block has one reset input, and its interconnect port is reset with it. The reset tests assert
-``i_rst_n`` in the middle of an APB access, a read burst, a write burst and a stream packet. With two
-instances, one instance is reset while the other keeps encoding. An abort and an AXI error each flush the
-block in the middle of traffic as well. In the first cycle after each reset or flush ends, the testbench
+The block has one reset input, and its interconnect port is reset with it. The top-level reset tests
+assert ``i_rst_n`` with a job in flight and in the middle of a read burst, a write burst and a stream packet.
+A reset in the middle of an APB access is run only at the ports of ``gve_regs`` (``unit_regs``). No test
+resets one of two instances while the other keeps encoding, because ``top_reset_one_of_two`` is not built
+(``dv/known_issues.txt``). An abort and an AXI error each flush the block in the middle of traffic as well. In the first cycle after each reset or flush ends, the testbench
 starts an APB access and offers a stream beat, and the memory model is ready for a request. It then runs a
 job that must match the reference model.
 
