@@ -841,6 +841,9 @@ energies are added to luma energies unchanged, and the estimate of
 
 The remaining variants change only which modes are kept:
 
+- ``angular=1`` (16x16 and 32x32): each child's best angular mode, the
+  evaluated angular mode of lowest pre-selection cost, is added to the list
+  after that child's kept modes, without repeats.
 - ``fine=N`` (32x32 only): the first ``N`` modes by cost are costed again
   on every sample (16 blocks each) and ranked again among themselves.
 - ``above``: for a CU on the top edge of its CTU whose neighbor above is an
