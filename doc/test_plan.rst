@@ -1623,9 +1623,10 @@ covers yet.
        8x8 CU of the model ranks planar and DC first. It prints the fewest modes in a 16x16 list and the
        16x16 intra candidates costed. The bytes equal the model's and decode to the recon. Stops are counted
        but not required.
-     - passes alone on the merged sources of commit 925205c (``make test-top_flat_intra``, seed 1, 150,538
-       cycles in 42 s). All 436 8x8 lists ranked planar and DC first, and the 16x16 lists held 2 modes at
-       least. Every 16x16 list held only planar and DC, because this build's model does not add modes 10 and 26
+     - passes in ``make test`` (CI of commit 9bdb85e). On commit d3d35db ``make test-top_flat_intra`` (seed 1)
+       passed in 168,154 cycles. All 436 8x8 lists ranked planar and DC first, all 96 16x16 lists held 4
+       modes or more, 288 16x16 intra candidates were costed, and the block took 96 stops in I slices, as
+       many as the model's stop points
    * - ``top_job_gap``
      - Queues of eight jobs (intra and P frames at 40x24, 64x64 and 72x40, QP 22 to 37, one frame in two
        slices), pushed while ``CTRL.ENABLE`` is 0 so that each is queued before the first starts, once
