@@ -1637,10 +1637,12 @@ covers yet.
        pre-selection ended by the commit, and the test fails if no job boundary has that case. A result ready
        before the commit is handed over two edges after it, and ``pre_done`` is seen then. The test prints
        every job boundary with its edges, the boundaries of each kind and the longest gap.
-     - passes in ``make test`` (CI of commit 9bdb85e). Alone on the merged sources of commit 925205c
-       (``make test-top_job_gap``, seed 1) it took 239,278 cycles in 26 s. All 54 checked starts came at the edge of the rule. Of the 14 job boundaries, 8 had
-       the pre-selection done by the commit and a gap of exactly 3 cycles, and 6, each behind a partial CTU
-       of 72x40 or 40x24, waited 1,488 to 3,562 cycles for it
+     - passes in ``make test`` (CI of commit 9bdb85e). On commit d3d35db ``make test-top_job_gap`` (seed 1)
+       passed in 260,216 cycles. All 54 checked starts came at the edge of the rule. Of the 14 job
+       boundaries, 8 had the pre-selection done by the commit and a gap of exactly 3 cycles, and 6 waited
+       1,599 to 3,709 cycles for it. On the merged sources of commit 925205c, 8 of 14 boundaries also had
+       a gap of 3 cycles, and the other 6, each behind a partial CTU of 72x40 or 40x24, waited 1,488 to 3,562
+       cycles
    * - ``top_cycles_qp_sweep``
      - Cycles per CTU of every clip at QP 22, 27, 32 and 37 separately, with AXI ready in every cycle, reads
        at the memory model's minimum latency and a ring that never fills. The limit of 5,200 is judged for
