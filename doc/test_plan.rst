@@ -3030,8 +3030,10 @@ decided CU carries. A 16x16 CU is coded when its node's verdict is whole and the
 32x32 CU when its node's verdict is whole. A child ranks planar and DC first when they are the first two
 modes of its pre-selection list, in either order.
 
-No run of the project's testbench has sampled these points yet. The block is not yet bit-exact with the
-three-candidate decision on I slices, so no I slice matches and nothing is sampled. The table gives the
+The block is bit-exact with the three-candidate decision on I slices, and the CI run of commit 9bdb85e
+(``make test COVERAGE=1``) ended with the whole coverage check, which lists no waiver and fails on any
+unhit point. It passed, so the matched I slices of the test set hit every point of both groups there. Their
+counts in that run are not given here. Before the block matched, the table below was taken from the
 hits of four tests in the model's own decisions of their jobs, counted by running ``gve_tb_cover_dpi.c``
 over the trace of the model's command-line tool (commit e132bcb) on the same clips, frames, QPs and slices,
 each slice encoded alone, which gives the same decisions for intra slices. A coverage build of a copy of
