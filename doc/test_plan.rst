@@ -1317,8 +1317,8 @@ status column gives each test's state on the sources of commit 9bdb85e, whose RT
 are those of commit d3d35db. A test that ``make test`` runs and ``dv/known_issues.txt`` does not list passed
 in the CI run (``.ci/run``) of commit 9bdb85e, because ``make test`` fails on any other failing test. A
 listed test fails without failing ``make test``, and its row gives the reason. A test outside ``make test``
-gives the result of its own run, or says that it was not run. Rows marked planned name cases that no test
-covers yet.
+gives the result of its own run, or says that it was not run. A row marked planned names a test that is not
+built, and the tests that run part of its case where there are any.
 
 .. list-table::
    :header-rows: 1
