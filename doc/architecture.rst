@@ -368,9 +368,12 @@ inter candidates of the next CU issued ahead) are dropped:
   has come back. ``gve_dec_stop`` counts the 8x8 luma and chroma jobs in flight and holds a drop window open
   from the stop until that count is zero. Every 8x8 result inside the window is popped at once, and it
   writes no cost, no record part, no commit and no free.
-* The luma halves taken by undecided candidates are tracked in a mask of ``DEC_SLOTS`` bits, set at the
-  allocation and cleared at a release or at the CU's decision. Because a dropped job still writes its levels
-  and its recon into its slot pair, the whole mask is released in the cycle in which the window closes.
+* The luma halves taken by undecided candidates are the allocated luma halves of ``gve_dec_issue`` less
+  those held by decided winners. ``gve_dec_commit`` already follows each winner's luma half from its
+  decision to its release (the pending luma commit, the commit register, and the committed and written
+  masks), and ``gve_dec_stop`` derives the mask from both without a register of its own. Because a dropped
+  job still writes its levels and its recon into its slot pair, the whole mask is released in the cycle in
+  which the window closes.
 * ``gve_rate`` sees the registered window on ``i_drop``. While it is open, every store job at the head of
   its queue passes its gate and its predictor wait, and its rate is thrown away. Without that, an inter
   candidate issued ahead would wait for a luma replay and a hand-over that the stop has cancelled, and its
@@ -399,11 +402,13 @@ Assertions check that a dropped result makes no decision and no record, that no 
 inside the window, that the restore waits for the window, that no undecided candidate holds a slot when a
 quadrant ends, and that every slot is free at the final commit of a CTU.
 
-The stop costs 18 flip-flops in ``gve_dec`` (10,760 before and 10,778 after, ``make synth SYN_TOP=gve_dec``):
-the registered test, the drop window and its count of jobs in flight, the mask of undecided slots and the
-cancel mask with its quadrant. ``gve_rate`` gains no storage. The stop reaches the pipe only through
-registers and a few gates, and ``make synth-timing SYN_TOP=gve_dec`` on that netlist gives a worst setup
-slack of 322 ps, on the lambda multiply of ``gve_dec_cost``. The stop saves up to about 570 cycles per CTU
+The stop cost 18 flip-flops in ``gve_dec`` when it was built (10,760 before and 10,778 after, ``make synth
+SYN_TOP=gve_dec``): the registered test, the drop window and its count of jobs in flight, a register of
+undecided slots and the cancel mask with its quadrant. Deriving the undecided slots instead takes 5 of them
+away (10,954 flip-flops and 10,176.9 um2 of cells before, 10,949 and 10,135.7 um2 after). ``gve_rate``
+gains no storage. The stop reaches the pipe only through registers and a few gates, and ``make synth-timing
+SYN_TOP=gve_dec`` on the netlist of the first build gave a worst setup slack of 322 ps, on the lambda
+multiply of ``gve_dec_cost``. The stop saves up to about 570 cycles per CTU
 on intra clips and 240 to 650 on the P slices of ``make test-top_cycles_inter``, which then stay within
 5,200 (verification plan, section Cycle profile of the early stop).
 

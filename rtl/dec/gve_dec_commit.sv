@@ -61,9 +61,11 @@ module gve_dec_commit
     input  logic                                 i_commit_ready,
     output commit_t                              o_commit,
     output logic                                 o_commit_due,
-    // Winner slot halves that are committed and written
+    // Winner slot halves that are committed and written, and the luma halves
+    // held by decided winners until then
     output logic        [ SLOTS-1:0]             o_slot_release,
-    output logic        [ SLOTS-1:0]             o_chroma_release
+    output logic        [ SLOTS-1:0]             o_chroma_release,
+    output logic        [ SLOTS-1:0]             o_winner_held
 );
 
   // Luma part of the decided 8x8 CU
@@ -322,6 +324,13 @@ module gve_dec_commit
   assign release_half = committed_r & written_r;
   assign o_slot_release = release_half[0];
   assign o_chroma_release = release_half[1];
+
+  // Follow a winner's luma half from its decision through the luma commit
+  always_comb begin
+    o_winner_held = committed_r[0] | written_r[0];
+    if (luma8_due_r) o_winner_held[pend_record_r.slot] = 1'b1;
+    if (commit_valid_r && commit_r.part == COMMIT_PART_LUMA) o_winner_held[commit_r.slot] = 1'b1;
+  end
 
   // Only the size and position of a regenerated record are read back
   logic unused_regen;

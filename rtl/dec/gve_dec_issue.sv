@@ -28,6 +28,7 @@ module gve_dec_issue
     input  logic         [   SLOTS-1:0] i_slot_release,
     input  logic         [   SLOTS-1:0] i_chroma_release,
     output logic         [   SLOTS-1:0] o_slot_busy,
+    output logic         [   SLOTS-1:0] o_luma_busy,
     // RDO job broadcast with its gate
     output logic                        o_job_push,
     output rdo_job_t                    o_job,
@@ -196,6 +197,7 @@ module gve_dec_issue
   assign o_clear_chroma = chroma_store;
   assign o_clear_slot = o_take_slot;
   assign o_slot_busy = busy_r | chroma_busy_r;
+  assign o_luma_busy = busy_r;
 
   // Result kinds
   result_tag_t result_in;

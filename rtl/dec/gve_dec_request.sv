@@ -67,28 +67,67 @@ module gve_dec_request
     output job_request_t                             o_req           [REQUESTS]
 );
 
+  // Cost-only job of the 16x16 or 32x32 CU. A P slice costs its intra modes
+  // and then its inter candidates on luma alone, and an I slice costs each
+  // intra mode as a luma job followed by its chroma job.
+  function automatic job_request_t cost_request(
+      input cu_size_e size, input logic [ZIDX_W-1:0] zidx, input bank_e bank,
+      input logic inter_slice, input logic [2:0] issued, input logic [2:0] total, input logic known,
+      input intra_mode_t mode, input logic [2:0][MODE_W-1:0] mpm, input mv_t mv, input mv_t mvp,
+      input seq_t seq, input logic [1:0] split_inc);
+    job_request_t request;
+    logic chroma;
+    chroma = !inter_slice && issued[0];
+    request = '0;
+    request.size = size;
+    request.zidx = zidx;
+    request.mode = mode;
+    request.run = RUN_COST;
+    request.bank = bank;
+    request.seq = seq;
+    request.first = (issued == 3'd0);
+    if (size == CU_16) request.kind = chroma ? RESULT_CHROMA_16 : RESULT_LUMA_16;
+    else request.kind = chroma ? RESULT_CHROMA_32 : RESULT_LUMA_32;
+
+    if (inter_slice) begin
+      request.index = {1'b0, issued[0]};
+      request.inter = issued[1];
+      request.cand = issued[0];
+      request.mv = mv;
+      request.mvd = mvd_of(mv, mvp);
+      request.last = known && (issued + 3'd1 == total);
+      request.mpm = mpm_code(mpm, mode);
+      request.split_coded = 1'b1;
+      request.split_inc = split_inc;
+    end else begin
+      request.index = issued[2:1];
+      request.chroma = chroma;
+      request.last = (issued + 3'd1 == total);
+      request.mpm = chroma ? '0 : mpm_code(mpm, mode);
+      request.split_coded = !chroma;
+      request.split_inc = chroma ? 2'd0 : split_inc;
+    end
+    return request;
+  endfunction
+
   logic [2:0] total16;
   logic [2:0] total32;
+  logic [1:0] mode16_index;
+  logic [ZIDX_W-1:0] zidx16;
+  logic [1:0] mode32_index;
   mv_t inter8_mv;
   mv_t ahead8_mv;
-  mv_t inter16_mv;
-  mv_t inter32_mv;
 
   // In an I slice each 16x16 and 32x32 intra candidate is a luma job and a
   // chroma job, issued in pairs
-  logic [1:0] pair16;
-  logic [1:0] pair32;
-  logic chroma16;
-  logic chroma32;
   logic gap16;
   logic gap32;
 
   assign total16 = i_inter_slice ? 3'd2 + 3'(i_quad_count) : 3'(2 * PRESEL_16);
   assign total32 = i_inter_slice ? 3'd2 + 3'(i_ctu_count) : 3'(2 * PRESEL_32);
-  assign pair16 = i_issued16[2:1];
-  assign pair32 = i_issued32[2:1];
-  assign chroma16 = !i_inter_slice && i_issued16[0];
-  assign chroma32 = !i_inter_slice && i_issued32[0];
+  assign zidx16 = {i_quad, 2'b00};
+  assign mode16_index = i_inter_slice ? {1'b0, i_issued16[0]} : i_issued16[2:1];
+  assign mode32_index = i_inter_slice ? {1'b0, i_issued32[0]} : i_issued32[2:1];
 
   // An I-slice quadrant issues one 16x16 pair in the wait for the decision
   // of each 8x8 CU from its first on, and one 32x32 job in the wait of its
@@ -100,8 +139,6 @@ module gve_dec_request
       (i_quad_boundary && (4'(i_issued32) < 4'({i_quad, 1'b0}) + 4'd2)) || i_ctu_wait;
   assign inter8_mv = i_cu_cands.mv[i_inter8[0]];
   assign ahead8_mv = i_next_cands.mv[i_ahead[0]];
-  assign inter16_mv = i_quad_cands.mv[i_issued16[0]];
-  assign inter32_mv = i_ctu_cands.mv[i_issued32[0]];
 
   always_comb begin
     for (int r = 0; r < REQUESTS; r++) o_req[r] = '0;
@@ -167,38 +204,21 @@ module gve_dec_request
     o_req_valid[REQ_CAND_16] = i_active16 && i_mpm_ready && (i_ahead_out == 2'd0) &&
         (i_inter_slice ? i_first_issued : gap16) &&
         (i_issued16 == 3'd0 || (i_quad_known && i_issued16 < total16));
-    o_req[REQ_CAND_16].first = (i_issued16 == 3'd0);
-    o_req[REQ_CAND_16].kind = RESULT_LUMA_16;
-    o_req[REQ_CAND_16].index = {1'b0, i_issued16[0]};
-    o_req[REQ_CAND_16].inter = i_issued16[1];
-    o_req[REQ_CAND_16].cand = i_issued16[0];
-    o_req[REQ_CAND_16].mv = inter16_mv;
-    o_req[REQ_CAND_16].mvd = mvd_of(inter16_mv, i_quad_mvp);
-    o_req[REQ_CAND_16].last = i_quad_known && (i_issued16 + 3'd1 == total16);
-    o_req[REQ_CAND_16].size = CU_16;
-    o_req[REQ_CAND_16].zidx = {i_quad, 2'b00};
-    o_req[REQ_CAND_16].mode = i_modes16[i_issued16[0]];
-    o_req[REQ_CAND_16].mpm = mpm_code(i_quad_mpm, i_modes16[i_issued16[0]]);
-    o_req[REQ_CAND_16].run = RUN_COST;
-    o_req[REQ_CAND_16].bank = BANK_QUAD;
-    o_req[REQ_CAND_16].seq = i_quad_seq;
-    o_req[REQ_CAND_16].split_coded = 1'b1;
-    o_req[REQ_CAND_16].split_inc = i_quad_split_inc;
-    if (!i_inter_slice) begin
-      o_req[REQ_CAND_16].first = (i_issued16 == 3'd0);
-      o_req[REQ_CAND_16].kind = chroma16 ? RESULT_CHROMA_16 : RESULT_LUMA_16;
-      o_req[REQ_CAND_16].index = pair16;
-      o_req[REQ_CAND_16].inter = 1'b0;
-      o_req[REQ_CAND_16].cand = 1'b0;
-      o_req[REQ_CAND_16].mv = '0;
-      o_req[REQ_CAND_16].mvd = '0;
-      o_req[REQ_CAND_16].last = (i_issued16 + 3'd1 == total16);
-      o_req[REQ_CAND_16].chroma = chroma16;
-      o_req[REQ_CAND_16].mode = i_modes16[pair16];
-      o_req[REQ_CAND_16].mpm = chroma16 ? '0 : mpm_code(i_quad_mpm, i_modes16[pair16]);
-      o_req[REQ_CAND_16].split_coded = !chroma16;
-      o_req[REQ_CAND_16].split_inc = chroma16 ? 2'd0 : i_quad_split_inc;
-    end
+    o_req[REQ_CAND_16] = cost_request(
+      CU_16,
+      zidx16,
+      BANK_QUAD,
+      i_inter_slice,
+      i_issued16,
+      total16,
+      i_quad_known,
+      i_modes16[mode16_index],
+      i_quad_mpm,
+      i_quad_cands.mv[i_issued16[0]],
+      i_quad_mvp,
+      i_quad_seq,
+      i_quad_split_inc
+    );
 
     // In a P slice the last 32x32 luma job waits until every quadrant is
     // decided, so that the frees of the quadrants go out before the 32x32
@@ -206,37 +226,21 @@ module gve_dec_request
     o_req_valid[REQ_CAND_32] = i_active32 && i_mpm_ready && (i_ahead_out == 2'd0) &&
         (i_issued32 == 3'd0 || (i_ctu_known && i_issued32 < total32)) &&
         (i_inter_slice ? (i_ctu_wait || i_issued32 + 3'd1 != total32) : gap32);
-    o_req[REQ_CAND_32].first = (i_issued32 == 3'd0);
-    o_req[REQ_CAND_32].kind = RESULT_LUMA_32;
-    o_req[REQ_CAND_32].index = {1'b0, i_issued32[0]};
-    o_req[REQ_CAND_32].inter = i_issued32[1];
-    o_req[REQ_CAND_32].cand = i_issued32[0];
-    o_req[REQ_CAND_32].mv = inter32_mv;
-    o_req[REQ_CAND_32].mvd = mvd_of(inter32_mv, i_ctu_mvp);
-    o_req[REQ_CAND_32].last = i_ctu_known && (i_issued32 + 3'd1 == total32);
-    o_req[REQ_CAND_32].size = CU_32;
-    o_req[REQ_CAND_32].mode = i_modes32[i_issued32[0]];
-    o_req[REQ_CAND_32].mpm = mpm_code(i_ctu_mpm, i_modes32[i_issued32[0]]);
-    o_req[REQ_CAND_32].run = RUN_COST;
-    o_req[REQ_CAND_32].bank = BANK_CTU;
-    o_req[REQ_CAND_32].seq = i_ctu_seq;
-    o_req[REQ_CAND_32].split_coded = 1'b1;
-    o_req[REQ_CAND_32].split_inc = i_ctu_split_inc;
-    if (!i_inter_slice) begin
-      o_req[REQ_CAND_32].first = (i_issued32 == 3'd0);
-      o_req[REQ_CAND_32].kind = chroma32 ? RESULT_CHROMA_32 : RESULT_LUMA_32;
-      o_req[REQ_CAND_32].index = pair32;
-      o_req[REQ_CAND_32].inter = 1'b0;
-      o_req[REQ_CAND_32].cand = 1'b0;
-      o_req[REQ_CAND_32].mv = '0;
-      o_req[REQ_CAND_32].mvd = '0;
-      o_req[REQ_CAND_32].last = (i_issued32 + 3'd1 == total32);
-      o_req[REQ_CAND_32].chroma = chroma32;
-      o_req[REQ_CAND_32].mode = i_modes32[pair32];
-      o_req[REQ_CAND_32].mpm = chroma32 ? '0 : mpm_code(i_ctu_mpm, i_modes32[pair32]);
-      o_req[REQ_CAND_32].split_coded = !chroma32;
-      o_req[REQ_CAND_32].split_inc = chroma32 ? 2'd0 : i_ctu_split_inc;
-    end
+    o_req[REQ_CAND_32] = cost_request(
+      CU_32,
+      '0,
+      BANK_CTU,
+      i_inter_slice,
+      i_issued32,
+      total32,
+      i_ctu_known,
+      i_modes32[mode32_index],
+      i_ctu_mpm,
+      i_ctu_cands.mv[i_issued32[0]],
+      i_ctu_mvp,
+      i_ctu_seq,
+      i_ctu_split_inc
+    );
   end
 
   // Only the motion vectors of the candidate sets are read here

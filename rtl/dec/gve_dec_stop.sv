@@ -23,12 +23,10 @@ module gve_dec_stop
     // Split-path jobs taken and results popped
     input  logic                    i_split_take,
     input  logic                    i_split_pop,
-    // Luma halves taken by 8x8 candidates, the winners and every release
-    input  logic                    i_alloc_valid,
-    input  logic       [SLOT_W-1:0] i_alloc_slot,
+    // Luma halves taken by 8x8 candidates, and those held by decided winners
     input  logic                    i_decide8,
-    input  logic       [SLOT_W-1:0] i_winner_slot,
-    input  logic       [ SLOTS-1:0] i_slot_release,
+    input  logic       [ SLOTS-1:0] i_luma_busy,
+    input  logic       [ SLOTS-1:0] i_winner_held,
     // Stop, the drop of the jobs in flight, and what it frees
     output logic                    o_stop,
     output logic       [       2:0] o_skipped,
@@ -85,20 +83,10 @@ module gve_dec_stop
   // Luma halves of undecided candidates
   // They are returned together once the last dropped job has left the pipe,
   // because a dropped job still writes its levels and recon into its slot.
-  logic [SLOTS-1:0] undecided_r;
+  logic [SLOTS-1:0] undecided;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      undecided_r <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (i_slot_release[s] || (i_decide8 && i_winner_slot == SLOT_W'(s))) undecided_r[s] <= 1'b0;
-        else if (i_alloc_valid && i_alloc_slot == SLOT_W'(s)) undecided_r[s] <= 1'b1;
-      end
-    end
-  end
-
-  assign o_slot_release = drop_close ? undecided_r : '0;
+  assign undecided = i_luma_busy & ~i_winner_held;
+  assign o_slot_release = drop_close ? undecided : '0;
 
   // The rate estimator sees the registered window. Its dropped jobs wait one
   // cycle longer, and no store job that is kept reaches it inside the window.
@@ -134,11 +122,6 @@ module gve_dec_stop
       split_out_r <= 5'd16 && !(i_split_pop && split_out_r == '0))
   else $error("split-path jobs in flight miscounted");
 
-  a_undecided_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      !(i_alloc_valid && undecided_r[i_alloc_slot]))
-  else $error("luma half taken twice by undecided candidates");
-
   a_restore_after_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_state inside {ST_QUAD_REGEN, ST_CTU_REGEN} |-> !o_drop && split_out_r == '0)
@@ -146,7 +129,7 @@ module gve_dec_stop
 
   a_undecided_quad_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_state == ST_QUAD_NEXT |-> undecided_r == '0 && !o_drop)
+      i_state == ST_QUAD_NEXT |-> undecided == '0 && !o_drop)
   else $error("quadrant ends with an undecided candidate holding a slot");
 `endif
 

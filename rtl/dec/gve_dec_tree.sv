@@ -324,6 +324,8 @@ module gve_dec_tree
   logic [SLOTS-1:0] slot_release;
   logic [SLOTS-1:0] chroma_release;
   logic [SLOTS-1:0] slot_busy;
+  logic [SLOTS-1:0] luma_busy;
+  logic [SLOTS-1:0] winner_held;
 
   // Decisions of the 16x16 and 32x32 CUs
   assign decide16 = result_pop && result.kind == RESULT_LUMA_16 && result.last;
@@ -575,6 +577,7 @@ module gve_dec_tree
       .i_slot_release  (slot_release | drop_release),
       .i_chroma_release(chroma_release),
       .o_slot_busy     (slot_busy),
+      .o_luma_busy     (luma_busy),
       .o_job_push      (o_job_push),
       .o_job           (o_job),
       .i_job_ready     (i_job_ready),
@@ -682,11 +685,9 @@ module gve_dec_tree
       .i_ahead_take  (req_take[REQ_INTER_8] && state_r == ST_CU_WAIT),
       .i_split_take  (split_take),
       .i_split_pop   (split_pop),
-      .i_alloc_valid (o_clear_valid && !o_clear_chroma),
-      .i_alloc_slot  (o_clear_slot),
       .i_decide8     (decide8),
-      .i_winner_slot (winner8_slot),
-      .i_slot_release(slot_release | drop_release),
+      .i_luma_busy   (luma_busy),
+      .i_winner_held (winner_held),
       .o_stop        (quad_stop),
       .o_skipped     (o_quad_stop_skipped),
       .o_drop        (drop),
@@ -753,7 +754,8 @@ module gve_dec_tree
       .o_commit            (o_commit),
       .o_commit_due        (commit_due),
       .o_slot_release      (winner_release),
-      .o_chroma_release    (chroma_release)
+      .o_chroma_release    (chroma_release),
+      .o_winner_held       (winner_held)
   );
 
   assign o_commit_valid = commit_valid;
