@@ -319,8 +319,15 @@ Candidate data that a job reads may still be on the stream, and the stream may b
 the frees of earlier CUs make. ``gve_fetch`` applies a free only after the jobs pushed before it, so
 ``gve_dec`` sends such frees ahead of the job. A quadrant starts, and a chroma job of an inter winner is
 issued, only once every free has left ``gve_dec``. In a P slice the last 32x32 luma candidate is issued only
-once every quadrant is decided, because the 32x32 chroma stays on the stream until the winner is named and
-needs the room that the quadrants free.
+once the 8x8 CUs of the last quadrant are decided or stopped, from that quadrant's ``ST_QUAD_WAIT`` or
+``ST_QUAD_DRAIN`` on, so that the quadrant's decision and regeneration overlap the 32x32 costs. Its luma is
+already in the buffer, because the 32x32 entry is offered after the record's last luma beat. Its result
+names the winner, whose chroma (8 blocks) stays on the stream until then. From that point every free that
+the chroma may need follows from events that wait for no later job: the CTU holds at most 46 of the 48
+blocks (two 32x32 luma sections, the last quadrant's two 16x16 candidates and its last 8x8 winner) once
+the cancels of a stopped quadrant have been applied, and the losing 32x32 candidate is freed at the 32x32
+decision itself. The rule adds no flip-flop (``make synth SYN_TOP=gve_dec`` gives 10,949 before and after,
+and 10,166.5 um2 of cells against 10,135.7).
 
 An 8x8 winner is committed to the neighbor store in two parts. The luma commit goes out at the decision,
 since the winner's luma recon is already in its slot, and the chroma commit in the cycle after the CU's
@@ -1556,7 +1563,16 @@ Issuing a P-slice quadrant's 16x16 candidates right after its first CU halves th
 10 chroma jobs per CTU. Their 16x16 jobs fill waits of the 8x8 chain, but the 32x32 jobs, longer than any
 such wait, delay each quadrant's decision by about 200 cycles. The early stop (section Early stop) then takes
 about 300 to 650 cycles per CTU off P slices and off every I-slice clip but noise, where the split always
-wins. The target is judged at 256x160, where every CTU is of full height. There P slices take 5,221 to 5,531
-cycles per CTU (``make test-top_cycles_inter``) and I slices 5,266 to 6,215 (``make
-test-top_cycles_qp_sweep``), both above 5,200, and 4,541 to 4,835 and 4,535 to 5,481 at 256x144. The remedy
-left is to issue the 32x32 jobs of I slices where they hold no decision back.
+wins. Issuing the last 32x32 candidate of a P slice from the last quadrant's decision wait takes another 46
+to 130 cycles per CTU off P slices. The target is judged at 256x160, where every CTU is of full height.
+There P slices take 5,150 to 5,436 cycles per CTU (``make test-top_cycles_inter``), above 5,200 in every
+slice but testsrc2 at QP 37, and I slices 5,266 to 6,215 (``make test-top_cycles_qp_sweep``), above it in
+every slice. At 256x144 they take 4,489 to 4,736 and 4,535 to 5,481.
+
+What remains is mostly the in-order pipe. The job FIFOs of ``gve_rate`` and ``gve_inv`` hold four jobs
+each, and in P slices the inter candidates issued ahead fill them while they wait for the decision's luma
+replay, so a decided CU's chroma job, and behind it the next CU's first candidate, waits about 75 cycles
+after each decision. The CTU of a P slice still waits about 800 to 990 cycles per CTU for its 32x32 costs.
+In I slices the 32x32 jobs land on the chain wherever they are issued, and neither of two other placements
+that were measured lowers every clip (verification plan, section Cycle profile of the earlier last 32x32
+candidate).

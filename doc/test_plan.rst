@@ -1655,9 +1655,11 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
        pre-selection counter and the stall counters of the buffer ports are not built.
-     - fails, listed in ``dv/known_issues.txt``. With the early stop on the merged sources, ``make
-       test-top_cycles_inter`` (seed 1) gave P slices equal to the model's but 5,221 (testsrc2, QP 37) to 5,531
-       (testsrc2, QP 22) cycles per CTU at 256x160 and 4,541 to 4,835 at 256x144. Before the stop, with the
+     - fails, listed in ``dv/known_issues.txt``. With the last 32x32 candidate issued from the last
+       quadrant's decision wait, ``make test-top_cycles_inter`` (seed 1) gives P slices equal to the model's
+       but 5,150 (testsrc2, QP 37) to 5,436 (scroll, QP 32) cycles per CTU at 256x160, above 5,200 in 7 of 8
+       slices, and 4,489 to 4,736 at 256x144. With the early stop on the merged sources it gave 5,221
+       (testsrc2, QP 37) to 5,531 (testsrc2, QP 22) at 256x160 and 4,541 to 4,835 at 256x144. Before the stop, with the
        pre-selection of modes 10 and 26 and the early 16x16 issue, it gave 5,735 to 6,053 cycles per CTU at 256x160 (worst scroll at QP 32) and 4,975 to 5,308 at
        256x144. With the early 16x16 issue and the earlier pre-selection it gave 5,710 to 6,066 and 5,032 to
        5,310. At 256x144 commit 8a90878 gave 5,225 to 5,495, commit 648e6fb 5,261 to 5,540, commit b3374ee
@@ -2643,6 +2645,83 @@ quadrant stops, and the quadrant waits for the 32x32 jobs that were issued into 
 slices the CTU waits about 1,000 cycles per CTU at this size for its last 32x32 inter candidate. The
 snapshot wait of I slices is the quadrant bank's load, which waits for the chroma replay of the quadrant
 before.
+
+Cycle profile of the earlier last 32x32 candidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives ``make test-top_cycles_inter`` (seed 1) with ``+cycle_profile`` at 256x160. Before is commit
+d3d35db, and after issues the last 32x32 luma candidate of a P slice from the decision wait of the last
+quadrant rather than from the CTU's (microarchitecture specification, section Split-path schedule). Every
+slice was bit-exact with the model in both runs, and I slices do not change. The waits are the sequencer's
+states at QP 22 in cycles per CTU. The waits after the change come from a copy of the RTL that had the
+same rule behind a simulation switch and gave the same cycles per CTU as the make target in every slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip
+     - Before, QP 22 / 27 / 32 / 37
+     - After, QP 22 / 27 / 32 / 37
+     - CTU wait at QP 22, before / after
+     - Quadrant wait at QP 22, before / after
+   * - scroll P
+     - 5,355 / 5,305 / 5,517 / 5,363
+     - 5,246 / 5,209 / 5,436 / 5,317
+     - 1,063 / 837
+     - 276 / 326
+   * - testsrc2 P
+     - 5,531 / 5,395 / 5,335 / 5,221
+     - 5,401 / 5,296 / 5,246 / 5,150
+     - 1,027 / 804
+     - 346 / 377
+
+The change saves 46 to 130 cycles per CTU at 256x160 and 32 to 127 at 256x144. The last 32x32 luma job
+now waits in the pipe behind the last quadrant's chroma job and ahead of its regeneration, which lengthens
+the quadrant's wait by 21 to 67 cycles per CTU, and the CTU still waits about 800 to 990 cycles per CTU for
+the 32x32 costs, because that job takes about 485 cycles from issue to cost and the winner's chroma job
+follows it.
+
+Most of the remaining excess of P slices is in the 8x8 chain. A copy of the testbench that also counted,
+in the sequencer's ``ST_CU_START`` and ``ST_CU_ISSUE``, which pipe unit had no room for a job showed on
+scroll at QP 22 (cycles per CTU): in ``ST_CU_START`` (494 cycles) the chroma job of the decided CU found
+the job FIFO of ``gve_rate`` full for 426 cycles and that of ``gve_inv`` for 355, and in ``ST_CU_ISSUE``
+(2,105 cycles) ``gve_rate`` had no room for 1,517 and ``gve_inv`` for 1,046. The inter candidates issued
+ahead fill these four-entry FIFOs while they wait for the decision's luma replay, so the next CU's first
+issue comes about 75 cycles after each decision. A first job issued on the decision would find the same
+full FIFOs. In I slices some unit has no room during 141 to 199 cycles of each 8x8 CU's issue at
+256x160 (the profile's count of pipe-full issue waits), and with the first of the I-slice placements below
+the same copy found ``gve_rate`` without room for 1,754 cycles per CTU of ``ST_CU_ISSUE`` on testsrc2 and
+2,124 on gradient at QP 22.
+
+Two other placements of the I-slice 32x32 jobs were measured on a copy of the RTL with ``top_cycles_qp_sweep``
+(seed 1, ``+sweep_qp=22``), bit-exact in every slice. In the first, the wait of the last CU of quadrants 1 to
+3 takes a chroma job and the close of quadrants 0 to 2 a luma job, so the longer luma jobs go where the next
+quadrant's bank snapshot waits. The second is the same with each close job issued only after the quadrant's
+regeneration. Neither lowers every clip, so neither was adopted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clip at 256x160, QP 22
+     - Current
+     - Chroma in the last wait
+     - The same, after the regeneration
+   * - testsrc2
+     - 5,431
+     - 5,451
+     - 5,513
+   * - gradient
+     - 6,070
+     - 6,113
+     - 6,059
+   * - noise
+     - 6,214
+     - 6,058
+     - 6,276
+   * - scroll
+     - 5,274
+     - 5,283
+     - 5,338
 
 Later CI targets
 ----------------

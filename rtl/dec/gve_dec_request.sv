@@ -122,6 +122,7 @@ module gve_dec_request
   // chroma job, issued in pairs
   logic gap16;
   logic gap32;
+  logic last_quad_decided;
 
   assign total16 = i_inter_slice ? 3'd2 + 3'(i_quad_count) : 3'(2 * PRESEL_16);
   assign total32 = i_inter_slice ? 3'd2 + 3'(i_ctu_count) : 3'(2 * PRESEL_32);
@@ -137,6 +138,7 @@ module gve_dec_request
       i_quad_boundary;
   assign gap32 = (i_cu_wait && (i_zidx[1:0] == 2'd3) && (i_issued32 < {i_quad, 1'b1})) ||
       (i_quad_boundary && (4'(i_issued32) < 4'({i_quad, 1'b0}) + 4'd2)) || i_ctu_wait;
+  assign last_quad_decided = (i_quad_boundary && i_quad == 2'd3) || i_ctu_wait;
   assign inter8_mv = i_cu_cands.mv[i_inter8[0]];
   assign ahead8_mv = i_next_cands.mv[i_ahead[0]];
 
@@ -220,12 +222,13 @@ module gve_dec_request
       i_quad_split_inc
     );
 
-    // In a P slice the last 32x32 luma job waits until every quadrant is
-    // decided, so that the frees of the quadrants go out before the 32x32
-    // luma winner and its chroma job
+    // In a P slice the last 32x32 luma job waits until the 8x8 CUs of the
+    // last quadrant are decided. Its luma is in the buffer with its entry, but
+    // once it names the winner, the winner's chroma needs room on the stream
+    // that only the frees of decided CUs leave.
     o_req_valid[REQ_CAND_32] = i_active32 && i_mpm_ready && (i_ahead_out == 2'd0) &&
         (i_issued32 == 3'd0 || (i_ctu_known && i_issued32 < total32)) &&
-        (i_inter_slice ? (i_ctu_wait || i_issued32 + 3'd1 != total32) : gap32);
+        (i_inter_slice ? (last_quad_decided || i_issued32 + 3'd1 != total32) : gap32);
     o_req[REQ_CAND_32] = cost_request(
       CU_32,
       '0,
@@ -255,6 +258,11 @@ module gve_dec_request
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_ahead_valid |-> i_cu_wait && i_inter_slice && !i_cu_issue)
   else $error("inter candidate requested ahead outside the wait for a decision");
+
+  a_last_inter32_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_req_valid[REQ_CAND_32] && i_inter_slice && o_req[REQ_CAND_32].last |-> last_quad_decided)
+  else $error("last 32x32 luma job requested before the last quadrant's 8x8 decisions");
 
   a_cost_only_after_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
