@@ -2653,8 +2653,7 @@ The table gives ``make test-top_cycles_inter`` (seed 1) with ``+cycle_profile`` 
 d3d35db, and after issues the last 32x32 luma candidate of a P slice from the decision wait of the last
 quadrant rather than from the CTU's (microarchitecture specification, section Split-path schedule). Every
 slice was bit-exact with the model in both runs, and I slices do not change. The waits are the sequencer's
-states at QP 22 in cycles per CTU. The waits after the change come from a copy of the RTL that had the
-same rule behind a simulation switch and gave the same cycles per CTU as the make target in every slice.
+states at QP 22 in cycles per CTU.
 
 .. list-table::
    :header-rows: 1
