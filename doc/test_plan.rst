@@ -2722,6 +2722,11 @@ regeneration. Neither lowers every clip, so neither was adopted.
      - 5,283
      - 5,338
 
+The first placement was also run over all four QPs on the same copy (``top_cycles_qp_sweep``, seed 1,
+bit-exact in every slice). It gave 5,283 to 6,113 cycles per CTU at 256x160 (worst gradient at QP 22)
+against 5,266 to 6,215, lowering noise by 19 to 158 cycles per CTU and raising testsrc2, gradient and
+scroll by 9 to 43.
+
 Later CI targets
 ----------------
 
