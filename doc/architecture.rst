@@ -417,8 +417,8 @@ away (10,954 flip-flops and 10,176.9 um2 of cells before, 10,949 and 10,135.7 um
 gains no storage. The stop reaches the pipe only through registers and a few gates, and ``make synth-timing
 SYN_TOP=gve_dec`` on the netlist of the first build gave a worst setup slack of 322 ps, on the lambda
 multiply of ``gve_dec_cost``. The stop saves up to about 570 cycles per CTU
-on intra clips and 240 to 650 on the P slices of ``make test-top_cycles_inter``, which then stay within
-5,200 (verification plan, section Cycle profile of the early stop).
+on intra clips and 240 to 650 on the P slices of ``make test-top_cycles_inter``, which still take more than
+5,200 at 256x160 (verification plan, section Cycle profile of the early stop).
 
 Prediction cores
 ----------------
