@@ -11,6 +11,8 @@ GLS_OPTIMIZE ?= -O0
 # Compile jobs of the netlist build
 GLS_JOBS ?= 4
 GLS_CLIP ?= +clip=testsrc2 +width=72 +height=40 +qp=22
+# The P picture is coded at the intra picture's QP plus 5
+GLS_INTER_CLIP ?= +clip=scroll +width=72 +height=40 +qp=27
 
 # Combinational cells of the platform, with its empty physical cells
 GLS_LOGIC_CELLS := $(addprefix $(GLS_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
@@ -75,14 +77,14 @@ $(GLS_LIBS)/%.a: $(GLS_SPLIT)/done $(GLS_VERILATOR_CELLS) $(GLS_MACROS) $(GLS_DI
 	  $(TB_VERILATOR) --cc --build $(GLS_VERILATOR_FLAGS) --top-module gls_$$unit --lib-create gls_$$unit \
 	  --Mdir $(@D) -CFLAGS "$(GLS_OPTIMIZE) -fPIC" --output-split 20000 --output-split-cfuncs 2000 \
 	  $(GLS_PACKAGES) $(GLS_MACROS) $(GLS_SPLIT)/$$unit.v $(GLS_VERILATOR_CELLS) > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; echo "FAIL gls_intra: build of unit $$unit"; exit 1; }; \
+	  || { tail -n 40 $(@D)/build.log; echo "FAIL gls_top: build of unit $$unit"; exit 1; }; \
 	cat $(@D)/build.time
 
 # Keep the unit builds in sequence, even under make -j
 $(foreach index,$(wordlist 2,$(words $(GLS_UNITS)),$(shell seq $(words $(GLS_UNITS)))),\
 $(eval $(word $(index),$(GLS_UNIT_LIBS)): | $(word $(shell expr $(index) - 1),$(GLS_UNIT_LIBS))))
 
-# One intra picture through the netlist in Verilator, the units linked in
+# The picture testbench on the netlist in Verilator, the units linked in
 # The cells are read again for any that gve_top keeps outside its units.
 $(GLS_BUILD)/top/sim: $(GLS_UNIT_LIBS) $(GLS_TB_SOURCES) $(TB_DEPS) $(TB_MODEL_LIB) $(GLS_DIR)/gls_top_waivers.vlt
 	@mkdir -p $(GLS_BUILD)/top
@@ -92,20 +94,27 @@ $(GLS_BUILD)/top/sim: $(GLS_UNIT_LIBS) $(GLS_TB_SOURCES) $(TB_DEPS) $(TB_MODEL_L
 		$(GLS_PACKAGES) $(GLS_MACROS) $(GLS_SPLIT)/top.v $(GLS_VERILATOR_CELLS) \
 		$(foreach unit,$(GLS_UNITS),$(GLS_LIBS)/$(unit)/gls_$(unit).sv) $(GLS_TB_SOURCES) $(TB_C_SOURCES) \
 		-LDFLAGS "$(abspath $(GLS_UNIT_LIBS)) $(abspath $(TB_MODEL_LIB)) -lm" > $(GLS_BUILD)/top/build.log 2>&1 \
-		|| { tail -n 40 $(GLS_BUILD)/top/build.log; echo "FAIL gls_intra: build"; exit 1; }
+		|| { tail -n 40 $(GLS_BUILD)/top/build.log; echo "FAIL gls_top: build"; exit 1; }
 	@tail -n 1 $(GLS_BUILD)/top/build.log
 
-# Run the picture on a testbench build: the simulator and the log
-gls_picture = log=$(2); echo "gls_intra: running (seed $(GLS_SEED), log $$log)"; \
-	( /usr/bin/time -f "gls_intra: run took %e s, %M KB peak" $(1) +test=gls_intra \
-	    +cases=$(TB_CASES) $(GLS_CLIP) +verilator+seed+$(GLS_SEED) +verilator+rand+reset+2; \
+# Run one test on a testbench build: the simulator, the test, its clip and
+# the log, each test in a subshell of its own
+gls_run = ( log=$(4); echo "$(2): running (seed $(GLS_SEED), log $$log)"; \
+	( /usr/bin/time -f "$(2): run took %e s, %M KB peak" $(1) +test=$(2) \
+	    +cases=$(TB_CASES) $(3) +verilator+seed+$(GLS_SEED) +verilator+rand+reset+2; \
 	  echo "simulator exit $$?" ) 2>&1 | tee $$log; \
-	if grep -q "^PASS gls_intra$$" $$log && grep -q "^simulator exit 0$$" $$log; then exit 0; fi; \
-	grep -q "^FAIL gls_intra" $$log || echo "FAIL gls_intra: no result line"; \
-	exit 1
+	if grep -q "^PASS $(2)$$" $$log && grep -q "^simulator exit 0$$" $$log; then exit 0; fi; \
+	grep -q "^FAIL $(2)" $$log || echo "FAIL $(2): no result line"; \
+	exit 1 )
+
+# Run the intra and the inter test, both to the end
+gls_tests = status=0; \
+	$(call gls_run,$(1),gls_intra,$(GLS_CLIP),$(2)/gls_intra$(3).log) || status=1; \
+	$(call gls_run,$(1),gls_inter,$(GLS_INTER_CLIP),$(2)/gls_inter$(3).log) || status=1; \
+	exit $$status
 
 gls-top: gls-netlist $(GLS_BUILD)/top/sim $(TB_CASES)/done
-	@$(call gls_picture,$(GLS_BUILD)/top/sim,$(GLS_BUILD)/gls_intra.log)
+	@$(call gls_tests,$(GLS_BUILD)/top/sim,$(GLS_BUILD),_seed$(GLS_SEED))
 
 # The netlist testbench on the RTL of gve_top, which checks the testbench
 # and its seed without a netlist
@@ -120,4 +129,4 @@ $(GLS_BUILD)/rtl/sim: $(GLS_TB_SOURCES) $(TB_DEPS) $(TB_RTL_DEPS) $(TB_MODEL_LIB
 		|| { tail -n 40 $(@D)/build.log; echo "FAIL gls_rtl: build"; exit 1; }
 
 gls-rtl: $(GLS_BUILD)/rtl/sim $(TB_CASES)/done
-	@$(call gls_picture,$(GLS_BUILD)/rtl/sim,$(GLS_BUILD)/gls_rtl_seed$(GLS_SEED).log)
+	@$(call gls_tests,$(GLS_BUILD)/rtl/sim,$(GLS_BUILD)/rtl,_seed$(GLS_SEED))

@@ -94,6 +94,7 @@ module gve_gls_top;
   int unsigned stall_aw = 0;
   int unsigned stall_w = 0;
   int unsigned done_cycle = 0;
+  int unsigned seed;
 
   always @(posedge clk) begin
     if (apb_if.rst_n === 1'b1) begin
@@ -118,16 +119,72 @@ module gve_gls_top;
     gve_tb_log::info($sformatf("%s: memory profile random", port.name));
   endfunction
 
+  // One intra picture of the clip
+  task automatic run_intra(string clip, int width, int height, int qp);
+    int unsigned   start;
+    gve_tb_picture picture;
+    env.configure();
+    start   = gve_tb_cycle();
+    picture = env.new_picture(clip, width, height, 0, FRAME_I);
+    env.push_picture(picture, qp);
+    env.drain();
+    env.check_idle();
+    report_run(start, picture.ctu_total());
+  endtask
+
+  // An intra picture and one P picture predicted from it, with the
+  // candidates of the testbench's stream
+  task automatic run_inter(string clip, int width, int height, int qp);
+    int unsigned start;
+    gve_tb_picture intra;
+    gve_tb_picture inter;
+    longint inter_cus;
+    env.configure(32'h0010_0000);
+    env.cand.set_timing("random_gaps");
+    start = gve_tb_cycle();
+    intra = env.new_picture(clip, width, height, 0, FRAME_I);
+    inter = env.new_picture(clip, width, height, 1, FRAME_P, intra);
+    env.push_picture(intra, qp);
+    env.push_picture(inter, qp + 5);
+    env.drain();
+    env.check_idle();
+    report_run(start, intra.ctu_total() + inter.ctu_total());
+
+    // Require inter CUs in the model's choice
+    inter_cus = env.model_stats[STAT_INTER] + env.model_stats[STAT_INTER+1] +
+        env.model_stats[STAT_INTER+2];
+    gve_tb_log::info($sformatf(
+                     "model chose %0d inter CUs, stream starved the block for %0d cycles",
+                     inter_cus,
+                     env.cand.starved_cycles
+                     ));
+    if (inter_cus == 0) gve_tb_log::error("the model coded no inter CU in the P picture");
+  endtask
+
+  // Print the counts of a run and check that every CTU completed
+  function automatic void report_run(int unsigned start, int ctus);
+    gve_tb_log::info(
+        $sformatf("%0d CTUs checked in %0d cycles", env.scoreboard.ctus_done, gve_tb_cycle() - start
+        ));
+    gve_tb_log::info($sformatf(
+                     "seed %0d: first done interrupt after %0d cycles, memory held AR %0d, AW %0d and W %0d cycles",
+                     seed,
+                     done_cycle - start,
+                     stall_ar,
+                     stall_aw,
+                     stall_w
+                     ));
+    if (env.scoreboard.ctus_done != ctus)
+      gve_tb_log::error($sformatf("%0d of %0d CTUs completed", env.scoreboard.ctus_done, ctus));
+  endfunction
+
   initial begin
     string test_name;
     string case_dir;
     string clip;
-    int unsigned seed;
     int width;
     int height;
     int qp;
-    int unsigned start;
-    gve_tb_picture picture;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "gls_intra";
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "build/cases";
@@ -153,29 +210,14 @@ module gve_gls_top;
       watchdog.run(apb_if);
     join_none
 
-    // Leave reset, then encode one intra picture
+    // Leave reset, then encode
     env.reset(4);
     set_random_profile(env.port);
-    env.configure();
-    start   = gve_tb_cycle();
-    picture = env.new_picture(clip, width, height, 0, FRAME_I);
-    env.push_picture(picture, qp);
-    env.drain();
-    env.check_idle();
-    gve_tb_log::info(
-        $sformatf("%0d CTUs checked in %0d cycles", env.scoreboard.ctus_done, gve_tb_cycle() - start
-        ));
-    gve_tb_log::info($sformatf(
-                     "seed %0d: done interrupt after %0d cycles, memory held AR %0d, AW %0d and W %0d cycles",
-                     seed,
-                     done_cycle - start,
-                     stall_ar,
-                     stall_aw,
-                     stall_w
-                     ));
-    if (env.scoreboard.ctus_done != picture.ctu_total())
-      gve_tb_log::error(
-          $sformatf("%0d of %0d CTUs completed", env.scoreboard.ctus_done, picture.ctu_total()));
+    case (test_name)
+      "gls_intra": run_intra(clip, width, height, qp);
+      "gls_inter": run_inter(clip, width, height, qp);
+      default: gve_tb_log::error($sformatf("no test named %s", test_name));
+    endcase
 
     gve_tb_update_cycles('{env});
     gve_tb_log::finish();
