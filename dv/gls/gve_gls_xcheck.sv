@@ -11,6 +11,12 @@ module gve_gls_xcheck;
   localparam integer KNOWN_AFTER = 1;
   localparam integer IDLE_CYCLES = 64;
 
+  // Register reads after reset, the first with its setup phase in the first
+  // cycle after reset, each taking three cycles
+  localparam integer FIRST_READ = RESET_CYCLES + 1;
+  localparam integer READS = 2;
+  localparam integer READ_CYCLES = 3;
+
   reg clk;
   reg rst_n;
   reg apb_psel;
@@ -67,6 +73,7 @@ module gve_gls_xcheck;
 
   integer cycle;
   integer failures;
+  integer valid_cycles;
 
   gve_top u_top (
       .i_clk(clk),
@@ -127,6 +134,19 @@ module gve_gls_xcheck;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Registers read after reset and their reset values
+  function [11:0] read_address(input integer index);
+    read_address = (index == 0) ? 12'h000 : 12'h00C;
+  endfunction
+
+  function [31:0] read_value(input integer index);
+    read_value = (index == 0) ? 32'h4756_4543 : 32'h0000_0000;
+  endfunction
+
+  function [8*8-1:0] read_name(input integer index);
+    read_name = (index == 0) ? "ID" : "STATUS";
+  endfunction
+
   // Report every unknown control output of one cycle
   task check_known;
     begin
@@ -155,8 +175,122 @@ module gve_gls_xcheck;
     end
   endtask
 
+  // Report every handshake and interrupt output that is high in a reset cycle
+  task check_low;
+    begin
+      report_high(axi_awvalid, "o_axi_awvalid");
+      report_high(axi_wvalid, "o_axi_wvalid");
+      report_high(axi_bready, "o_axi_bready");
+      report_high(axi_arvalid, "o_axi_arvalid");
+      report_high(axi_rready, "o_axi_rready");
+      report_high(cand_tready, "o_cand_tready");
+      report_high(irq_done, "o_irq_done");
+      report_high(irq_error, "o_irq_error");
+    end
+  endtask
+
+  task report_high(input value, input [8*16-1:0] name);
+    begin
+      if (value === 1'b1) begin
+        failures = failures + 1;
+        if (failures <= 40) $display("[%0d] ERROR %0s is high in a reset cycle", cycle, name);
+      end
+    end
+  endtask
+
+  // Report an unknown payload in a cycle in which its channel is valid
+  task check_payload;
+    begin
+      if (axi_awvalid === 1'b1) begin
+        valid_cycles = valid_cycles + 1;
+        if (^{axi_awid, axi_awaddr, axi_awlen, axi_awsize, axi_awburst, axi_awcache, axi_awprot} === 1'bx)
+          report_payload("AW");
+      end
+      if (axi_wvalid === 1'b1) begin
+        valid_cycles = valid_cycles + 1;
+        if (^{axi_wdata, axi_wstrb, axi_wlast} === 1'bx) report_payload("W");
+      end
+      if (axi_arvalid === 1'b1) begin
+        valid_cycles = valid_cycles + 1;
+        if (^{axi_arid, axi_araddr, axi_arlen, axi_arsize, axi_arburst, axi_arcache, axi_arprot} === 1'bx)
+          report_payload("AR");
+      end
+    end
+  endtask
+
+  task report_payload(input [8*2-1:0] channel);
+    begin
+      failures = failures + 1;
+      if (failures <= 40) $display("[%0d] ERROR %0s payload unknown while valid", cycle, channel);
+    end
+  endtask
+
+  // Drive the APB inputs of the cycle that has just begun
+  task drive_apb;
+    integer phase;
+    begin
+      phase = cycle - FIRST_READ;
+      if (phase >= 0 && phase < READS * READ_CYCLES) begin
+        apb_psel <= 1'b1;
+        apb_penable <= (phase % READ_CYCLES) != 0;
+        apb_pwrite <= 1'b0;
+        apb_paddr <= read_address(phase / READ_CYCLES);
+        apb_pstrb <= 4'h0;
+      end else begin
+        apb_psel <= 1'b0;
+        apb_penable <= 1'b0;
+        apb_pwrite <= 1'bx;
+        apb_paddr <= 'x;
+        apb_pstrb <= 'x;
+      end
+    end
+  endtask
+
+  // Check PREADY against the read schedule, and the data of each read
+  // PREADY must be low in every cycle but the third of each read.
+  task check_apb;
+    integer phase;
+    integer index;
+    reg ready_expected;
+    begin
+      phase = cycle - FIRST_READ;
+      index = phase / READ_CYCLES;
+      ready_expected = phase >= 0 && phase < READS * READ_CYCLES &&
+          phase % READ_CYCLES == READ_CYCLES - 1;
+      if ((apb_pready === 1'b0 || apb_pready === 1'b1) && apb_pready !== ready_expected) begin
+        failures = failures + 1;
+        if (failures <= 40)
+          $display(
+              "[%0d] ERROR o_apb_pready is %b, expected %b", cycle, apb_pready, ready_expected
+          );
+      end
+      if (ready_expected) begin
+        if (apb_prdata !== read_value(index) || apb_pslverr !== 1'b0) begin
+          failures = failures + 1;
+          if (failures <= 40)
+            $display(
+                "[%0d] ERROR read of %0s returned 0x%h with PSLVERR %b, expected 0x%h and 0",
+                cycle,
+                read_name(
+                    index
+                ),
+                apb_prdata,
+                apb_pslverr,
+                read_value(
+                    index
+                )
+            );
+        end else begin
+          $display("[%0d] gls_xcheck: read of %0s returned 0x%h", cycle, read_name(index),
+                   apb_prdata);
+        end
+      end
+    end
+  endtask
+
   initial begin
     failures = 0;
+    valid_cycles = 0;
     cycle = 0;
 
     // Hold the handshake inputs idle and leave the payload unknown
@@ -184,21 +318,28 @@ module gve_gls_xcheck;
     cand_tuser = 1'bx;
     cand_tlast = 1'bx;
     $display(
-        "gls_xcheck: reset for %0d cycles, outputs known from reset cycle %0d, then %0d idle cycles",
-        RESET_CYCLES, KNOWN_AFTER + 1, IDLE_CYCLES);
+        "gls_xcheck: reset for %0d cycles, outputs known from reset cycle %0d, %0d reads, then %0d idle cycles",
+        RESET_CYCLES, KNOWN_AFTER + 1, READS, IDLE_CYCLES);
 
     // Check just before each rising edge
-    repeat (RESET_CYCLES + IDLE_CYCLES) begin
+    repeat (RESET_CYCLES + READS * READ_CYCLES + IDLE_CYCLES) begin
       @(negedge clk);
-      if (cycle >= KNOWN_AFTER) check_known;
+      if (cycle >= KNOWN_AFTER) begin
+        check_known;
+        check_apb;
+        check_payload;
+      end
+      if (cycle >= KNOWN_AFTER && cycle <= RESET_CYCLES) check_low;
       if (cycle == RESET_CYCLES) $display("[%0d] gls_xcheck: reset released", cycle);
       @(posedge clk);
       cycle = cycle + 1;
       if (cycle == RESET_CYCLES) rst_n <= 1'b1;
+      drive_apb;
     end
 
+    $display("gls_xcheck: an AXI request channel was valid in %0d cycles", valid_cycles);
     if (failures == 0) $display("PASS gls_xcheck");
-    else $display("FAIL gls_xcheck: %0d unknown control outputs", failures);
+    else $display("FAIL gls_xcheck: %0d unknown or wrong control outputs", failures);
     $finish;
   end
 
