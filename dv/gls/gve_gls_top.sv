@@ -83,6 +83,10 @@ module gve_gls_top;
     if (reset_cycle === 1'b1 && (apb_if.pready !== 1'b0 || cand_if.tready !== 1'b0 ||
                                  apb_if.irq_done !== 1'b0 || apb_if.irq_error !== 1'b0))
       gve_tb_log::error("PREADY, TREADY or an interrupt not low in a reset cycle");
+    if (reset_cycle === 1'b1 && (axi_if.awvalid !== 1'b0 || axi_if.wvalid !== 1'b0 ||
+                                 axi_if.arvalid !== 1'b0 || axi_if.bready !== 1'b0 ||
+                                 axi_if.rready !== 1'b0))
+      gve_tb_log::error("an AXI valid or ready output not low in a reset cycle");
     reset_cycle <= (apb_if.rst_n !== 1'b1);
   end
 
