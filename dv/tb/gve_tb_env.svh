@@ -144,7 +144,12 @@ class gve_tb_env;
       gve_tb_log::fatal($sformatf("%s: cannot read frame %0d of %s", name, frame_index, path));
       return picture;
     end
+    place_picture(picture);
+    return picture;
+  endfunction
 
+  // Place a picture's source and recon planes in memory and register their regions
+  function void place_picture(gve_tb_picture picture);
     for (int plane = 0; plane < 3; plane++) begin
       int plane_width = picture.source.plane_width(plane);
       int plane_height = picture.source.plane_height(plane);
@@ -170,7 +175,6 @@ class gve_tb_env;
       port.add_write_region($sformatf("%s recon %0d", picture.clip, plane), AXI_ID_RECON,
                             picture.rec_base[plane], stride, plane_width, plane_height, segment);
     end
-    return picture;
   endfunction
 
   function int take_tag();

@@ -812,6 +812,7 @@ module gve_tb_top;
   `include "gve_tb_tests_cover.svh"
   `include "gve_tb_tests_stop.svh"
   `include "gve_tb_tests_gap.svh"
+  `include "gve_tb_tests_sweep.svh"
   `include "gve_tb_profile.svh"
   `include "gve_tb_cover.svh"
 
@@ -902,6 +903,7 @@ module gve_tb_top;
       "top_stop_abort": test_stop_abort();
       "top_flat_intra": test_flat_intra();
       "top_job_gap": test_job_gap();
+      "top_sweep": test_sweep();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -116,3 +116,29 @@ $(TB_TARGETS): top-%: $(TB_CASES)/done
 	if grep -q "^PASS $$test$$" $$log && grep -q "^simulator exit 0$$" $$log; then exit 0; fi; \
 	grep -q "^FAIL $$test" $$log || echo "FAIL $$test: no result line"; \
 	exit 1
+
+# Seed sweep outside make test: every test of SWEEP_TESTS at every seed of
+# SWEEP_SEEDS on one build, SWEEP_JOBS runs at a time. top_sweep draws its
+# picture size, crop, QPs, frame types, slices and timing from the seed.
+SWEEP_TESTS ?= top_sweep top_partial_ctu top_inter_decision top_inter_stream_timing top_inter_regen_quadrant \
+	top_regen_cost_check top_stop_quadrant top_stop_many_inter32 top_stop_equal_cost top_stop_abort \
+	top_abort_mid_frame top_abort_during_hold top_axi_error_read top_axi_error_write top_reset_mid_traffic \
+	top_reset_mid_read top_reset_mid_write top_reset_mid_packet
+SWEEP_SEEDS ?= $(shell seq 2 11)
+SWEEP_JOBS ?= 2
+SWEEP_PLUSARGS ?=
+SWEEP_TIMEOUT ?= 3600
+SWEEP_LOGS ?= $(BUILD)/sweep
+SWEEP_TWO := $(filter $(TB_TWO_TARGETS),$(subst _,-,$(SWEEP_TESTS)))
+SWEEP_UNKNOWN := $(filter-out $(TB_TESTS) top_sweep,$(SWEEP_TESTS))
+ifneq ($(filter sweep,$(MAKECMDGOALS)),)
+ifneq ($(SWEEP_UNKNOWN),)
+$(error sweep: no such test: $(SWEEP_UNKNOWN))
+endif
+endif
+
+.PHONY: sweep
+sweep: $(TB_BUILD)/one/sim $(if $(SWEEP_TWO),$(TB_BUILD)/two/sim) $(TB_CASES)/done
+	@BUILD=$(BUILD) SWEEP_TESTS="$(SWEEP_TESTS)" SWEEP_SEEDS="$(SWEEP_SEEDS)" SWEEP_JOBS=$(SWEEP_JOBS) \
+		SWEEP_PLUSARGS="$(SWEEP_PLUSARGS)" SWEEP_TIMEOUT=$(SWEEP_TIMEOUT) SWEEP_LOGS=$(SWEEP_LOGS) TB_DECISION=$(TB_DECISION) \
+		SWEEP_TWO_TESTS="$(subst -,_,$(SWEEP_TWO))" dv/scripts/sweep.sh
