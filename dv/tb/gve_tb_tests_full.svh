@@ -204,7 +204,7 @@ function automatic void mid_row_slices(gve_tb_picture picture, ref int counts[$]
     counts.push_back(width_ctu / 2);
     counts.push_back(width_ctu + 1);
     counts.push_back(total - width_ctu / 2 - width_ctu - 1);
-  end else if (width_ctu >= 2 && total > 2) begin
+  end else if (width_ctu >= 2 && total > 3) begin
     counts.push_back(1);
     counts.push_back(2);
     counts.push_back(total - 3);
