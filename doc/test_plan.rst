@@ -1308,6 +1308,142 @@ check, on top of the bytes, the decoder and the cycle watchdog:
 
 They count the stops through ``u_dec.quad_stop`` with the slots and blocks held at each.
 
+Seed sweep
+----------
+
+``make sweep`` runs the randomized top-level tests at many seeds, outside ``make test``. It builds the
+one-instance testbench (and the two-instance one when a listed test needs it) and the clips once, then runs
+every test of ``SWEEP_TESTS`` at every seed of ``SWEEP_SEEDS``, ``SWEEP_JOBS`` runs at a time (2 by
+default). Each run prints one line with its result, wall time, cycles per CTU and, for ``top_sweep``, the
+case that the seed drew. The target ends with a summary and fails if any run fails or gives no result line.
+Every failure is written to ``build/sweep/failures.txt`` with its first error, its log and a command that
+reruns it alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Variable
+     - Meaning
+     - Default
+   * - ``SWEEP_TESTS``
+     - Tests to run, ``top_sweep`` or any top-level test
+     - ``top_sweep`` and the partial CTU, inter, regeneration, stop, abort, AXI error and reset tests
+   * - ``SWEEP_SEEDS``
+     - Seeds, each passed as ``+verilator+seed``
+     - 2 to 11
+   * - ``SWEEP_PLUSARGS``
+     - Plusargs added to every run, for example to pin a ``top_sweep`` case
+     - none
+   * - ``SWEEP_TIMEOUT``
+     - Wall time of one run in seconds, after which the run fails
+     - 3600
+   * - ``SWEEP_JOBS``
+     - Runs at a time
+     - 2
+   * - ``SWEEP_LOGS``
+     - Folder of the logs, the result lines and ``failures.txt``
+     - ``build/sweep``
+
+The seed sets everything that the tests draw: memory latencies and backpressure, stream timing, strides and
+buffer bases, and the random initial state of the RTL. Each test keeps its own clips, sizes and QPs.
+
+``top_sweep`` runs one case drawn from the seed. It cuts a window of one clip (``testsrc2``, ``gradient``,
+``noise``, ``scroll`` or ``flat``) at 256x160, reflected at the clip's edges when the window runs past
+them. The width is a multiple of 8 from 8 to 320 and the height from 8 to 192, each 8 in about one case in
+eight, so most cases have partial CTUs and many have odd multiples of 8. It codes one to three frames, an I
+frame and then P frames, each P frame predicted from the frame before and with candidates from the model's
+motion search. Each frame has its own QP from 0 to 51 and is cut into one slice, into slices that start in
+the middle of a CTU row, or into up to four slices of random length. In about one case in three with P
+frames, the model alone codes the I frame. The memory profile (zero stall, random, write heavy or slow
+reads), the stream timing and the candidate count (two per CU, or 0 to 2 drawn per record) are drawn too.
+The bytes must equal the model's full decision and decode to the recon in memory, and the early stop
+checks of the previous section apply to every CTU, as does the check that every candidate block and slot
+is free at the end. The run fails on the idle limit of the cycle watchdog and at 20,000 cycles per CTU
+plus 100,000. These plusargs pin a part of the case, which helps to shrink a failure:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Sets
+   * - ``+sweep_clip=<name>``
+     - the clip
+   * - ``+sweep_width=<n>``, ``+sweep_height=<n>``
+     - the picture size, multiples of 8 up to 1920x1080
+   * - ``+sweep_x=<n>``, ``+sweep_y=<n>``
+     - the top-left corner of the window in the clip, multiples of 8
+   * - ``+sweep_frames=<n>``
+     - the number of frames, 1 to 3
+   * - ``+sweep_qp=<n>``
+     - one QP for every frame
+   * - ``+sweep_model_first=<0|1>``
+     - whether the model alone codes the I frame
+   * - ``+sweep_memory=<profile>``
+     - ``zero``, ``random``, ``write_heavy`` or ``slow_read``
+   * - ``+sweep_timing=<timing>``
+     - ``back_to_back``, ``random_gaps``, ``bursts``, ``late`` or ``throttled``
+   * - ``+sweep_vary=<n>``
+     - 0 for two candidates per CU, otherwise the seed of the drawn counts
+
+Results
+~~~~~~~
+
+The sweep below ran on commit 24be919, apart from the first 62 ``top_sweep`` runs. They used a build made
+just before commit cb3119d, which differs from it only in how the case line prints the candidate count, and
+which does not have the slice fix described after the table. Runs were made two at a time on the shared
+machine, beside other builds, so the wall times are only a guide. At these times the default
+``make sweep`` (18 tests at 10 seeds) would take about an hour and a half, an estimate from the table and
+not a measurement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 14 28
+
+   * - Command
+     - Runs
+     - Failed
+     - Wall time
+   * - ``make sweep SWEEP_TESTS=top_sweep``, seeds 2 to 63
+     - 62
+     - 2, of the testbench
+     - about 21 min
+   * - ``make sweep SWEEP_TESTS=top_sweep SWEEP_SEEDS="12 44"``, after the fix
+     - 2
+     - 0
+     - 1 s
+   * - ``make sweep``, the 17 default tests other than ``top_sweep``, seeds 2 to 6
+     - 85
+     - 0
+     - 2,626 s
+   * - ``make sweep SWEEP_TESTS=top_sweep SWEEP_JOBS=1``, seeds 122 to 221
+     - 100
+     - 0
+     - 1,782 s
+   * - ``make sweep SWEEP_TESTS=top_sweep SWEEP_SEEDS=1001 SWEEP_JOBS=1`` with ``+sweep_width=1920
+       +sweep_height=1080 +sweep_frames=1``
+     - 1
+     - not finished
+     - stopped after about 40 min
+
+No run found a fault of the block. The run at 1920x1080 (one I frame, 2,040 CTUs) was stopped unfinished
+when the time for the sweep ran out. Its log is written only when the simulator ends, so it gives no
+result at all.
+
+The two failures were of the testbench. A picture of three CTUs in one or two rows was cut into slices of 1, 2 and 0 CTUs by the mid-row cut that ``top_sweep`` shares with
+``top_full_decision`` and ``top_inter_decision``, and the model refused the empty slice. The cut now keeps
+such a picture whole. No test of ``make test`` has a picture of three CTUs, so their cases are unchanged.
+
+The 162 ``top_sweep`` cases that passed pushed 120 I frames and 184 P frames to the block, and the model alone coded 42 more I frames. Their widths were 8 in 22 cases
+and odd multiples of 8 in 80, their heights 8 in 29 and odd multiples of 8 in 96, and 4 cases were 8x8.
+The width was not a multiple of 32 in 120 cases and the height in 129. Among all of their frames, every
+QP from 0 to 51 was drawn.
+
+The sweep has not run the two-instance tests, the carry, ring and coverage tests, or ``top_sweep`` with
+more than one instance. A run of ``top_sweep`` codes one case, so a fault that needs two cases in one queue
+can show only in the fixed tests.
+
 Tests
 -----
 
@@ -1625,6 +1761,11 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        cycles in 26 s). All 54 checked starts came at the edge of the rule. Of the 14 job boundaries, 8 had
        the pre-selection done by the commit and a gap of exactly 3 cycles, and 6, each behind a partial CTU
        of 72x40 or 40x24, waited 1,488 to 3,562 cycles for it
+   * - ``top_sweep``
+     - One case drawn from the seed (section Seed sweep): a window of a clip at a size from 8x8 to 320x192,
+       one to three I and P frames at QPs from 0 to 51, cut into slices, under drawn memory and stream
+       timing. The bytes equal the model's and decode to the recon, with the early stop checks.
+     - outside ``make test``, run by ``make sweep`` at 162 seeds without a failure of the block
    * - ``top_cycles_qp_sweep``
      - Cycles per CTU of every clip at QP 22, 27, 32 and 37 separately, with AXI ready in every cycle, reads
        at the memory model's minimum latency and a ring that never fills. The limit of 5,200 is judged for
