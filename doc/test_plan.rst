@@ -1424,12 +1424,12 @@ not a measurement.
    * - ``make sweep SWEEP_TESTS=top_sweep SWEEP_SEEDS=1001 SWEEP_JOBS=1`` with ``+sweep_width=1920
        +sweep_height=1080 +sweep_frames=1``
      - 1
-     - not finished
-     - stopped after about 40 min
+     - 0
+     - 2,530 s
 
-No run found a fault of the block. The run at 1920x1080 (one I frame, 2,040 CTUs) was stopped unfinished
-when the time for the sweep ran out. Its log is written only when the simulator ends, so it gives no
-result at all.
+No run found a fault of the block. The run at 1920x1080 drew the ``flat`` clip at QP 22 under write-heavy
+memory, one slice of 2,040 CTUs at 5,426 cycles per CTU, so it shows the largest picture size and its
+bottom CTU row of 24 lines, but not dense content at that size.
 
 The two failures were of the testbench. A picture of three CTUs in one or two rows was cut into slices of 1, 2 and 0 CTUs by the mid-row cut that ``top_sweep`` shares with
 ``top_full_decision`` and ``top_inter_decision``, and the model refused the empty slice. The cut now keeps
@@ -1765,7 +1765,7 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
      - One case drawn from the seed (section Seed sweep): a window of a clip at a size from 8x8 to 320x192,
        one to three I and P frames at QPs from 0 to 51, cut into slices, under drawn memory and stream
        timing. The bytes equal the model's and decode to the recon, with the early stop checks.
-     - outside ``make test``, run by ``make sweep`` at 162 seeds without a failure of the block
+     - outside ``make test``, run by ``make sweep`` at 162 seeds and once at 1920x1080 without a failure of the block
    * - ``top_cycles_qp_sweep``
      - Cycles per CTU of every clip at QP 22, 27, 32 and 37 separately, with AXI ready in every cycle, reads
        at the memory model's minimum latency and a ring that never fills. The limit of 5,200 is judged for
