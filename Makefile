@@ -66,8 +66,8 @@ common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w unit_dec_sfifo
 MODEL_TESTS := model xfm_scipy_check
 HARD_UNIT_TESTS := unit_xfm unit_xfm_scan unit_inv unit_cabac unit_cabac_ff_carry unit_nbr unit_intra unit_presel \
-	unit_bin unit_regs unit_regs_push_range unit_fetch unit_fetch_cand_seed4 unit_rate unit_rate_inter_ahead \
-	unit_rate_lane unit_pack
+	unit_presel_worst unit_bin unit_regs unit_regs_push_range unit_fetch unit_fetch_cand_seed4 unit_rate \
+	unit_rate_inter_ahead unit_rate_lane unit_pack
 TOP_TESTS := top_intra_dc8 top_partial_ctu top_reset_first_cycle top_reset_mid_traffic top_two_instances \
 	top_ring_full top_abort_mid_frame top_axi_error_read top_axi_error_write \
 	top_coder_rate top_carry_chain top_reset_mid_read top_reset_mid_write
@@ -209,8 +209,8 @@ include dv/unit/rate/rate.mk
 include dv/unit/pack/pack.mk
 
 .PHONY: test-unit_xfm test-unit_xfm_scan test-unit_inv test-unit_cabac test-unit_cabac_ff_carry test-unit_nbr \
-	test-unit_intra test-unit_presel test-unit_bin test-unit_regs test-unit_regs_push_range test-unit_fetch \
-	test-unit_fetch_cand_seed4 test-unit_rate test-unit_rate_inter_ahead test-unit_rate_lane test-unit_pack \
+	test-unit_intra test-unit_presel test-unit_presel_worst test-unit_bin test-unit_regs test-unit_regs_push_range \
+	test-unit_fetch test-unit_fetch_cand_seed4 test-unit_rate test-unit_rate_inter_ahead test-unit_rate_lane test-unit_pack \
 	test-prebuild
 test-unit_xfm: unit-xfm
 test-unit_xfm_scan: unit-xfm-scan
@@ -220,6 +220,7 @@ test-unit_cabac_ff_carry: unit-cabac-ff-carry
 test-unit_nbr: unit-nbr
 test-unit_intra: unit-intra
 test-unit_presel: unit-presel
+test-unit_presel_worst: unit-presel-worst
 test-unit_bin: unit-bin
 test-unit_regs: unit-regs
 test-unit_regs_push_range: unit-regs-push-range
@@ -301,7 +302,7 @@ test-formal:
 # top-level testbenches build under a lock, in the test tb_build.
 test-prebuild:
 	@$(MAKE) --no-print-directory $(MODEL_LIB) $(MODEL_CLI) $(MODEL_SHARED) $(MODEL_TEST_BIN) $(CABAC_MODEL_LIB) \
-		$(REGS_BUILD)/sim $(RATE_BUILD)/sim $(FETCH_BUILD)/cand/sim tb-cases $(TB_CARRY_SEARCH)
+		$(REGS_BUILD)/sim $(RATE_BUILD)/sim $(FETCH_BUILD)/cand/sim $(PRESEL_BUILD)/sim_presel tb-cases $(TB_CARRY_SEARCH)
 
 # Build both top-level testbenches side by side on four or more processors
 TB_BUILD_PARALLEL := $(shell [ $$(nproc) -ge 4 ] && echo -j2)

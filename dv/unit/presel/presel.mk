@@ -23,9 +23,9 @@ PRESEL_RTL := \
 
 PRESEL_TB := dv/unit/presel/tb_gve_intra_presel.sv dv/unit/presel/tb_presel_dpi.c
 
-.PHONY: unit-presel
+.PHONY: unit-presel unit-presel-worst
 
-unit-presel:
+$(PRESEL_BUILD)/sim_presel: $(PRESEL_RTL) $(PRESEL_TB) $(PRESEL_MODEL_C)
 	@mkdir -p $(PRESEL_BUILD)
 	@echo "presel: building the testbench in $(PRESEL_BUILD)"
 	@$(VERILATOR) --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
@@ -34,7 +34,16 @@ unit-presel:
 		-f rtl/sim_macros.f -Irtl/pkg $(PRESEL_RTL) $(abspath $(PRESEL_TB)) $(PRESEL_MODEL_C) \
 		> $(PRESEL_BUILD)/build.log 2>&1 \
 		|| { tail -40 $(PRESEL_BUILD)/build.log; echo "FAIL presel: build"; exit 1; }
+
+unit-presel: $(PRESEL_BUILD)/sim_presel
 	@echo "presel: running with seed $(PRESEL_SEED)"
 	@$(PRESEL_BUILD)/sim_presel +seed=$(PRESEL_SEED) +verilator+seed+$(PRESEL_SEED) \
 		+verilator+rand+reset+2 $(call coverage_file,unit_presel) | tee $(PRESEL_BUILD)/run.log
 	@grep -q "^PASS presel" $(PRESEL_BUILD)/run.log
+
+# The worst case of 480 SATD blocks per CTU, against the budget
+unit-presel-worst: $(PRESEL_BUILD)/sim_presel
+	@echo "presel: running the worst case with seed $(PRESEL_SEED)"
+	@$(PRESEL_BUILD)/sim_presel +worst +seed=$(PRESEL_SEED) +verilator+seed+$(PRESEL_SEED) \
+		+verilator+rand+reset+2 $(call coverage_file,unit_presel_worst) | tee $(PRESEL_BUILD)/worst.log
+	@grep -q "^PASS presel" $(PRESEL_BUILD)/worst.log

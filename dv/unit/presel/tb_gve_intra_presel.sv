@@ -32,6 +32,18 @@ module tb_gve_intra_presel;
     input  int ctu_y,
     output int line [129]
   );
+  import "DPI-C" function int tb_presel_get(
+    input int plane,
+    input int x,
+    input int y
+  );
+  import "DPI-C" function int tb_presel_worst(
+    input int cx,
+    input int cy,
+    input int qp,
+    input int seed,
+    input int tries
+  );
   import "DPI-C" function int tb_presel_satd8(input int diff[64]);
   import "DPI-C" function int tb_presel_lambda_s(input int qp);
   import "DPI-C" function void tb_presel_model(
@@ -58,6 +70,8 @@ module tb_gve_intra_presel;
   localparam int CONTENT_FLAT = 3;
   localparam int CONTENT_SOLID = 4;
   localparam int CONTENT_COUNT = 5;
+  localparam int CONTENT_WORST = 5;
+  localparam int WORST_SEEDS = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -126,6 +140,7 @@ module tb_gve_intra_presel;
   int blocks;
   int source_plane[MAX_H][MAX_W];
   int recon_plane[MAX_H][MAX_W];
+  int seed;
   int errors = 0;
   int checked_results = 0;
   int checked_ctus = 0;
@@ -346,12 +361,39 @@ module tb_gve_intra_presel;
           default: base = color;
         endcase
         source_plane[y][x] = base;
-        recon_plane[y][x]  = (content >= CONTENT_FLAT) ? base : (base + $urandom_range(0, 8)) % 256;
+        recon_plane[y][x]  = (content == CONTENT_FLAT || content == CONTENT_SOLID) ?
+            base : (base + $urandom_range(0, 8)) % 256;
         if (x < w && y < h) begin
           tb_presel_set(0, x, y, source_plane[y][x]);
           tb_presel_set(1, x, y, recon_plane[y][x]);
         end
       end
+    end
+    if (content == CONTENT_WORST) begin
+      for (int cy = 1; cy < (h + 31) / 32; cy++) begin
+        for (int cx = 1; cx < width_ctus; cx++) build_worst(cx, cy);
+      end
+    end
+  endtask
+
+  // Fill a CTU so that every 16x16 and 32x32 list is full, with no repeats.
+  // The search draws its angles from a seed, and a few seeds are tried in
+  // turn because a draw can settle on a list one mode short.
+  task automatic build_worst(input int cx, input int cy);
+    int reached;
+    reached = 0;
+    for (int attempt = 0; attempt < WORST_SEEDS && reached < BLOCKS_MAX; attempt++) begin
+      reached = tb_presel_worst(cx, cy, qp, seed * WORST_SEEDS + attempt, 4);
+    end
+    $display("presel: CTU (%0d,%0d) filled for %0d of %0d SATD blocks", cx, cy, reached,
+             BLOCKS_MAX);
+    if (reached != BLOCKS_MAX) begin
+      $display("ERROR CTU (%0d,%0d): the worst-case content reaches %0d SATD blocks", cx, cy,
+               reached);
+      errors++;
+    end
+    for (int y = cy * 32; y < cy * 32 + 32; y++) begin
+      for (int x = cx * 32; x < cx * 32 + 32; x++) source_plane[y][x] = tb_presel_get(0, x, y);
     end
   endtask
 
@@ -489,6 +531,21 @@ module tb_gve_intra_presel;
     end
   end
 
+  // Count the cycles in which the core issues no row: with no mode in issue,
+  // with a mode waiting for room in the prediction queue, or for its source
+  // request
+  int idle_empty;
+  int idle_credit;
+  int idle_source;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.ctu_active_r && !dut.u_sched.issue_go) begin
+      if (!dut.u_sched.issue_active_r) idle_empty++;
+      else if (!dut.issue_credit) idle_credit++;
+      else idle_source++;
+    end
+  end
+
   // Check every mode result against its expected cost
   always @(posedge clk) begin
     if (rst_n && result_valid) begin
@@ -589,12 +646,11 @@ module tb_gve_intra_presel;
   // Run the CTUs of one picture and measure the cycles per CTU
   task automatic run_picture(input int w, input int h, input int first, input int q,
                              input int content, input int stall_mode, output real mean,
-                             output int most);
+                             output int most, output int most_blocks);
     longint start;
     longint total;
     longint total_blocks;
     int count;
-    int most_blocks;
     setup_picture(w, h, first, q, content);
     stall = stall_mode;
     total = 0;
@@ -621,6 +677,9 @@ module tb_gve_intra_presel;
       ctu_valid = 1'b1;
       @(posedge clk iff ctu_ready);
       start = $time;
+      idle_empty = 0;
+      idle_credit = 0;
+      idle_source = 0;
       #0.1 ctu_valid = 1'b0;
       wait_cycles = 0;
       while (!(presel_valid && presel_ready)) begin
@@ -632,6 +691,9 @@ module tb_gve_intra_presel;
         end
       end
       cycles = int'(($time - start) / 2);
+      $display(
+          "presel: CTU %0d, %0d SATD blocks in %0d cycles, idle %0d with no mode, %0d for credit, %0d for the source",
+          addr, blocks, cycles, idle_empty, idle_credit, idle_source);
       total += longint'(cycles);
       total_blocks += longint'(blocks);
       count++;
@@ -702,8 +764,10 @@ module tb_gve_intra_presel;
     real mean;
     int  most;
     int  worst;
-    int  seed;
+    int  blocks_most;
+    bit  worst_case;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    worst_case = $test$plusargs("worst");
     void'($urandom(seed));
     ctu_valid = 1'b0;
     ctu = '0;
@@ -731,25 +795,38 @@ module tb_gve_intra_presel;
       end
     end
 
-    // Random and structured content, partial CTUs, a slice start and stalls
-    run_picture(96, 64, 0, 22, CONTENT_NOISE, 1, mean, most);
-    run_picture(72, 40, 0, 32, CONTENT_GRADIENT, 1, mean, most);
-    run_picture(64, 96, 1, 37, CONTENT_CHECKER, 1, mean, most);
-    run_picture(32, 64, 0, 27, CONTENT_GRADIENT, 0, mean, most);
-    run_picture(128, 64, 3, 30, CONTENT_CHECKER, 1, mean, most);
-    run_picture(128, 96, 0, 27, CONTENT_GRADIENT, 0, mean, most);
-
-    // Flat and single-color content, where every 8x8 CU keeps planar and DC first
-    expect_flat = 1'b1;
-    run_picture(72, 72, 0, 51, CONTENT_FLAT, 1, mean, most);
-    run_picture(64, 40, 0, 22, CONTENT_SOLID, 1, mean, most);
-    expect_flat = 1'b0;
-
-    // Measure every content at QP 22 without stalls
+    // Run only the worst case of 480 SATD blocks per CTU, in the two CTUs of
+    // the lower row, without stalls
     worst = 0;
-    for (int content = 0; content < CONTENT_COUNT; content++) begin
-      run_picture(128, 64, 0, 22, content, 0, mean, most);
-      if (most > worst) worst = most;
+    if (worst_case) begin
+      run_picture(96, 64, 0, 22, CONTENT_WORST, 0, mean, worst, blocks_most);
+      if (blocks_most != BLOCKS_MAX) begin
+        $display("ERROR worst case: at most %0d SATD blocks per CTU, expected %0d", blocks_most,
+                 BLOCKS_MAX);
+        errors++;
+      end
+    end
+
+    if (!worst_case) begin
+      // Random and structured content, partial CTUs, a slice start and stalls
+      run_picture(96, 64, 0, 22, CONTENT_NOISE, 1, mean, most, blocks_most);
+      run_picture(72, 40, 0, 32, CONTENT_GRADIENT, 1, mean, most, blocks_most);
+      run_picture(64, 96, 1, 37, CONTENT_CHECKER, 1, mean, most, blocks_most);
+      run_picture(32, 64, 0, 27, CONTENT_GRADIENT, 0, mean, most, blocks_most);
+      run_picture(128, 64, 3, 30, CONTENT_CHECKER, 1, mean, most, blocks_most);
+      run_picture(128, 96, 0, 27, CONTENT_GRADIENT, 0, mean, most, blocks_most);
+
+      // Flat and single-color content, where every 8x8 CU keeps planar and DC first
+      expect_flat = 1'b1;
+      run_picture(72, 72, 0, 51, CONTENT_FLAT, 1, mean, most, blocks_most);
+      run_picture(64, 40, 0, 22, CONTENT_SOLID, 1, mean, most, blocks_most);
+      expect_flat = 1'b0;
+
+      // Measure every content at QP 22 without stalls
+      for (int content = 0; content < CONTENT_COUNT; content++) begin
+        run_picture(128, 64, 0, 22, content, 0, mean, most, blocks_most);
+        if (most > worst) worst = most;
+      end
     end
 
     $display("presel: %0d mode results and %0d CTUs checked, %0d errors", checked_results,

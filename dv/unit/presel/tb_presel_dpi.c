@@ -23,6 +23,7 @@ static uint8_t *recon;
 static int width;
 static int height;
 static int first;
+static int model_blocks;
 
 void tb_presel_picture(int w, int h, int first_ctu) {
   if (source) {
@@ -125,6 +126,110 @@ void tb_presel_model(int cx, int cy, int qp, int *modes) {
     presel_large(&encoder, x0, y0, 5, list16, &list32);
     for (int k = 0; k < list32.count; k++) modes[20 * 3 + k] = list32.mode[k];
   }
+  model_blocks = (int)encoder.presel_blocks;
+}
+
+/* SATD blocks of the last CTU that tb_presel_model searched */
+int tb_presel_model_blocks(void) { return model_blocks; }
+
+int tb_presel_get(int plane, int x, int y) {
+  const uint8_t *target = plane ? recon : source;
+  return target[y * width + x];
+}
+
+/* Draw the angles of the four 8x8 CUs of a quadrant as a run three modes
+   apart in random order. Close angles make the 16x16 CU prefer one of them to
+   planar and DC, and the gap of three keeps the modes next to them apart. */
+static unsigned worst_draw(unsigned *state, unsigned range) {
+  *state = *state * 1103515245u + 12345u;
+  return (*state >> 16) % range;
+}
+
+static void worst_angles(unsigned *state, int *angle) {
+  int base;
+  int clash;
+
+  do {
+    base = 4 + (int)worst_draw(state, 18);
+    clash = 0;
+    for (int step = 0; step < 4; step++) clash |= (base + 3 * step == 10) || (base + 3 * step == 26);
+  } while (clash);
+  for (int child = 0; child < 4; child++) angle[child] = base + 3 * child;
+  for (int child = 3; child > 0; child--) {
+    int other = (int)worst_draw(state, (unsigned)child + 1);
+    int swap = angle[child];
+    angle[child] = angle[other];
+    angle[other] = swap;
+  }
+}
+
+/* Check that quadrant q adds every mode it can: its children keep eight
+   different first and second modes, its own first two are new to the 32x32
+   list, and none of them is a mode that the larger lists always hold */
+static int worst_quadrant_full(const int *modes, int quadrant) {
+  int list[12];
+  int count = 0;
+
+  for (int child = 0; child < 4; child++) {
+    for (int rank = 0; rank < 2; rank++) list[count++] = modes[(quadrant * 4 + child) * 3 + rank];
+  }
+  for (int other = 0; other <= quadrant; other++) {
+    for (int rank = 0; rank < 2; rank++) list[count++] = modes[(16 + other) * 3 + rank];
+  }
+  for (int i = 0; i < count; i++) {
+    if (list[i] < 2 || list[i] == 10 || list[i] == 26) return 0;
+  }
+  for (int i = 0; i < 8; i++) {
+    for (int k = 0; k < i; k++) {
+      if (list[i] == list[k]) return 0;
+    }
+  }
+  for (int i = 8; i < count; i++) {
+    for (int k = 8; k < i; k++) {
+      if (list[i] == list[k]) return 0;
+    }
+  }
+  return 1;
+}
+
+/* Fill a CTU quadrant by quadrant with 8x8 blocks, each predicted from its own
+   references by one angular mode plus a little noise. A quadrant's angles are
+   drawn again until it adds every mode it can, and the whole CTU again when a
+   quadrant finds none. Returns the SATD blocks of the CTU, 480 when every list
+   is full. */
+int tb_presel_worst(int cx, int cy, int qp, int seed, int tries) {
+  unsigned state = (unsigned)seed * 2654435761u + 1u;
+  int modes[21 * 3];
+
+  for (int round = 0; round < tries; round++) {
+    for (int quadrant = 0; quadrant < 4; quadrant++) {
+      int full = 0;
+      for (int attempt = 0; attempt < 256 && !full; attempt++) {
+        int angle[4];
+        worst_angles(&state, angle);
+        for (int child = 0; child < 4; child++) {
+          int z = quadrant * 4 + child;
+          int bx;
+          int by;
+          int pred[64];
+          zorder_position(z, &bx, &by);
+          tb_presel_predict(cx * 32 + bx * 8, cy * 32 + by * 8, 8, angle[child], cy * 32, pred);
+          for (int y = 0; y < 8; y++) {
+            for (int x = 0; x < 8; x++) {
+              int value = pred[y * 8 + x] + (int)worst_draw(&state, 5) - 2;
+              value = value < 0 ? 0 : (value > 255 ? 255 : value);
+              source[(cy * 32 + by * 8 + y) * width + cx * 32 + bx * 8 + x] = (uint8_t)value;
+            }
+          }
+        }
+        tb_presel_model(cx, cy, qp, modes);
+        full = worst_quadrant_full(modes, quadrant);
+      }
+      if (!full) break;
+    }
+    if (model_blocks == 480) break;
+  }
+  return model_blocks;
 }
 
 #ifdef __cplusplus
