@@ -495,17 +495,26 @@ decided.
 only once pre-selection has signalled that it is done with it. This is what makes a CTU unable to become
 final before its own pre-selection is over, whatever decision does with the result.
 
-The core (``gve_intra_presel``) works through a CTU in a fixed order: the 8x8 CUs in z-order, the 16x16 CUs
-in quadrant order, the 32x32 CU, and last the copy of the right source column. It has two reference lines.
-Line 0 holds the 129 references of any CU and line 1 those of an 8x8 CU, each with its DC value, so two 8x8
-CUs are in flight at a time. A line is loaded as soon as the last beat of its previous CU
-has read it, and the results of that CU may still be on their way. Modes are issued one 8x8 block at a time.
-The core stays on one CU while it has modes to issue in its current round and otherwise turns to the other
-CU. The 8x8 blocks of a 16x16 mode and of a subsampled 32x32 mode go in raster order. A 16x16 or 32x32 CU
-reads its mode list (planar, DC, 10, 26 and the first two kept modes of each child) from constants and its
-children's kept modes in the working ``presel_t``, which do not change until the CTU is handed over, so the
-core keeps only a mask of the modes still to issue and, for an 8x8 CU, the two modes of its refinement
-round. A repeated mode is masked when the list is prepared.
+The core (``gve_intra_presel``) has two reference lines. Line 0 holds the 129 references of any CU and line 1
+those of an 8x8 CU, each with its DC value. The 8x8 CUs are loaded in z-order into either free line, so two
+of them are in flight at a time. A 16x16 CU becomes due once every 8x8 CU of the next quadrant has been taken
+for loading. The 16x16 CU of quadrant 2 is due after the first two 8x8 CUs of quadrant 3 instead, and that of
+quadrant 3 after the last 8x8 CU. The 32x32 CU becomes due once every other CU has been taken, and the copy of
+the right source column comes last. A due CU takes line 0 as soon as it is free, and line 1 is left to the
+following 8x8 CUs meanwhile, so the load of a larger CU and its first modes overlap 8x8 work. A line is
+loaded as soon as the last beat of its previous CU has read it, and the results of that CU may still be on
+their way. Modes are issued one 8x8 block at a time. The core stays on one CU while it has modes to issue in
+its current round and otherwise turns to the other CU. The 8x8 blocks of a 16x16 mode and of a subsampled
+32x32 mode go in raster order.
+
+A 16x16 or 32x32 CU is issued in two rounds. The first round (planar, DC and mode 10) needs only the line and
+goes as soon as the line is loaded. The second round (mode 26 and the first two kept modes of each child)
+waits until every child is final. Mode 26 is held back to the second round so that this round is never empty
+and always carries the last mode of the CU. The CU reads its list from constants and its children's kept modes
+in the working ``presel_t``, which do not change until the CTU is handed over, so the core keeps only a mask
+of the modes still to issue and, for an 8x8 CU, the two modes of its refinement round. A repeated mode is
+masked when the second round is prepared. The order of evaluation does not change the kept modes, because a
+CU ranks its modes by cost and then by mode number.
 
 Every source read of pre-selection is a request for one of four beat layouts, which the pre-selection read
 port of ``gve_fetch`` serves at one beat per cycle:
@@ -547,24 +556,31 @@ The flip-flop storage of pre-selection is the two reference lines (1,296 bits),
 the SATD accumulators (64 values of 15 bits), the saved column and corner, the working and output
 ``presel_t`` (two times 406 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
 12-bit mask of the modes still to issue, its three kept modes with their costs and the two modes of an 8x8
-refinement round. ``make synth SYN_TOP=gve_intra_presel`` gives 5,523 flip-flops and 10,025.7 um2 of cell
-area (82,104 cells).
+refinement round. ``make synth SYN_TOP=gve_intra_presel`` gives 5,533 flip-flops and 9,976.5 um2 of cell
+area (81,850 cells). The two rounds of the larger CUs and the loader's separate counts of 8x8 and larger CUs
+added 10 flip-flops to the 5,523 of a core that loaded the larger CUs after every 8x8 CU and issued each in
+one round (10,025.7 um2, 82,104 cells).
 
 The core issues one row of 8 samples per cycle, so an 8x8 SATD block takes 8 cycles, and a 16x16 mode or a
 subsampled 32x32 mode is four blocks. The worst case of a CTU is 16 x 15 + 4 x 12 x 4 + 12 x 4 = 480 blocks,
 so the budget of pre-selection is 3,840 cycles per CTU with a source port that never stalls. Repeated modes
 keep the usual count far lower. Pre-selection runs one CTU ahead of decision, and it stays off the chain of
-the CTU period as long as it takes less than the decision's 5,200 cycles. ``make test-unit_presel`` fails
-when a CTU without source stalls takes more cycles than the budget.
+the CTU period as long as it takes less than the decision's 5,200 cycles. The unit test fails when a CTU
+without source stalls takes more cycles than the budget.
 
-Beyond its 8 cycles per block, the core spends about 170 to 270 cycles per CTU that the interleave cannot
-hide. They go to the line loads of the 16x16 and 32x32 CUs, which only line 0 can hold, to the wait of the
-32x32 CU for the last 16x16 results, and to the drain of the last mode. A CTU close to the worst case
-therefore exceeds the budget, by up to about 270 cycles at 480 blocks, which still keeps it well below
-5,200. The content of the unit test reaches at most 435 blocks per CTU, and no test reaches the worst case.
+Beyond its 8 cycles per block, the core idles for about 170 to 250 cycles per CTU, and the unit test prints
+these cycles for every CTU. They were not traced cycle by cycle. Single-color content, whose larger CUs have
+few modes, idles for 252 cycles beside 288 blocks, so most of them are expected in the chain of 8x8 CUs, where
+a refinement round waits for the SATD of the round before it and a line waits for its next load while the
+other CU in flight has too little work left to cover the wait. The rest are the load of the first CU, the
+load of the 32x32 CU, which line 0 takes only after the last 16x16 CU has issued its last block, and the
+drain of the last mode, which no order of the CUs can hide. A CTU of the worst case therefore exceeds the
+budget, by 167 cycles at 480 blocks, and stays well below 5,200. This is a known issue of ``make
+test-unit_presel_worst``.
 
-``make test-unit_presel`` measures these figures on 128x64 pictures (eight CTUs) at QP 22 with a source
-port that never stalls:
+``make test-unit_presel`` measures these figures on 128x64 pictures (eight CTUs) at QP 22 with a source port
+that never stalls, and ``make test-unit_presel_worst`` on the two lower CTUs of a 96x64 picture whose content
+fills every 16x16 and 32x32 list:
 
 .. list-table::
    :header-rows: 1
@@ -576,30 +592,35 @@ port that never stalls:
      - Cycles per CTU, mean
      - Cycles per CTU, most
    * - random samples
-     - 347.8
-     - 366
-     - 2,992.9
-     - 3,123
+     - 345.2
+     - 359
+     - 2,958.2
+     - 3,049
    * - gradient with noise
-     - 409.4
-     - 426
-     - 3,464.0
-     - 3,601
+     - 410.0
+     - 433
+     - 3,462.2
+     - 3,654
    * - checkerboard
-     - 325.2
+     - 324.8
      - 330
      - 2,768.0
-     - 2,819
+     - 2,823
    * - flat (one color, noise of one level)
-     - 325.8
-     - 336
-     - 2,811.6
-     - 2,888
+     - 323.9
+     - 334
+     - 2,783.9
+     - 2,874
    * - single color
      - 288.0
      - 288
-     - 2,576.0
-     - 2,576
+     - 2,556.0
+     - 2,556
+   * - worst case
+     - 480
+     - 480
+     - 4,007
+     - 4,007
 
 The core is built from these modules:
 

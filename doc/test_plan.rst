@@ -1702,10 +1702,18 @@ outside ``make test`` gives the result of its own run on commit 648e6fb, or says
        must have planar and DC as the first two kept modes of every 8x8 CU in the model, and every 16x16 and
        32x32 CU must still keep three distinct modes. Five pictures, one per content, run at QP 22 without
        stalls, and the test fails when a CTU without stalls takes more cycles than the budget of section Intra
-       pre-selection of the architecture document. It prints the SATD blocks and cycles per CTU of every
-       picture.
-     - passes in ``make test-unit_presel`` (seed 1, at most 3,601 cycles per CTU at QP 22 without stalls);
-       not yet run in CI with three kept modes at 16x16 and 32x32
+       pre-selection of the architecture document. It prints the SATD blocks, the cycles and the cycles
+       without an issued row of every CTU.
+     - passes in ``make test-unit_presel`` (seed 1, at most 3,654 cycles per CTU at QP 22 without stalls);
+       not yet run in CI with the two-round issue of 16x16 and 32x32 CUs
+   * - ``unit_presel_worst``
+     - The same testbench with ``+worst``. The two lower CTUs of a 96x64 picture are filled, quadrant by
+       quadrant, with 8x8 blocks that the model predicts by angular modes three apart, until the model
+       evaluates every mode of every list (480 SATD blocks). The test fails if the content does not reach 480
+       blocks, on any check of ``unit_presel``, or when such a CTU takes more than the 3,840 cycles of the
+       budget.
+     - fails, listed in ``dv/known_issues.txt``: 4,007 cycles per CTU at 480 blocks in ``make
+       test-unit_presel_worst`` (seed 1)
    * - ``unit_bin``
      - The ``gve_bin`` testbench against the model's binarization, with its bins per cycle without
        backpressure. It fails if ``o_syntax_ready`` is high in a reset cycle.

@@ -62,7 +62,9 @@ module gve_intra_presel_load
 
   // Loader
   load_state_e load_state_r;
-  logic [PRESEL_CU_W-1:0] load_cu_r;
+  presel_cu_t load_small_r;
+  presel_cu_t load_large_r;
+  presel_cu_t load_cu_r;
   logic load_slot_r;
   logic [1:0] load_bx_r;
   logic [1:0] load_by_r;
@@ -78,6 +80,11 @@ module gve_intra_presel_load
   logic load_done;
   logic load_beat;
   logic nbr_beat;
+  logic small_left;
+  logic large_due;
+  logic pick_large;
+  logic pick_small;
+  presel_cu_t pick_cu;
   logic pick_ok;
   logic pick_skip;
   logic pick_slot;
@@ -104,14 +111,32 @@ module gve_intra_presel_load
   logic unused_last;
 
   // Hand the CTU back once every CU and the right column are loaded
-  assign o_done = (load_state_r == LOAD_IDLE) && (load_cu_r == presel_cu_t'(PRESEL_CU_COPY + 1));
+  assign o_done = (load_state_r == LOAD_IDLE) && (load_large_r == presel_cu_t'(PRESEL_CU_COPY + 1));
   assign o_line_start = line_start;
   assign o_line_dc = line_dc;
-  assign o_cu = load_cu_r;
+  assign o_cu = (load_state_r == LOAD_PICK) ? pick_cu : load_cu_r;
   assign load_beat = i_beat;
 
-  // Pick the next CU to load: an 8x8 CU into either free line, a larger CU
-  // into line 0, then the copy of the right column
+  // Choose the next CU. The 8x8 CUs go in z-order into either free line. A
+  // larger CU becomes due once the 8x8 CUs of the quadrant after its own are
+  // under way, takes line 0 as soon as it is free, and meanwhile leaves line 1
+  // to the next 8x8 CUs. Its line load and its first modes then overlap 8x8
+  // work. The copy of the right column follows the 32x32 CU.
+  always_comb begin
+    small_left = (load_small_r < presel_cu_t'(PRESEL_CU_16));
+    case (load_large_r)
+      presel_cu_t'(PRESEL_CU_16):     large_due = (load_small_r >= presel_cu_t'(8));
+      presel_cu_t'(PRESEL_CU_16 + 1): large_due = (load_small_r >= presel_cu_t'(12));
+      presel_cu_t'(PRESEL_CU_16 + 2): large_due = (load_small_r >= presel_cu_t'(14));
+      default:                        large_due = !small_left;
+    endcase
+    pick_large = large_due && ((load_large_r >= presel_cu_t'(PRESEL_CU_COPY))
+        || !i_present[load_large_r] || !i_line_busy[0]);
+    pick_small = !pick_large && small_left;
+    pick_cu = pick_large ? load_large_r : load_small_r;
+  end
+
+  // Pick the line and the reference requests of the chosen CU
   always_comb begin
     presel_cu_t cu;
     logic [1:0] bx;
@@ -121,7 +146,7 @@ module gve_intra_presel_load
     logic [PIC_DIM_W-1:0] x0;
     logic [PIC_DIM_W-1:0] y0;
 
-    cu = load_cu_r;
+    cu = pick_cu;
     bx = cu_bx(cu);
     by = cu_by(cu);
     log2_size = 3'd3 + 3'(cu_size(cu));
@@ -129,17 +154,9 @@ module gve_intra_presel_load
     x0 = {i_ctu.x, bx, 3'd0};
     y0 = {i_ctu.y, by, 3'd0};
 
-    pick_skip = (cu < presel_cu_t'(PRESEL_CU_COPY)) && !i_present[cu];
-    pick_slot = i_line_busy[0];
-    pick_ok = 1'b0;
-    if (cu == presel_cu_t'(PRESEL_CU_COPY)) begin
-      pick_ok = 1'b1;
-    end else if (cu < presel_cu_t'(PRESEL_CU_16)) begin
-      pick_ok = !i_line_busy[0] || !i_line_busy[1];
-    end else begin
-      pick_ok   = !i_line_busy[0];
-      pick_slot = 1'b0;
-    end
+    pick_skip = (pick_large || pick_small) && (cu < presel_cu_t'(PRESEL_CU_COPY)) && !i_present[cu];
+    pick_ok = pick_large || (pick_small && (large_due ? !i_line_busy[1] : (i_line_busy != 2'b11)));
+    pick_slot = !pick_large && (large_due || i_line_busy[0]);
     pick_log2 = log2_size;
 
     // Availability of each 8-sample chunk of the line
@@ -219,7 +236,8 @@ module gve_intra_presel_load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       load_state_r <= LOAD_IDLE;
-      load_cu_r <= '0;
+      load_small_r <= '0;
+      load_large_r <= '0;
       load_sent_r <= '0;
       load_received_r <= '0;
       load_nbr_sent_r <= 1'b0;
@@ -239,28 +257,37 @@ module gve_intra_presel_load
       case (load_state_r)
         LOAD_IDLE: begin
           if (i_ctu_take) begin
-            load_cu_r <= '0;
+            load_small_r <= '0;
+            load_large_r <= presel_cu_t'(PRESEL_CU_16);
             load_state_r <= LOAD_PICK;
           end
         end
         LOAD_PICK: begin
+          if (pick_skip || (pick_ok && pick_cu != presel_cu_t'(PRESEL_CU_COPY))) begin
+            if (pick_large) begin
+              load_large_r <= load_large_r + 1'b1;
+            end else begin
+              load_small_r <= load_small_r + 1'b1;
+            end
+          end
           if (pick_skip) begin
-            load_cu_r <= load_cu_r + 1'b1;
-          end else if (load_cu_r == presel_cu_t'(PRESEL_CU_COPY)) begin
+            load_state_r <= LOAD_PICK;
+          end else if (pick_large && pick_cu == presel_cu_t'(PRESEL_CU_COPY)) begin
             load_state_r <= LOAD_COPY;
             load_sent_r <= '0;
             load_received_r <= '0;
           end else if (pick_ok) begin
             load_state_r <= LOAD_FETCH;
+            load_cu_r <= pick_cu;
             load_slot_r <= pick_slot;
-            load_bx_r <= cu_bx(load_cu_r);
-            load_by_r <= cu_by(load_cu_r);
-            load_size_r <= cu_size(load_cu_r);
+            load_bx_r <= cu_bx(pick_cu);
+            load_by_r <= cu_by(pick_cu);
+            load_size_r <= cu_size(pick_cu);
             load_sent_r <= '0;
             load_received_r <= '0;
-            load_nbr_r <= (cu_by(load_cu_r) == '0);
+            load_nbr_r <= (cu_by(pick_cu) == '0);
             load_nbr_sent_r <= 1'b0;
-            load_nbr_beats_r <= 4'd1 + (4'd2 << cu_size(load_cu_r));
+            load_nbr_beats_r <= 4'd1 + (4'd2 << cu_size(pick_cu));
             load_left_reqs_r <= pick_left_reqs;
             load_row_reqs_r <= pick_row_reqs;
             load_row_first_r <= pick_row_first;
@@ -276,12 +303,11 @@ module gve_intra_presel_load
         end
         LOAD_DC: begin
           load_state_r <= LOAD_PICK;
-          load_cu_r <= load_cu_r + 1'b1;
         end
         default: begin
           if (load_received_r == REQ_COUNT_W'(4)) begin
             load_state_r <= LOAD_IDLE;
-            load_cu_r <= load_cu_r + 1'b1;
+            load_large_r <= load_large_r + 1'b1;
           end
         end
       endcase
@@ -294,11 +320,11 @@ module gve_intra_presel_load
     corner_set   = 1'b0;
     corner_value = '0;
     if (load_state_r == LOAD_PICK && !pick_skip && pick_ok
-        && load_cu_r != presel_cu_t'(PRESEL_CU_COPY)) begin
+        && pick_cu != presel_cu_t'(PRESEL_CU_COPY)) begin
       line_start[pick_slot] = 1'b1;
-      if (cu_bx(load_cu_r) == '0 && cu_by(load_cu_r) != '0) begin
+      if (cu_bx(pick_cu) == '0 && cu_by(pick_cu) != '0) begin
         corner_set   = 1'b1;
-        corner_value = saved_column_r[{cu_by(load_cu_r), 3'd0}-1'b1];
+        corner_value = saved_column_r[{cu_by(pick_cu), 3'd0}-1'b1];
       end
     end
   end
@@ -379,9 +405,9 @@ module gve_intra_presel_load
       .i_left_avail       (pick_left_avail),
       .i_top_avail        (pick_top_avail),
       .i_corner_avail     (pick_corner_avail),
-      .i_left_saved       (cu_bx(load_cu_r) == '0),
+      .i_left_saved       (cu_bx(pick_cu) == '0),
       .i_saved_column     (saved_column_r),
-      .i_saved_block      (cu_by(load_cu_r)),
+      .i_saved_block      (cu_by(pick_cu)),
       .i_corner_set       (corner_set),
       .i_corner_value     (corner_value),
       .i_write_valid      (line_write[0]),
@@ -408,9 +434,9 @@ module gve_intra_presel_load
       .i_left_avail       (pick_left_avail[1:0]),
       .i_top_avail        (pick_top_avail[1:0]),
       .i_corner_avail     (pick_corner_avail),
-      .i_left_saved       (cu_bx(load_cu_r) == '0),
+      .i_left_saved       (cu_bx(pick_cu) == '0),
       .i_saved_column     (saved_column_r),
-      .i_saved_block      (cu_by(load_cu_r)),
+      .i_saved_block      (cu_by(pick_cu)),
       .i_corner_set       (corner_set),
       .i_corner_value     (corner_value),
       .i_write_valid      (line_write[1]),

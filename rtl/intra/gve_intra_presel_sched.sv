@@ -33,6 +33,7 @@ module gve_intra_presel_sched
 );
 
   localparam int unsigned PENDING_W = 4;
+  localparam int unsigned EARLY = 3;
 
   // Slots
   logic [1:0] slot_cu_valid_r;
@@ -151,19 +152,27 @@ module gve_intra_presel_sched
   end
 
   // Slot rounds: eleven 8x8 modes, then two refinement rounds around the best
-  // angular mode, or one list for a larger CU once its children are final
+  // angular mode. A larger CU issues planar, DC and mode 10 as soon as its
+  // line is loaded and the rest of its list once its children are final.
+  // Mode 26 always waits for the second round, which therefore holds the last
+  // mode of the CU.
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
       logic [PRESEL_CU_W-1:0] cu;
+      logic children_final;
       cu = slot_cu_r[slot];
       issuable[slot] = slot_cu_valid_r[slot] && slot_loaded_r[slot] && !slot_issued_r[slot]
           && slot_list_ready_r[slot];
       prepare[slot] = slot_cu_valid_r[slot] && slot_loaded_r[slot] && !slot_issued_r[slot]
-          && !slot_list_ready_r[slot] && (slot_pending_r[slot] == '0);
+          && !slot_list_ready_r[slot];
+      children_final = (i_final[5'({cu[1:0], 2'b00})+:4] == 4'hf);
       if (cu >= presel_cu_t'(PRESEL_CU_32)) begin
-        prepare[slot] = prepare[slot] && (i_final[PRESEL_CU_16+:4] == 4'hf);
-      end else if (cu >= presel_cu_t'(PRESEL_CU_16)) begin
-        prepare[slot] = prepare[slot] && (i_final[5'({cu[1:0], 2'b00})+:4] == 4'hf);
+        children_final = (i_final[PRESEL_CU_16+:4] == 4'hf);
+      end
+      if (cu < presel_cu_t'(PRESEL_CU_16)) begin
+        prepare[slot] = prepare[slot] && (slot_pending_r[slot] == '0);
+      end else begin
+        prepare[slot] = prepare[slot] && ((slot_round_r[slot] == 2'd0) || children_final);
       end
     end
   end
@@ -333,7 +342,7 @@ module gve_intra_presel_sched
           slot_list_ready_r[slot] <= 1'b0;
           slot_list_valid_r[slot] <= '0;
           slot_first_r[slot] <= '0;
-          slot_round_r[slot] <= (cu_size(i_load_cu) == CU_8) ? 2'd0 : 2'd2;
+          slot_round_r[slot] <= 2'd0;
         end else begin
           if (i_line_dc[slot]) begin
             slot_loaded_r[slot] <= 1'b1;
@@ -363,8 +372,8 @@ module gve_intra_presel_sched
             best = angular_mode_r[slot];
             valid = '0;
             slot_list_ready_r[slot] <= 1'b1;
+            slot_round_r[slot] <= slot_round_r[slot] + 1'b1;
             if (cu < presel_cu_t'(PRESEL_CU_16)) begin
-              slot_round_r[slot] <= slot_round_r[slot] + 1'b1;
               if (slot_round_r[slot] == 2'd0) begin
                 slot_pair_r[slot][0] <= best - MODE_W'(2);
                 slot_pair_r[slot][1] <= best + MODE_W'(2);
@@ -376,8 +385,10 @@ module gve_intra_presel_sched
                 valid[0] = (best >= MODE_W'(3));
                 valid[1] = (best <= MODE_W'(33));
               end
+            end else if (slot_round_r[slot] == 2'd0) begin
+              valid[EARLY-1:0] = '1;
             end else begin
-              for (int entry = 0; entry < PRESEL_LIST; entry++) begin
+              for (int entry = EARLY; entry < PRESEL_LIST; entry++) begin
                 valid[entry] = 1'b1;
                 for (int earlier = 0; earlier < entry; earlier++) begin
                   if (slot_list[slot][earlier] == slot_list[slot][entry]) begin
