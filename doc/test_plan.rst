@@ -1797,8 +1797,10 @@ built, and the tests that run part of its case where there are any.
    * - ``top_cycles_qp_sweep``
      - Cycles per CTU of every clip at QP 22, 27, 32 and 37 separately, with AXI ready in every cycle, reads
        at the memory model's minimum latency and a ring that never fills. The limit of 5,200 is judged for
-       each clip and QP at 256x160, where every CTU is of full height, and the figures at 256x144, whose last
-       CTU row is 16 lines high, are printed beside it. The figure is the span from the start of decision of
+       each clip and QP at 256x160, where every CTU is of full height. With ``+cycle_report_size`` (``make
+       test-top_cycles_qp_sweep TB_PLUSARGS=+cycle_report_size``) it also codes every slice at 256x144, whose
+       last CTU row is 16 lines high, and prints those figures beside the judged ones. ``make test`` leaves
+       that size out, because it is not judged and took about 40 % of the test's time. The figure is the span from the start of decision of
        a slice's first CTU to the commit of its last, over the CTU count, printed beside the whole slice from
        push to record. Every slice is also compared with the model's bytes. With ``+cycle_profile`` the test
        also prints, per slice, the mean 8x8 CU chain, the jobs of each kind per CTU with their issue to
@@ -1822,7 +1824,8 @@ built, and the tests that run part of its case where there are any.
        profiles
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 with two candidates on every CU, at QP 22, 27, 32 and
-       37, judged at 256x160 and printed at 256x144 as in ``top_cycles_qp_sweep``. The limit is 5,200. With
+       37, judged at 256x160, and with ``+cycle_report_size`` printed at 256x144 as in
+       ``top_cycles_qp_sweep``. The limit is 5,200. With
        ``+cycle_profile`` it prints the profile of each slice, which adds the cycles per CTU in which a luma
        candidate of the CU in decision or of the next CU waits for a free luma half, and a chroma job for
        its chroma half, the inter candidates issued ahead and their cycles at the rate gate. The
@@ -3362,6 +3365,9 @@ an unlisted survivor fails the run. A row that did not build, did not start its 
 limit runs once more alone after the others, because a compile killed for memory beside other builds gives
 no result. Its second outcome stands, and if it again gives no result, the runner prints a ``FAIL mutants``
 line with the row, its test and the first error of its log, which the test summary of ``make test`` shows.
+Each copy compiles with one job (``MUTANT_BUILD_JOBS``), because the largest file of the pre-selection
+testbench alone takes about 3.7 GB to compile, and with a compile job per processor two copies of that
+testbench beside other builds ran the shared build machine out of memory.
 
 Rows by where they run
 ^^^^^^^^^^^^^^^^^^^^^^

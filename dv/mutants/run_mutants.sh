@@ -10,6 +10,10 @@ jobs=${MUTANT_JOBS:-2}
 units=${MUTANT_UNITS:-all}
 ids=${MUTANT_IDS:-all}
 time_limit=${MUTANT_TIME_LIMIT:-5400}
+# Compile jobs of each copy's build. One job per copy keeps the memory of two
+# copies beside make test's own builds low, because the largest file of the
+# pre-selection testbench alone takes about 3.7 GB to compile.
+build_jobs=${MUTANT_BUILD_JOBS:-1}
 # C++ optimization of the top-level testbench of a mutant copy. A fault renumbers
 # most of the generated C++, so the compiler cache of make test finds little to
 # reuse, and -O0 builds several times as fast. The unit testbenches are always
@@ -61,7 +65,7 @@ run_test() {
   local status
   local flags=()
   [[ -n $optimize ]] && flags=(OPT_FAST="$optimize" TB_OPTIMIZE="$optimize")
-  timeout "$time_limit" make -C "$copy" --no-print-directory "test-$test" BUILD=build COVERAGE=0 UNIT_COVERAGE=0 TB_CASES="$cases" \
+  timeout "$time_limit" make -C "$copy" --no-print-directory "test-$test" BUILD=build BUILD_JOBS="$build_jobs" COVERAGE=0 UNIT_COVERAGE=0 TB_CASES="$cases" \
     TB_BUILD_LOCK="$tb_lock" "${flags[@]}" $shared > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
@@ -135,7 +139,7 @@ run_one() {
   rm -rf "$copy"
 }
 export -f run_one run_test unit_tests
-export work top_test cases survivors time_limit optimize shared tb_lock
+export work top_test cases survivors time_limit optimize shared tb_lock build_jobs
 
 if [[ ! -f $table ]]; then
   echo "FAIL mutants: table $table is missing"
