@@ -39,10 +39,12 @@ memory. The bitstream format is the project's own and is given in the format spe
   while the job before it is still in flight.
 - The full intra decision of the format specification. A pre-selection core ranks intra modes by 8x8
   Hadamard SATD one CTU ahead of decision and keeps three modes per CU. At 16x16 and 32x32 it ranks
-  planar, DC, modes 10 and 26 and the first two modes of each child. Decision costs three intra candidates
+  planar, DC, modes 10 and 26 and the first two modes of each child, and issues planar, DC and mode 10 of
+  a 16x16 or 32x32 CU before its children are final. Decision costs three intra candidates
   per 8x8 CU. In I slices it costs three per 16x16 and 32x32 CU, each with its chroma, and ranks them on
   luma plus chroma J. In P slices it costs two, ranked with the inter candidates on luma J, and issues a
-  quadrant's 16x16 candidates right after its first 8x8 CU. Decision compares each node with its split
+  quadrant's 16x16 candidates right after its first 8x8 CU and a CTU's last 32x32 candidate once the 8x8
+  CUs of its last quadrant are decided. Decision compares each node with its split
   bottom-up, stops a quadrant's split path early once it cannot beat the 16x16 winner (dropping its
   jobs in flight), and regenerates a 16x16 or 32x32 winner. Candidates are costed against CTU, quadrant and working context banks. An 8x8 CU's record is
   written in a luma part at its luma decision and a chroma part once its chroma cost is back, and each part
@@ -81,6 +83,12 @@ memory. The bitstream format is the project's own and is given in the format spe
   at every CTU end, a check of every start of decision against the job-gap rule, formal proofs of the FIFOs, the job queue and its abort bound, the coder's range and the AXI drains,
   bounded checks of the syntax FIFO's regions and the candidate buffer, with the same properties as
   concurrent assertions in simulation, line, branch and cover-point coverage, and 30 mutants.
+  `make test-top_regen_cost_check` (seed 5) drives 454 regenerated 16x16 and 32x32 winners of I and P
+  slices under random memory and stream timing through the assertions that a regenerated winner costs
+  exactly what its cost-only run cost. A seed sweep outside CI (`make sweep`) runs the randomized
+  top-level tests at many seeds and `top_sweep`, one case per seed: a clip window from 8x8 to 320x192, I
+  and P frames at QP 0 to 51, random slices and memory and stream timing. It writes each failure's seed
+  and rerun command to `build/sweep/failures.txt`.
 
 ## Running the checks
 
@@ -105,14 +113,16 @@ clips), then runs the tests side by side, half as many at a time as the machine 
 | `make test` | unit tests, reference model self-tests, the SciPy transform check, the top-level tests, the formal proofs (`formal`), all 30 mutant rows and the line and branch coverage of the unit tests (`coverage_units`, at least 90% each); with `COVERAGE=1`, as in `.ci/run`, the top-level testbenches are built with coverage too, and it ends with the whole coverage check (`coverage`) instead |
 | `make coverage` | top-level coverage and the cover points. It runs the simulated tests with line, branch and user coverage (or merges the data of a `make test COVERAGE=1`), and checks 90% of the RTL's lines and branches and the cover points of the verification plan |
 | `make formal` | every SymbiYosys proof and bounded check in `dv/formal/`, one line each with its engine and `proved` or the depth it reached, including the candidate buffer check that `make test` leaves out |
-| `make test-<name>` | one test, for example `make test-top_full_decision` |
+| `make test-<name>` | one test, for example `make test-top_full_decision`; `TB_SEED` and `TB_PLUSARGS` (for example `+cycle_report_size`) reach a top-level test's simulator |
 | `make rd-check` | the rate-distortion target on the reference model, outside `make test`; `RD_ARGS` adds decision variants (a field sets both slice types, or one with `I:` or `P:`), a hold-out size, `--second-set` or `--intra-only` |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, outside `make test` |
 | `make mutants-top` | the mutant rows of `gve_dec`, `gve_regs`, `gve_bin` and `gve_pack` against `top_partial_ctu`, outside `make test` |
 | `make mutant-eqy MUTANT_ID=<id>` | the eqy equivalence check of one mutant row |
 | `make mutant-seq MUTANT_ID=<id>` | the sequential equivalence check of one mutant row from equal initial states, for a changed reset value |
 | `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
-| `make gls` | outside CI: the netlist of `make synth SYN_TOP=gve_top` started from X in Icarus (`gls-xcheck`) and one intra picture on the netlist in Verilator (`gls-top`), see `syn/README.rst` |
+| `make gls` | outside CI: the netlist of `make synth SYN_TOP=gve_top` started from X in Icarus, with reads of ID and STATUS after reset and the reset levels of the handshake and interrupt outputs (`gls-xcheck`), and an intra picture and an intra plus P picture on the netlist in Verilator (`gls-top`), see `syn/README.rst` |
+| `make sweep` | outside CI: every test of `SWEEP_TESTS` at every seed of `SWEEP_SEEDS` on one build, `SWEEP_JOBS` (2) runs at a time, one line per run; fails on any failing run |
+| `make format-check` | Verible `--verify` on every `.sv`, `.svh` and `.v` file under `rtl/` and `dv/` |
 
 The reference model's command-line tool (`build/model/gve_model`, built by `make model`) encodes and decodes
 YUV files, so you can reproduce a test result outside the simulator.
@@ -121,11 +131,12 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision, I frames, no memory stalls, 256x160 (every CTU of full height), worst clip and QP | at most 5,200 | missed: 5,266 to 6,215, worst noise at QP 27. At QP 22, 27, 32 and 37: testsrc2 5,431, 5,383, 5,425, 5,413; gradient 6,070, 5,910, 5,779, 5,735; noise 6,214, 6,215, 6,140, 6,006; scroll 5,274, 5,277, 5,268, 5,266 | `make test-top_cycles_qp_sweep` |
-| The same at 256x144, whose last CTU row is 16 lines high | none | 4,535 to 5,481: testsrc2 4,694 to 4,714, gradient 4,963 to 5,281, noise 5,289 to 5,481, scroll 4,535 to 4,558 | `make test-top_cycles_qp_sweep` |
+| Cycles per CTU in decision, I frames, no memory stalls, 256x160 (every CTU of full height), worst clip and QP | at most 5,200 | missed: 5,265 to 6,215, worst noise at QP 27. At QP 22, 27, 32 and 37: testsrc2 5,433, 5,386, 5,428, 5,414; gradient 6,068, 5,912, 5,780, 5,735; noise 6,214, 6,215, 6,140, 6,006; scroll 5,273, 5,277, 5,267, 5,265 (commit 58808e5, whose I-slice decision is that of this README) | `make test-top_cycles_qp_sweep` |
+| The same at 256x144, whose last CTU row is 16 lines high | none | 4,535 to 5,481: testsrc2 4,694 to 4,714, gradient 4,963 to 5,281, noise 5,289 to 5,481, scroll 4,535 to 4,558 (commit 9bdb85e) | `make test-top_cycles_qp_sweep TB_PLUSARGS=+cycle_report_size` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,144 (commit 8815f63) | `make test-top_intra_dc8` |
-| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x160 | at most 5,200 | missed: 5,221 to 5,531, worst testsrc2 at QP 22; scroll 5,355, 5,305, 5,517, 5,363 and testsrc2 5,531, 5,395, 5,335, 5,221 at QP 22, 27, 32 and 37 | `make test-top_cycles_inter` |
-| The same at 256x144 | none | 4,541 to 4,835 (5,225 to 5,495 on commit 8a90878, before the early 16x16 issue and the early stop) | `make test-top_cycles_inter` |
+| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x160 | at most 5,200 | missed: 5,150 to 5,436, worst scroll at QP 32; scroll 5,246, 5,209, 5,436, 5,317 and testsrc2 5,401, 5,296, 5,246, 5,150 at QP 22, 27, 32 and 37 (commit 63fc705, whose P-slice decision is that of this README) | `make test-top_cycles_inter` |
+| The same at 256x144 | none | 4,489 to 4,736 (5,225 to 5,495 on commit 8a90878, before the early 16x16 issue and the early stop) | `make test-top_cycles_inter TB_PLUSARGS=+cycle_report_size` |
+| Pre-selection cycles of a CTU of the worst case of 480 SATD blocks, source never stalls | at most 3,840 (microarchitecture specification, section Intra pre-selection) | missed: 4,007 | `make test-unit_presel_worst` |
 | Gap from the final commit of a job's last CTU to the next queued job's first start of decision | 3 cycles once that CTU's pre-selection has ended (microarchitecture specification, section CTU pipeline) | 3 cycles at 8 of 14 job boundaries, and every start of decision at the rule's edge | `make test-top_job_gap` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
@@ -136,9 +147,10 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
 | Context bins per busy cycle of the luma replay lane of `gve_rate` | 2 per cycle at most | 1.83 (sparse) to 1.96 (dense), 1.92 on runs of one context, commit ba10b5e | `make test-unit_rate_lane` |
 | Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, 256x144, reference model | at most 1.04 | I frames 1.0304 and P frames 1.0183, both met (worst gradient at QP 37, 1.130 and 1.048). Not judged: the 200x120 hold-out gives 1.0388 and 1.0202, and a second clip set (mandelbrot, smptehdbars, life and zoneplate at 256x144, `RD_ARGS=--second-set`) 1.0386 and 1.0164. Per clip and QP in the verification plan | `make rd-check` |
-| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 83e24f3 | `make synth` |
-| Cell area of `gve_top` at the slow corner, macros included | none | 94,391.2 um2 (86,316.9 without macros), 696,144 cells, 69,470 flip-flops, commit 83e24f3 (94,000.7 um2 and 69,283 flip-flops on commit 3c323e1) | `make synth` |
-| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 455.7 ps, no failing endpoint, commit 83e24f3, on a path from the luma replay lane into the working bank of `gve_rate` | `make synth-timing` |
+| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit d3d35db | `make synth` |
+| Cell area of `gve_top` at the slow corner, macros included | none | 94,933.0 um2 (86,858.8 without macros), 700,719 cells, 69,477 flip-flops, commit d3d35db (94,391.2 um2 and 69,470 flip-flops on commit 83e24f3) | `make synth` |
+| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 562.9 ps, no failing endpoint, commit d3d35db, on a path inside the cost engine of `gve_rate` | `make synth-timing` |
+| Seed sweep of the randomized top-level tests | none | 250 runs with no fault of the block (2 testbench failures, fixed), one of them a 1920x1080 I frame of the flat clip at 5,426 cycles per CTU; commit 24be919 and the build before it | `make sweep` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
 | `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 49 min 18 s with top-level coverage on six processors (`taskset -c 2-7`), commit 9bdb85e, with 11,279 s of processor time in the tests, beside a second CI run, a whole-design synthesis and other builds | `make lint elab test COVERAGE=1` in `.ci/run` |
 | `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | not shown: a run on commit 83e24f3 (`taskset -c 0,1`) lost mutant row M05 when the shared machine ran out of memory and a compile was killed, and had not finished when this README was written; from the processor time above it would take about 100 minutes, an estimate, not a measurement | `make lint elab test COVERAGE=1` in `.ci/run` |
@@ -149,9 +161,10 @@ The rate-distortion figure compares two runs of the reference model. The block's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
 `make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area
-script. Commit 83e24f3 differs from this README's RTL only by the hold of regenerated records in the replay
-lanes of `gve_rate` (8 flip-flops in `make synth SYN_TOP=gve_rate`), and it took about 65 minutes there
-beside two CI runs. On commit 3c323e1 it took 36 minutes and
+script. Commit d3d35db differs from this README's RTL by the level FIFO type of `gve_rate` (the same 8,702
+flip-flops in `make synth SYN_TOP=gve_rate`), the derived undecided slots and earlier last 32x32 candidate of
+`gve_dec` (10,949 flip-flops against 10,954) and the two-round issue of the pre-selection (5,533 flip-flops
+against 5,523), and it took 2 h 8 min and 3.7 GB there beside a layout, a CI run and other builds. On commit 3c323e1 it took 36 minutes and
 3.7 GB (a flat run had not finished technology mapping after 2 hours). Against commit 648e6fb (100,260.8
 um2, 72,625 flip-flops), the two intra prediction cores multiply the angle once a beat and weigh each lane
 with two multipliers, the pre-selection predictor takes its window base from a known lane, the transform
@@ -163,20 +176,29 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
 ## Known issues
 
 - The cycle target is missed at 256x160, where every CTU is of full height, on I frames (`make
-  test-top_cycles_qp_sweep`, 5,266 to 6,215 cycles per CTU, worst noise at QP 27) and on P frames (`make
-  test-top_cycles_inter`, 5,221 to 5,531, worst testsrc2 at QP 22). At 256x144 P frames take 4,541 to 4,835
-  and I frames 4,535 to 5,481. In I slices the three costed intra candidates of the 16x16 and 32x32 CUs add
-  5 luma and 10 chroma jobs per CTU. Their 16x16 jobs fill waits of the 8x8 chain, but the 32x32 jobs are
-  longer than any such wait and delay each quadrant's decision by about 200 cycles, and on noise, where the
-  split always wins, the early stop never fires. In P slices the 16x16 candidates of a quadrant follow its
-  first CU and delay the second CU's candidates, the next CU's first issue comes about 64 cycles after each
-  decision, and the CTU waits several hundred cycles for its last 32x32 inter candidate. The early stop
-  (microarchitecture specification, section Early stop) takes about 300 to 650 cycles per CTU off P slices
-  and off I slices other than noise. Issuing the I-slice 32x32 jobs where they hold no decision back is the
-  remedy left.
-- Pre-selection takes 8 cycles per SATD block plus about 170 to 270 cycles per CTU, so a CTU near the worst
-  case of 480 blocks would exceed its budget of 3,840 cycles by up to about 270, still below the decision's
-  5,200. `make test-unit_presel` fails above the budget, but its content reaches at most 435 blocks.
+  test-top_cycles_qp_sweep`, 5,265 to 6,215 cycles per CTU, worst noise at QP 27) and on P frames (`make
+  test-top_cycles_inter`, 5,150 to 5,436, worst scroll at QP 32). At 256x144 P frames take 4,489 to 4,736
+  and I frames 4,535 to 5,481. One 1920x1080 I frame of the flat clip took 5,426 cycles per CTU in `make
+  sweep`, so a 1080p picture misses too. In I slices the three costed intra candidates of the 16x16 and
+  32x32 CUs add 5 luma and 10 chroma jobs per CTU. Their 16x16 jobs fill waits of the 8x8 chain, but the
+  32x32 jobs are longer than any such wait and delay each quadrant's decision by about 200 cycles, and on
+  noise, where the split always wins, the early stop never fires. Two other placements of the 32x32 jobs
+  were measured on a copy of the RTL: one gained up to 158 cycles per CTU on noise but lost 9 to 43 on
+  the other clips, and the other lost on three of the four clips, so neither was kept. In P slices the
+  CTU's last 32x32 candidate now goes out once the 8x8 CUs of its last quadrant are decided, but the CTU
+  still waits about 800 to 990 cycles per CTU for its 32x32 costs, and the 4-entry job FIFOs of `gve_rate`
+  and `gve_inv` are full for most of each CU's issue, filled by look-ahead candidates that wait for the
+  luma replay, which makes the gap of about 75 cycles from a decision to the next CU's first issue. The
+  early stop (microarchitecture specification, section Early stop) takes about 300 to 650 cycles per CTU
+  off P slices and off I slices other than noise.
+- Pre-selection takes 8 cycles per SATD block plus about 170 to 250 idle cycles per CTU. A CTU of the worst
+  case of 480 blocks takes 4,007 cycles, above its budget of 3,840 and below the decision's 5,200 (`make
+  test-unit_presel_worst`, a listed known issue). At 480 blocks the SATD alone fills the budget, so
+  meeting it needs the next CTU to start beside the last one's drain or the 8x8 chain to stay busy, and
+  neither is built.
+- Planned tests not built: `top_reset_one_of_two`, `top_reset_random` and `top_random_traffic`
+  (`dv/known_issues.txt`, `planned_tests`). A reset in the middle of an APB access runs only in
+  `unit_regs`. `top_sweep` draws random clips, sizes, QPs, slices and timing, but one case per run.
 - The fifth slot pair costs about 1,250 flip-flops in `gve_dec` (an estimate from the slot levels of a
   synthesized variant). On commit 3c323e1 the level slots hold 6,490 flip-flops (`make synth-flops
   SYN_TOP=gve_top SYN_DEPTH=2`), with the level FIFO in front of them cut from four groups to two. Two
@@ -191,7 +213,7 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
 - Synthesis. `make synth-timing SYN_TOP=gve_xfm_mac` alone gave -223.9 ps before the second fold, on paths
   from its input port `i_row_meta`, which carries the 937.5 ps input delay of the constraints when the
   module stands alone. Inside `gve_xfm` (`make synth-timing SYN_TOP=gve_xfm SYN_KEEP_SIZE=2000`, 588.6 ps,
-  commit c3de7e2) and inside `gve_top` (643.4 ps, commit 3c323e1) no path fails. Areas of repeated runs of
+  commit c3de7e2) and inside `gve_top` (562.9 ps, commit d3d35db) no path fails. Areas of repeated runs of
   one module differ by up to about 200 um2 between runs of the mapping, so smaller differences between
   submodule figures show no change.
 - Area. Storage beyond the microarchitecture's list remains in `gve_dec` (the motion vectors of all 21
@@ -266,8 +288,13 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   have no proof, and the abort chain through `gve_top` is left to the top-level tests.
 - Mutants. All 30 rows are in `make test`: the rows of units with a testbench run against it, and M07 of
   `gve_dec` against `top_partial_ctu`. The three listed survivors (M16, M17 and M25) have their lines
-  checked and are not run again there, so the two-processor CI run below killed 27 rows and ran none of
-  the three. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
+  checked and are not run again there. The landing CI of commit d3d35db failed in this step after 803 s,
+  on a row that gave no result or survived unlisted, and its summary did not say which. The same step
+  alone on a clean clone of that commit passed (27 rows killed). Each copy then compiled with one job per
+  processor, and two copies of the pre-selection testbench, whose largest file takes about 3.7 GB to
+  compile, were seen to run the shared machine out of memory, so a compile killed for memory is the
+  likely cause. Each copy now compiles with one job, a row that gives no result runs once more alone,
+  and every failing row is named in the summary. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
   is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where its line moved when the
   decision tree was split.
 - CI time. The half-hour aim is missed and the two-processor figure is not shown. On a clean clone of
