@@ -370,6 +370,12 @@ endtask
 // last CTU row is 16 lines high, is reported beside it.
 localparam int CYCLE_SIZES[2][2] = '{'{256, 160}, '{256, 144}};
 
+// Run the reported size of the cycle tests only when asked, because only the
+// first size is judged
+function automatic bit cycle_report_size();
+  return $test$plusargs("cycle_report_size");
+endfunction
+
 // Code one slice and return its cycles per CTU in decision and as a whole
 task automatic cycles_slice(gve_tb_env env, gve_tb_picture picture, int qp, string label,
                             output int unsigned decision_cycles, output int unsigned whole_cycles);
@@ -415,27 +421,29 @@ task automatic test_cycles_qp_sweep();
       if ((only_clip != "" && only_clip != clips[c]) || (only_qp != 0 && only_qp != qps[q]))
         continue;
       foreach (CYCLE_SIZES[s]) begin
-        gve_tb_picture picture = env.new_picture(
-            clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 0, FRAME_I
-        );
-        string label = $sformatf(
-            "%s %0dx%0d QP %0d", clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], qps[q]
-        );
+        gve_tb_picture picture;
+        string label;
+        if (s > 0 && !cycle_report_size()) continue;
+        picture = env.new_picture(clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 0, FRAME_I);
+        label =
+            $sformatf("%s %0dx%0d QP %0d", clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], qps[q]);
         cycles_slice(env, picture, qps[q], label, decision_cycles[s], whole_cycles[s]);
       end
       if (decision_cycles[0] > worst) worst = decision_cycles[0];
       summary = {
         summary,
         $sformatf(
-            "\n  %-9s QP %0d: %5d cycles/CTU in decision, %5d whole slice; 256x144 %5d and %5d",
+            "\n  %-9s QP %0d: %5d cycles/CTU in decision, %5d whole slice",
             clips[c],
             qps[q],
             decision_cycles[0],
-            whole_cycles[0],
-            decision_cycles[1],
-            whole_cycles[1]
+            whole_cycles[0]
         )
       };
+      if (cycle_report_size())
+        summary = {
+          summary, $sformatf("; 256x144 %5d and %5d", decision_cycles[1], whole_cycles[1])
+        };
       if (decision_cycles[0] > FULL_CYCLE_LIMIT)
         gve_tb_log::error($sformatf(
                           "%s QP %0d: %0d cycles per CTU at 256x160, limit %0d",

@@ -303,6 +303,7 @@ task automatic test_cycles_inter();
     gve_tb_picture coded[2];
     foreach (CYCLE_SIZES[s]) begin
       gve_tb_picture pictures[$];
+      if (s > 0 && !cycle_report_size()) continue;
       inter_sequence(env, inter_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 2, 1, 27, pictures);
       coded[s] = pictures[1];
     end
@@ -313,19 +314,20 @@ task automatic test_cycles_inter();
         string label = $sformatf(
             "%s %0dx%0d P QP %0d", inter_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], qps[q]
         );
+        if (s > 0 && !cycle_report_size()) continue;
         cycles_slice(env, coded[s], qps[q], label, decision_cycles[s], whole_cycles[s]);
       end
       if (decision_cycles[0] > worst) worst = decision_cycles[0];
       summary = {
         summary,
         $sformatf(
-            "\n  %-9s P QP %0d: %5d cycles/CTU in decision; 256x144 %5d",
+            "\n  %-9s P QP %0d: %5d cycles/CTU in decision",
             inter_clips[c],
             qps[q],
-            decision_cycles[0],
-            decision_cycles[1]
+            decision_cycles[0]
         )
       };
+      if (cycle_report_size()) summary = {summary, $sformatf("; 256x144 %5d", decision_cycles[1])};
       if (decision_cycles[0] > INTER_CYCLE_LIMIT)
         gve_tb_log::error($sformatf(
                           "%s P QP %0d: %0d cycles per CTU at 256x160, limit %0d",

@@ -4,6 +4,8 @@ TB_DIR := dv/tb
 TB_BUILD := $(BUILD)/tb
 TB_CASES := $(BUILD)/cases
 TB_SEED ?= 1
+# Extra plusargs of the simulator, for example +cycle_report_size
+TB_PLUSARGS ?=
 TB_DECISION ?= full
 TB_MODEL_LIB ?= $(BUILD)/model/libgvemodel.a
 TB_RTL ?= -f rtl/sim_macros.f -f rtl/gve_top.f
@@ -115,7 +117,7 @@ $(TB_TARGETS): top-%: $(TB_CASES)/done
 	log=$(TB_BUILD)/$$test.log; \
 	echo "$$test: running (seed $(TB_SEED), log $$log)"; \
 	( $$sim +test=$$test +cases=$(TB_CASES) +decision=$(TB_DECISION) \
-	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 $(call tb_coverage_file,$$test); echo "simulator exit $$?" ) 2>&1 | tee $$log; \
+	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 $(call tb_coverage_file,$$test) $(TB_PLUSARGS); echo "simulator exit $$?" ) 2>&1 | tee $$log; \
 	if grep -q "^PASS $$test$$" $$log && grep -q "^simulator exit 0$$" $$log; then exit 0; fi; \
 	grep -q "^FAIL $$test" $$log || echo "FAIL $$test: no result line"; \
 	exit 1

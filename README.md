@@ -134,8 +134,8 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU in decision, I frames, no memory stalls, 256x160 (every CTU of full height), worst clip and QP | at most 5,200 | missed: 5,265 to 6,215, worst noise at QP 27. At QP 22, 27, 32 and 37: testsrc2 5,433, 5,386, 5,428, 5,414; gradient 6,068, 5,912, 5,780, 5,735; noise 6,214, 6,215, 6,140, 6,006; scroll 5,273, 5,277, 5,267, 5,265 (commit 58808e5, whose I-slice decision is that of this README) | `make test-top_cycles_qp_sweep` |
 | The same at 256x144, whose last CTU row is 16 lines high | none | 4,535 to 5,481: testsrc2 4,694 to 4,714, gradient 4,963 to 5,281, noise 5,289 to 5,481, scroll 4,535 to 4,558 (commit 9bdb85e) | `make test-top_cycles_qp_sweep TB_PLUSARGS=+cycle_report_size` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 4,144 (commit 8815f63) | `make test-top_intra_dc8` |
-| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x160 | at most 5,200 | missed: 5,150 to 5,436, worst scroll at QP 32; scroll 5,246, 5,209, 5,436, 5,317 and testsrc2 5,401, 5,296, 5,246, 5,150 at QP 22, 27, 32 and 37 (commit 63fc705, whose P-slice decision is that of this README) | `make test-top_cycles_inter` |
-| The same at 256x144 | none | 4,489 to 4,736 (5,225 to 5,495 on commit 8a90878, before the early 16x16 issue and the early stop) | `make test-top_cycles_inter TB_PLUSARGS=+cycle_report_size` |
+| Cycles per CTU in decision, P frames with two candidates per CU, no memory stalls, 256x160 | at most 5,200 | missed: 5,150 to 5,435, worst scroll at QP 32; scroll 5,246, 5,209, 5,435, 5,318 and testsrc2 5,400, 5,298, 5,246, 5,150 at QP 22, 27, 32 and 37 | `make test-top_cycles_inter` |
+| The same at 256x144 | none | 4,489 to 4,736 (commit 63fc705; 5,225 to 5,495 on commit 8a90878, before the early 16x16 issue and the early stop) | `make test-top_cycles_inter TB_PLUSARGS=+cycle_report_size` |
 | Pre-selection cycles of a CTU of the worst case of 480 SATD blocks, source never stalls | at most 3,840 (microarchitecture specification, section Intra pre-selection) | missed: 4,007 | `make test-unit_presel_worst` |
 | Gap from the final commit of a job's last CTU to the next queued job's first start of decision | 3 cycles once that CTU's pre-selection has ended (microarchitecture specification, section CTU pipeline) | 3 cycles at 8 of 14 job boundaries, and every start of decision at the rule's edge | `make test-top_job_gap` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
@@ -177,7 +177,7 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
 
 - The cycle target is missed at 256x160, where every CTU is of full height, on I frames (`make
   test-top_cycles_qp_sweep`, 5,265 to 6,215 cycles per CTU, worst noise at QP 27) and on P frames (`make
-  test-top_cycles_inter`, 5,150 to 5,436, worst scroll at QP 32). At 256x144 P frames take 4,489 to 4,736
+  test-top_cycles_inter`, 5,150 to 5,435, worst scroll at QP 32). At 256x144 P frames take 4,489 to 4,736
   and I frames 4,535 to 5,481. One 1920x1080 I frame of the flat clip took 5,426 cycles per CTU in `make
   sweep`, so a 1080p picture misses too. In I slices the three costed intra candidates of the 16x16 and
   32x32 CUs add 5 luma and 10 chroma jobs per CTU. Their 16x16 jobs fill waits of the 8x8 chain, but the
