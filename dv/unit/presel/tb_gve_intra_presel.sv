@@ -760,6 +760,20 @@ module tb_gve_intra_presel;
     end
   end
 
+  // One picture of the test
+  typedef struct {
+    int width;
+    int height;
+    int first;
+    int qp;
+    int content;
+    int stall;
+    bit flat;
+    bit measure;
+  } picture_t;
+
+  picture_t plan[$];
+
   initial begin
     real mean;
     int  most;
@@ -795,38 +809,43 @@ module tb_gve_intra_presel;
       end
     end
 
-    // Run only the worst case of 480 SATD blocks per CTU, in the two CTUs of
-    // the lower row, without stalls
-    worst = 0;
+    // List the pictures, then run them from one call, because Verilator
+    // copies the whole picture task into the test's coroutine at every call
     if (worst_case) begin
-      run_picture(96, 64, 0, 22, CONTENT_WORST, 0, mean, worst, blocks_most);
-      if (blocks_most != BLOCKS_MAX) begin
-        $display("ERROR worst case: at most %0d SATD blocks per CTU, expected %0d", blocks_most,
-                 BLOCKS_MAX);
-        errors++;
-      end
-    end
-
-    if (!worst_case) begin
+      // Only the worst case of 480 SATD blocks per CTU, in the two CTUs of
+      // the lower row, without stalls
+      plan.push_back('{96, 64, 0, 22, CONTENT_WORST, 0, 1'b0, 1'b1});
+    end else begin
       // Random and structured content, partial CTUs, a slice start and stalls
-      run_picture(96, 64, 0, 22, CONTENT_NOISE, 1, mean, most, blocks_most);
-      run_picture(72, 40, 0, 32, CONTENT_GRADIENT, 1, mean, most, blocks_most);
-      run_picture(64, 96, 1, 37, CONTENT_CHECKER, 1, mean, most, blocks_most);
-      run_picture(32, 64, 0, 27, CONTENT_GRADIENT, 0, mean, most, blocks_most);
-      run_picture(128, 64, 3, 30, CONTENT_CHECKER, 1, mean, most, blocks_most);
-      run_picture(128, 96, 0, 27, CONTENT_GRADIENT, 0, mean, most, blocks_most);
+      plan.push_back('{96, 64, 0, 22, CONTENT_NOISE, 1, 1'b0, 1'b0});
+      plan.push_back('{72, 40, 0, 32, CONTENT_GRADIENT, 1, 1'b0, 1'b0});
+      plan.push_back('{64, 96, 1, 37, CONTENT_CHECKER, 1, 1'b0, 1'b0});
+      plan.push_back('{32, 64, 0, 27, CONTENT_GRADIENT, 0, 1'b0, 1'b0});
+      plan.push_back('{128, 64, 3, 30, CONTENT_CHECKER, 1, 1'b0, 1'b0});
+      plan.push_back('{128, 96, 0, 27, CONTENT_GRADIENT, 0, 1'b0, 1'b0});
 
       // Flat and single-color content, where every 8x8 CU keeps planar and DC first
-      expect_flat = 1'b1;
-      run_picture(72, 72, 0, 51, CONTENT_FLAT, 1, mean, most, blocks_most);
-      run_picture(64, 40, 0, 22, CONTENT_SOLID, 1, mean, most, blocks_most);
-      expect_flat = 1'b0;
+      plan.push_back('{72, 72, 0, 51, CONTENT_FLAT, 1, 1'b1, 1'b0});
+      plan.push_back('{64, 40, 0, 22, CONTENT_SOLID, 1, 1'b1, 1'b0});
 
       // Measure every content at QP 22 without stalls
-      for (int content = 0; content < CONTENT_COUNT; content++) begin
-        run_picture(128, 64, 0, 22, content, 0, mean, most, blocks_most);
-        if (most > worst) worst = most;
-      end
+      for (int content = 0; content < CONTENT_COUNT; content++)
+      plan.push_back('{128, 64, 0, 22, content, 0, 1'b0, 1'b1});
+    end
+
+    // Run the pictures
+    worst = 0;
+    foreach (plan[index]) begin
+      expect_flat = plan[index].flat;
+      run_picture(plan[index].width, plan[index].height, plan[index].first, plan[index].qp,
+                  plan[index].content, plan[index].stall, mean, most, blocks_most);
+      if (plan[index].measure && most > worst) worst = most;
+    end
+    expect_flat = 1'b0;
+    if (worst_case && blocks_most != BLOCKS_MAX) begin
+      $display("ERROR worst case: at most %0d SATD blocks per CTU, expected %0d", blocks_most,
+               BLOCKS_MAX);
+      errors++;
     end
 
     $display("presel: %0d mode results and %0d CTUs checked, %0d errors", checked_results,
