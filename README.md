@@ -306,26 +306,26 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   commit 83e24f3 lost mutant row M05 (a build error, no kill) when the machine ran out of memory and a
   compile was killed, and it had not finished at the end of the session. No check was moved out of CI.
 - Layout and netlist simulation. `make pnr` has laid out `gve_bin`, `gve_regs` and `gve_cabac` (commit
-  648e6fb) and `gve_nbr` (commit 45bd02f, 31,366 cells, 2 h 31 min), whose RTL is that of this README apart
-  from the syntax group type that `gve_bin` reads, with no DRC error and positive setup and hold slack at
-  both corners (`syn/README.rst`, section Layouts). `gve_pack` and no piece of the six larger units have
-  been laid out.
+  648e6fb), `gve_nbr` (commit 45bd02f, 31,366 cells, 2 h 31 min) and `gve_fetch_cand`, the candidate path
+  of `gve_fetch` (commit d3d35db, 27,550 cells, 36.6 % utilization, worst setup slack 1,012.8 ps and hold
+  slack 33.6 ps, 3 h 2 min and 10.3 GB), whose RTL is that of this README apart from the syntax group type
+  that `gve_bin` reads, with no DRC error and positive setup and hold slack at both corners
+  (`syn/README.rst`, section Layouts). `gve_pack`, the other pieces of `gve_fetch` and no piece of the
+  five other larger units have been laid out.
   In the netlist of `make synth SYN_TOP=gve_top` on commit 648e6fb, six units are above the
   50,000 cells of one layout piece and are split by submodule in `syn/README.rst` (section Layout pieces),
   but `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are above that size as their own tops,
-  and the rest of each split unit is no module and so has no layout top. `make gls` passed on the netlist
-  of `make synth SYN_TOP=gve_top` of commit 3c323e1 (692,060 cells) and on that of commit 648e6fb. Neither
-  has the RTL of this README: the decision with three I-slice candidates, the early stop, the packer's flush
-  and W timing and the FIFO depths of `gve_rate` came later. `make synth` ran on commit 83e24f3, but no netlist
-  simulation was run on it. On 3c323e1 the Icarus X check took 78 s and 7.1 GB to
-  compile and 70 s to run, and the intra picture took 38 minutes to build the eleven unit libraries and
-  125 s to run (seed 1). The X check reads only the valid, ready, APB response and interrupt outputs,
-  through reset and 64 idle cycles, and `gls-top` encodes one picture of 6 CTUs. On commit 648e6fb its
-  15,918 cycles were the same at seeds 1 and 2. The seed does reach the memory model, but that count is
-  taken when the host model polls the completion record, every 32 cycles or more. The same testbench on the
-  RTL (`make gls-rtl`, outside CI) took 15,772 cycles at both seeds, with the done interrupt after 15,718
-  and 15,727 cycles and different memory stall counts, which `gls-top` now prints as well. No netlist has
-  run with the testbench that prints them. The testbench build waives Verilator's circular-logic warning between the unit libraries,
+  and the rest of each split unit is no module and so has no layout top. `make gls` passed on the netlists
+  of `make synth SYN_TOP=gve_top` of commits 3c323e1 and 648e6fb with the older testbenches, which encoded
+  one intra picture and read no register in the X check. The netlist testbench now also encodes a P
+  picture that references an intra picture (`gls_inter`). The X check reads ID and STATUS after reset,
+  requires the handshake and interrupt outputs low in reset cycles, and requires AXI payloads known while
+  valid. On the RTL (`make gls-rtl`, commit 5be4c93) both tests pass at seeds 1 and 2: `gls_intra` in
+  17,966 cycles with 1,220 bytes, and `gls_inter` in 35,309 and 35,274 cycles with 710 and 67 bytes and 5
+  inter CUs. The cycle count of `gls_intra` is the same at both seeds because the host model polls the
+  completion record every 32 cycles, but the done interrupt and the stall counts differ. `make synth`
+  ran on commit d3d35db, but no netlist simulation was run on its netlist, so no netlist of the current RTL
+  has been simulated, with the old or the new testbenches. The testbench build waives Verilator's circular-logic warning between the unit libraries,
   which would also hide a real loop between units, so only `make elab` checks for such loops, on the RTL.
 
 ## Layout
