@@ -3365,9 +3365,11 @@ an unlisted survivor fails the run. A row that did not build, did not start its 
 limit runs once more alone after the others, because a compile killed for memory beside other builds gives
 no result. Its second outcome stands, and if it again gives no result, the runner prints a ``FAIL mutants``
 line with the row, its test and the first error of its log, which the test summary of ``make test`` shows.
-Each copy compiles with one job (``MUTANT_BUILD_JOBS``), because the largest file of the pre-selection
-testbench alone takes about 3.7 GB to compile, and with a compile job per processor two copies of that
-testbench beside other builds ran the shared build machine out of memory.
+Each copy compiles with one job (``MUTANT_BUILD_JOBS``), because with a compile job per processor two
+copies of the pre-selection testbench beside other builds ran the shared build machine out of memory. The
+pre-selection testbench runs its pictures from one call of its picture task, because Verilator copies a
+task with timing controls into the calling coroutine at every call, and ten calls made its largest C++
+file 85 MB, which took about 3.7 GB and 20 minutes to compile, against 9.5 MB with one call.
 
 Rows by where they run
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -290,11 +290,11 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   `gve_dec` against `top_partial_ctu`. The three listed survivors (M16, M17 and M25) have their lines
   checked and are not run again there. The landing CI of commit d3d35db failed in this step after 803 s,
   on a row that gave no result or survived unlisted, and its summary did not say which. The same step
-  alone on a clean clone of that commit passed (27 rows killed). Each copy then compiled with one job per
-  processor, and two copies of the pre-selection testbench, whose largest file takes about 3.7 GB to
-  compile, were seen to run the shared machine out of memory, so a compile killed for memory is the
-  likely cause. Each copy now compiles with one job, a row that gives no result runs once more alone,
-  and every failing row is named in the summary. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
+  alone on a clean clone of that commit passed (27 rows killed), so the cause is not known. Each copy
+  then compiled with one job per processor, and a compile killed for memory beside other builds is one
+  possible cause, which the shared machine showed twice with copies of the pre-selection testbench. Each
+  copy now compiles with one job, a row that gives no result runs once more alone, and every failing row
+  is named in the summary. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
   is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where its line moved when the
   decision tree was split.
 - CI time. The half-hour aim is missed and the two-processor figure is not shown. On a clean clone of
