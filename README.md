@@ -152,10 +152,10 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 562.9 ps, no failing endpoint, commit d3d35db, on a path inside the cost engine of `gve_rate` | `make synth-timing` |
 | Seed sweep of the randomized top-level tests | none | 250 runs with no fault of the block (2 testbench failures, fixed), one of them a 1920x1080 I frame of the flat clip at 5,426 cycles per CTU; commit 24be919 and the build before it | `make sweep` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
-| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 49 min 18 s with top-level coverage on six processors (`taskset -c 2-7`), commit 9bdb85e, with 11,279 s of processor time in the tests, beside a second CI run, a whole-design synthesis and other builds | `make lint elab test COVERAGE=1` in `.ci/run` |
-| `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | not shown: a run on commit 83e24f3 (`taskset -c 0,1`) lost mutant row M05 when the shared machine ran out of memory and a compile was killed, and had not finished when this README was written; from the processor time above it would take about 100 minutes, an estimate, not a measurement | `make lint elab test COVERAGE=1` in `.ci/run` |
+| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 40 min 51 s with top-level coverage on six processors, commit 302c5f4, with 8,392 s of processor time in the tests, beside other builds | `make lint elab test COVERAGE=1` in `.ci/run` |
+| `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | missed: 1 h 44 min 47 s (`taskset -c 0,1`, other processes kept off those two processors), commit d387066, with 11,473 s of processor time in the tests. Commit 302c5f4 took 3,081 s less processor time on six processors, which has not been measured on two | `make lint elab test COVERAGE=1` in `.ci/run` |
 | Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` without `COVERAGE=1`, where the whole check below takes its place | `make test-coverage_units` |
-| Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,410 of 7,464) and 99.0% of branches (2,437 of 2,462), all 258 cover points hit and none waived, commit 9bdb85e | `make test COVERAGE=1` in `.ci/run` |
+| Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,450 of 7,504) and 99.0% of branches (2,443 of 2,468), all 258 cover points hit and none waived, commit 302c5f4 | `make test COVERAGE=1` in `.ci/run` |
 
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
@@ -297,14 +297,16 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   is named in the summary. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
   is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where its line moved when the
   decision tree was split.
-- CI time. The half-hour aim is missed and the two-processor figure is not shown. On a clean clone of
-  commit 9bdb85e, `.ci/run` passed in 49 min 18 s on six processors (`taskset -c 2-7`) while a second CI
-  run, a whole-design synthesis and other builds shared the machine. Its tests took 11,279 s of processor
-  time, against 6,723 s on commit 8ad27aa: the two cycle tests now also run 256x160 (1,062 s and 503 s
-  with coverage), `top_partial_ctu` runs all its sizes and P frames, and seven top-level tests were added.
-  On four or more processors the two top-level testbenches now build side by side. A two-processor run on
-  commit 83e24f3 lost mutant row M05 (a build error, no kill) when the machine ran out of memory and a
-  compile was killed, and it had not finished at the end of the session. No check was moved out of CI.
+- CI time. The half-hour aim and the aim of well under two hours on two processors are missed. On a clean
+  clone of commit 302c5f4, `.ci/run` passed in 40 min 51 s on six processors beside other builds, and its
+  tests took 8,392 s of processor time (70 passed and the 3 listed known issues failed). Confined to two
+  processors (`taskset -c 0,1`, every other process kept off them), commit d387066 passed in 1 h 44 min
+  47 s with 11,473 s of processor time in the tests. The largest items there were the mutant step (3,207 s),
+  the two top-level coverage builds (2,205 s) and the I-slice cycle test (1,148 s). Since then the mutant
+  step fell to 1,692 s, once the pre-selection testbench was compiled from one call of its picture task
+  and each mutant copy with one job, the cycle tests run the reported 256x144 size only with
+  `+cycle_report_size` (the I-slice test took 600 s), and `top_regen_cost_check` became a case of its own
+  (134 s). No check was moved out of CI.
 - Layout and netlist simulation. `make pnr` has laid out `gve_bin`, `gve_regs` and `gve_cabac` (commit
   648e6fb), `gve_nbr` (commit 45bd02f, 31,366 cells, 2 h 31 min) and `gve_fetch_cand`, the candidate path
   of `gve_fetch` (commit d3d35db, 27,550 cells, 36.6 % utilization, worst setup slack 1,012.8 ps and hold
