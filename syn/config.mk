@@ -87,6 +87,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# The address walk of the fetch unit has 2,820 ports, more than the die edge
+# at 35% utilization can place, so its core is made larger.
+ifeq ($(SYN_TOP),gve_fetch_walk)
+  export CORE_UTILIZATION = 18
+endif
 export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2

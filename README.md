@@ -147,9 +147,9 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
 | Context bins per busy cycle of the luma replay lane of `gve_rate` | 2 per cycle at most | 1.83 (sparse) to 1.96 (dense), 1.92 on runs of one context, commit ba10b5e | `make test-unit_rate_lane` |
 | Mean J of the full decision against the exhaustive search, 4 clips at 4 QPs, 256x144, reference model | at most 1.04 | I frames 1.0304 and P frames 1.0183, both met (worst gradient at QP 37, 1.130 and 1.048). Not judged: the 200x120 hold-out gives 1.0388 and 1.0202, and a second clip set (mandelbrot, smptehdbars, life and zoneplate at 256x144, `RD_ARGS=--second-set`) 1.0386 and 1.0164. Per clip and QP in the verification plan | `make rd-check` |
-| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit d3d35db | `make synth` |
-| Cell area of `gve_top` at the slow corner, macros included | none | 94,933.0 um2 (86,858.8 without macros), 700,719 cells, 69,477 flip-flops, commit d3d35db (94,391.2 um2 and 69,470 flip-flops on commit 83e24f3) | `make synth` |
-| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 562.9 ps, no failing endpoint, commit d3d35db, on a path inside the cost engine of `gve_rate` | `make synth-timing` |
+| SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit c59d808 | `make synth` |
+| Cell area of `gve_top` at the slow corner, macros included | none | 94,666.1 um2 (86,591.8 without macros), 699,067 cells, 69,483 flip-flops, commit c59d808 (94,933.0 um2 and 69,477 flip-flops on commit d3d35db) | `make synth` |
+| Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 553.1 ps, no failing endpoint, commit c59d808, on a path from the luma replay lane of `gve_rate` into its working bank | `make synth-timing` |
 | Seed sweep of the randomized top-level tests | none | 250 runs with no fault of the block (2 testbench failures, fixed), one of them a 1920x1080 I frame of the flat clip at 5,426 cycles per CTU; commit 24be919 and the build before it | `make sweep` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
 | `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 40 min 51 s with top-level coverage on six processors, commit 302c5f4, with 8,392 s of processor time in the tests, beside other builds | `make lint elab test COVERAGE=1` in `.ci/run` |
@@ -161,11 +161,8 @@ The rate-distortion figure compares two runs of the reference model. The block's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
 `make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area
-script. Commit d3d35db differs from this README's RTL by the level FIFO type of `gve_rate` (the same 8,702
-flip-flops in `make synth SYN_TOP=gve_rate`), the derived undecided slots and earlier last 32x32 candidate of
-`gve_dec` (10,949 flip-flops against 10,954) and the two-round issue of the pre-selection (5,533 flip-flops
-against 5,523), and it took 2 h 8 min and 3.7 GB there beside a layout, a CI run and other builds. On commit 3c323e1 it took 36 minutes and
-3.7 GB (a flat run had not finished technology mapping after 2 hours). Against commit 648e6fb (100,260.8
+script. On commit c59d808, whose RTL is that of this README, it took 18 min 44 s and 3.75 GB with no other
+build on the machine. Against commit 648e6fb (100,260.8
 um2, 72,625 flip-flops), the two intra prediction cores multiply the angle once a beat and weigh each lane
 with two multipliers, the pre-selection predictor takes its window base from a known lane, the transform
 datapaths fold the even half twice and the inverse datapath takes two cycles with a reorder buffer of 12
@@ -308,27 +305,27 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   `+cycle_report_size` (the I-slice test took 600 s), and `top_regen_cost_check` became a case of its own
   (134 s). No check was moved out of CI.
 - Layout and netlist simulation. `make pnr` has laid out `gve_bin`, `gve_regs` and `gve_cabac` (commit
-  648e6fb), `gve_nbr` (commit 45bd02f, 31,366 cells, 2 h 31 min) and `gve_fetch_cand`, the candidate path
-  of `gve_fetch` (commit d3d35db, 27,550 cells, 36.6 % utilization, worst setup slack 1,012.8 ps and hold
-  slack 33.6 ps, 3 h 2 min and 10.3 GB), whose RTL is that of this README apart from the syntax group type
-  that `gve_bin` reads, with no DRC error and positive setup and hold slack at both corners
-  (`syn/README.rst`, section Layouts). `gve_pack`, the other pieces of `gve_fetch` and no piece of the
-  five other larger units have been laid out.
-  In the netlist of `make synth SYN_TOP=gve_top` on commit 648e6fb, six units are above the
-  50,000 cells of one layout piece and are split by submodule in `syn/README.rst` (section Layout pieces),
-  but `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are above that size as their own tops,
-  and the rest of each split unit is no module and so has no layout top. `make gls` passed on the netlists
-  of `make synth SYN_TOP=gve_top` of commits 3c323e1 and 648e6fb with the older testbenches, which encoded
-  one intra picture and read no register in the X check. The netlist testbench now also encodes a P
-  picture that references an intra picture (`gls_inter`). The X check reads ID and STATUS after reset,
-  requires the handshake and interrupt outputs low in reset cycles, and requires AXI payloads known while
-  valid. On the RTL (`make gls-rtl`, commit 5be4c93) both tests pass at seeds 1 and 2: `gls_intra` in
-  17,966 cycles with 1,220 bytes, and `gls_inter` in 35,309 and 35,274 cycles with 710 and 67 bytes and 5
-  inter CUs. The cycle count of `gls_intra` is the same at both seeds because the host model polls the
-  completion record every 32 cycles, but the done interrupt and the stall counts differ. `make synth`
-  ran on commit d3d35db, but no netlist simulation was run on its netlist, so no netlist of the current RTL
-  has been simulated, with the old or the new testbenches. The testbench build waives Verilator's circular-logic warning between the unit libraries,
-  which would also hide a real loop between units, so only `make elab` checks for such loops, on the RTL.
+  648e6fb), `gve_nbr` (commit 45bd02f), `gve_fetch_cand`, the candidate path of `gve_fetch` (commit
+  d3d35db), and on commit c59d808 `gve_pack` (25,432 cells, 44 minutes and 9.2 GB), `gve_fetch_axi`,
+  `gve_fetch_src_port`, `gve_dec_sfifo`, `gve_inv_recon`, `gve_inv_rob`, `gve_xfm_line` and
+  `gve_intra_presel_sched`, each with no DRC error and positive setup and hold slack at both corners
+  (`syn/README.rst`, section Layouts, with every figure). The smallest slack is the hold slack of
+  `gve_dec_sfifo` at the fast corner, 0.2 ps. The first run of `gve_fetch_walk` stopped in pin placement,
+  because its 2,820 ports do not fit the die edge at 35 % utilization, and the configuration now gives it
+  18 %, which has not finished a layout yet. The other pieces of `gve_dec`, `gve_inv`, `gve_rate`,
+  `gve_xfm` and `gve_intra` (`syn/README.rst`, section Layout pieces) have not been laid out, and the rest
+  of each split unit is no module and so has no layout top, so the whole-design synthesis is its only
+  timing. `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are near the 65,000 cells of a piece
+  that can be laid out whole while nothing else large runs.
+  `make gls` ran on the netlist of `make synth SYN_TOP=gve_top` of commit c59d808, the RTL of this README.
+  The X check passed (ID and STATUS read back, every control output known from the second reset cycle) and
+  `gls_intra` passed bit-exact in 17,966 cycles at seed 1. `gls_inter` failed: its intra picture matched
+  (710 bytes), but its P picture (scroll 72x40 at QP 32, 67 bytes) differs from the model in 2 bytes, the
+  first at byte 64, while the same testbench on the RTL (`make gls-rtl`) passed at seeds 1 and 2 on commit
+  5be4c93. The cause is not known, so the netlist of a P slice may differ from the RTL, and this is the
+  open item that keeps the block from a release. The testbench build waives Verilator's circular-logic
+  warning between the unit libraries, which would also hide a real loop between units, so only `make elab`
+  checks for such loops, on the RTL.
 
 ## Layout
 
