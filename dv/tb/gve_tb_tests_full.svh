@@ -376,6 +376,10 @@ function automatic bit cycle_report_size();
   return $test$plusargs("cycle_report_size");
 endfunction
 
+function automatic bit cycle_size_skipped(int size);
+  return size > 0 && !cycle_report_size();
+endfunction
+
 // Code one slice and return its cycles per CTU in decision and as a whole
 task automatic cycles_slice(gve_tb_env env, gve_tb_picture picture, int qp, string label,
                             output int unsigned decision_cycles, output int unsigned whole_cycles);
@@ -423,7 +427,7 @@ task automatic test_cycles_qp_sweep();
       foreach (CYCLE_SIZES[s]) begin
         gve_tb_picture picture;
         string label;
-        if (s > 0 && !cycle_report_size()) continue;
+        if (cycle_size_skipped(s)) continue;
         picture = env.new_picture(clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 0, FRAME_I);
         label =
             $sformatf("%s %0dx%0d QP %0d", clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], qps[q]);

@@ -303,7 +303,7 @@ task automatic test_cycles_inter();
     gve_tb_picture coded[2];
     foreach (CYCLE_SIZES[s]) begin
       gve_tb_picture pictures[$];
-      if (s > 0 && !cycle_report_size()) continue;
+      if (cycle_size_skipped(s)) continue;
       inter_sequence(env, inter_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 2, 1, 27, pictures);
       coded[s] = pictures[1];
     end
@@ -314,7 +314,7 @@ task automatic test_cycles_inter();
         string label = $sformatf(
             "%s %0dx%0d P QP %0d", inter_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], qps[q]
         );
-        if (s > 0 && !cycle_report_size()) continue;
+        if (cycle_size_skipped(s)) continue;
         cycles_slice(env, coded[s], qps[q], label, decision_cycles[s], whole_cycles[s]);
       end
       if (decision_cycles[0] > worst) worst = decision_cycles[0];

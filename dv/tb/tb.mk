@@ -131,7 +131,7 @@ SWEEP_TESTS ?= top_sweep top_partial_ctu top_inter_decision top_inter_stream_tim
 	top_reset_mid_read top_reset_mid_write top_reset_mid_packet
 SWEEP_SEEDS ?= $(shell seq 2 11)
 SWEEP_JOBS ?= 2
-SWEEP_PLUSARGS ?=
+SWEEP_PLUSARGS ?= $(TB_PLUSARGS)
 SWEEP_TIMEOUT ?= 3600
 SWEEP_LOGS ?= $(BUILD)/sweep
 SWEEP_TWO := $(filter $(TB_TWO_TARGETS),$(subst _,-,$(SWEEP_TESTS)))
