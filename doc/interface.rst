@@ -653,7 +653,8 @@ Ring registers
      - RW
      - 0
      - Ring size in bytes. Bits 11:0 read as zero and are ignored on a
-       write, so the size is a multiple of 4 KB. A size of zero leaves the ring unusable, and pushes are refused.
+       write, so the size is a multiple of 4 KB. A size of zero leaves the
+       ring unusable, and pushes are refused.
    * - ``RING_WPTR`` 31:3
      - ``WPTR``
      - RO
