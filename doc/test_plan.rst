@@ -1388,6 +1388,10 @@ plus 100,000. These plusargs pin a part of the case, which helps to shrink a fai
    * - ``+sweep_vary=<n>``
      - 0 for two candidates per CU, otherwise the seed of the drawn counts
 
+In ``make test``, ``top_random_traffic`` draws four cases from fixed case seeds and runs them back to back.
+``top_sweep`` at seed N draws the same case as case seed N, with other strides, memory latencies and
+stream gaps, so you can run one case alone with ``make sweep SWEEP_TESTS=top_sweep SWEEP_SEEDS=N``.
+
 Results
 ~~~~~~~
 
@@ -1630,8 +1634,17 @@ built, and the tests that run part of its case where there are any.
        by an access in the first cycle and a checked job.
      - planned, not built, so not run. Listed in ``dv/known_issues.txt``
    * - ``top_random_traffic``
-     - Random clips, sizes, QPs, slices and memory and stream profiles on fixed seeds.
-     - planned, not built, so not run. Listed in ``dv/known_issues.txt``
+     - Four ``top_sweep`` cases in one run, drawn from the case seeds 301 to 304 whatever the run's seed.
+       Each case is drawn once the last push of the case before it returns, so its first jobs queue behind
+       that case's last jobs. Its memory profile and stream timing take effect when it is drawn and last
+       until the next case is drawn, so they apply to whatever jobs are queued in that time rather than to
+       the case's own jobs. Every slice must equal the model's bytes and decode to the recon in memory,
+       the early stop checks apply, and every candidate block and slot must be free at the end. The watchdog allows 20,000 cycles per CTU of all four cases plus 100,000. The
+       ``top_sweep`` plusargs pin every case alike.
+     - passed in ``make test-top_random_traffic`` (seed 1) on commit c59d808 with the test added, not yet
+       in a CI run of ``make test``. The four cases (flat 264x160, gradient 136x152 with two P frames,
+       scroll 8x104 and scroll 64x80) gave 15 slices and 130 CTUs, all matched and decoded, in 800,242
+       cycles and 56 s of simulation
    * - ``top_inter_latency_sweep``
      - P frames of scroll at 64x64, where 16x16 wins in some quadrants, under each of the five stream
        timings and four memory profiles (zero stall, random, write heavy, slow reads), with the watchdog

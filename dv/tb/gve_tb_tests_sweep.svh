@@ -106,11 +106,21 @@ function automatic string sweep_counts(int counts[$]);
   return text;
 endfunction
 
-// One random case: clip window, size, QPs, frame types, slices, memory and
-// stream timing, all drawn from the seed unless a plusarg sets them
-task automatic test_sweep();
-  gve_tb_env env = envs[0];
-  gve_tb_rng rng = new(seed * 7919 + 3);
+// Start the block and the stop checks for one or more sweep cases, with the
+// watchdog's base margin. Each case adds its own CTUs to the limit.
+task automatic sweep_start(gve_tb_env env);
+  env.decision = DECISION_FULL;
+  env.configure(32'h0010_0000);
+  stop_start();
+  arm_inter_watchdog(0);
+endtask
+
+// Draw one case from its seed and push its frames: clip window, size, QPs,
+// frame types, slices, memory and stream timing, each set by a plusarg if
+// given. The memory and stream profiles take effect at once, so they also
+// cover the tail of any jobs still queued.
+task automatic sweep_case(gve_tb_env env, int unsigned case_seed, string title);
+  gve_tb_rng rng = new(case_seed * 7919 + 3);
   gve_tb_picture pictures[$];
   string clip;
   string memory;
@@ -140,7 +150,7 @@ task automatic test_sweep();
   model_first = 1'(sweep_plusarg("sweep_model_first", (frames > 1) && rng.percent(30)));
   memory = sweep_string_plusarg("sweep_memory", INTER_MEMORY[rng.below($size(INTER_MEMORY))]);
   timing = sweep_string_plusarg("sweep_timing", CAND_TIMINGS[rng.below($size(CAND_TIMINGS))]);
-  vary = sweep_plusarg("sweep_vary", rng.percent(50) ? int'(seed) * 13 + 1 : 0);
+  vary = sweep_plusarg("sweep_vary", rng.percent(50) ? int'(case_seed) * 13 + 1 : 0);
   if (width < 8 || width > 1920 || width % 8 != 0 || height < 8 || height > 1080 || height % 8 != 0 ||
       frames < 1 || frames > 3 || fixed_qp > 51) begin
     gve_tb_log::error(
@@ -149,13 +159,10 @@ task automatic test_sweep();
     return;
   end
 
-  // Set up the block and the stream
-  env.decision = DECISION_FULL;
+  // Set the memory and stream timing
   inter_memory(env.port, memory);
-  env.configure(32'h0010_0000);
   env.cand.set_timing(timing);
   env.cand_vary_seed = vary;
-  stop_start();
 
   // Create the frames, each P frame predicted from the one before
   for (int f = 0; f < frames; f++)
@@ -171,7 +178,9 @@ task automatic test_sweep();
                        (f == 0) ? null : pictures[f-1]
                        ));
   ctus = frames * pictures[0].ctu_total();
-  arm_inter_watchdog(ctus);
+  watchdog.total_limit += ctus * inter_ctu_budget();
+  gve_tb_log::info($sformatf(
+                   "%s: %0d CTUs, watchdog now at cycle %0d", title, ctus, watchdog.total_limit));
 
   // Draw each frame's QP and slices
   foreach (pictures[f]) begin
@@ -199,7 +208,8 @@ task automatic test_sweep();
   candidates = "2";
   if (vary != 0) candidates = "0 to 2";
   gve_tb_log::info($sformatf(
-                   "sweep case: %s %0dx%0d at %0d,%0d,%s, memory %s, stream %s, candidates %s",
+                   "%s: %s %0dx%0d at %0d,%0d,%s, memory %s, stream %s, candidates %s",
+                   title,
                    clip,
                    width,
                    height,
@@ -216,10 +226,47 @@ task automatic test_sweep();
     if (f == 0 && model_first) env.model_only(pictures[f], frame_qps[f]);
     else stop_push(env, pictures[f], frame_qps[f], slice_counts[f]);
   end
+endtask
 
-  // Wait for the records and check that nothing is left held
+// Wait for the records and check that nothing is left held
+task automatic sweep_finish(gve_tb_env env, string where);
   env.drain();
-  stop_check_blocks(env, "after the sweep case");
+  stop_check_blocks(env, where);
   env.check_idle();
-  gve_tb_log::info($sformatf("%s: %s; %s", test_name, stop_stats(), inter_stats(env)));
+  gve_tb_log::info($sformatf(
+                   "%s: %0d slices matched the model; %s; %s",
+                   test_name,
+                   env.scoreboard.slices_matched,
+                   stop_stats(),
+                   inter_stats(
+                       env
+                   )
+                   ));
+endtask
+
+// One random case drawn from the run's seed
+task automatic test_sweep();
+  gve_tb_env env = envs[0];
+  sweep_start(env);
+  sweep_case(env, seed, "sweep case");
+  sweep_finish(env, "after the sweep case");
+endtask
+
+// Several sweep cases on fixed seeds, each pushed as soon as the job queue
+// has room, so that the cases run back to back
+localparam int unsigned RANDOM_TRAFFIC_SEEDS[4] = '{301, 302, 303, 304};
+
+task automatic test_random_traffic();
+  gve_tb_env env = envs[0];
+  sweep_start(env);
+  foreach (RANDOM_TRAFFIC_SEEDS[c])
+    sweep_case(env, RANDOM_TRAFFIC_SEEDS[c], $sformatf(
+               "random traffic case %0d of %0d (case seed %0d)",
+               c + 1,
+               $size(
+                   RANDOM_TRAFFIC_SEEDS
+               ),
+               RANDOM_TRAFFIC_SEEDS[c]
+               ));
+  sweep_finish(env, "after the random traffic");
 endtask

@@ -904,6 +904,7 @@ module gve_tb_top;
       "top_flat_intra": test_flat_intra();
       "top_job_gap": test_job_gap();
       "top_sweep": test_sweep();
+      "top_random_traffic": test_random_traffic();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -196,9 +196,9 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
   test-unit_presel_worst`, a listed known issue). At 480 blocks the SATD alone fills the budget, so
   meeting it needs the next CTU to start beside the last one's drain or the 8x8 chain to stay busy, and
   neither is built.
-- Planned tests not built: `top_reset_one_of_two`, `top_reset_random` and `top_random_traffic`
-  (`dv/known_issues.txt`, `planned_tests`). A reset in the middle of an APB access runs only in
-  `unit_regs`. `top_sweep` draws random clips, sizes, QPs, slices and timing, but one case per run.
+- Planned tests not built: `top_reset_one_of_two` and `top_reset_random` (`dv/known_issues.txt`,
+  `planned_tests`). A reset in the middle of an APB access runs only in `unit_regs`. `top_random_traffic`
+  runs four random cases back to back on fixed case seeds, and `top_sweep` one case per seed.
 - The fifth slot pair costs about 1,250 flip-flops in `gve_dec` (an estimate from the slot levels of a
   synthesized variant). On commit 3c323e1 the level slots hold 6,490 flip-flops (`make synth-flops
   SYN_TOP=gve_top SYN_DEPTH=2`), with the level FIFO in front of them cut from four groups to two. Two
