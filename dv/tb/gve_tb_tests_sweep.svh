@@ -179,8 +179,6 @@ task automatic sweep_case(gve_tb_env env, int unsigned case_seed, string title);
                        ));
   ctus = frames * pictures[0].ctu_total();
   watchdog.total_limit += ctus * inter_ctu_budget();
-  gve_tb_log::info($sformatf(
-                   "%s: %0d CTUs, watchdog now at cycle %0d", title, ctus, watchdog.total_limit));
 
   // Draw each frame's QP and slices
   foreach (pictures[f]) begin
@@ -220,6 +218,8 @@ task automatic sweep_case(gve_tb_env env, int unsigned case_seed, string title);
                    timing,
                    candidates
                    ));
+  gve_tb_log::info($sformatf(
+                   "%s: %0d CTUs, watchdog now at cycle %0d", title, ctus, watchdog.total_limit));
 
   // Push every frame, or code frame 0 in the model alone
   foreach (pictures[f]) begin
