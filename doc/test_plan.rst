@@ -1644,7 +1644,7 @@ built, and the tests that run part of its case where there are any.
      - passed in ``make test-top_random_traffic`` (seed 1) on commit c59d808 with the test added, not yet
        in a CI run of ``make test``. The four cases (flat 264x160, gradient 136x152 with two P frames,
        scroll 8x104 and scroll 64x80) gave 15 slices and 130 CTUs, all matched and decoded, in 800,242
-       cycles and 56 s of simulation
+       cycles. Three runs took 45 to 56 s of simulation each, beside other builds
    * - ``top_inter_latency_sweep``
      - P frames of scroll at 64x64, where 16x16 wins in some quadrants, under each of the five stream
        timings and four memory profiles (zero stall, random, write heavy, slow reads), with the watchdog
