@@ -311,12 +311,14 @@ the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the
 - Layout and netlist simulation. `make pnr` has laid out `gve_bin`, `gve_regs` and `gve_cabac` (commit
   648e6fb), `gve_nbr` (commit 45bd02f), `gve_fetch_cand`, the candidate path of `gve_fetch` (commit
   d3d35db), and on commit c59d808 `gve_pack` (25,432 cells, 44 minutes and 9.2 GB), `gve_fetch_axi`,
-  `gve_fetch_src_port`, `gve_fetch_walk`, `gve_dec_sfifo`, `gve_inv_recon`, `gve_inv_rob`, `gve_xfm_line`
-  and `gve_intra_presel_sched`, each with no DRC error and positive setup and hold slack at both corners
+  `gve_fetch_src_port`, `gve_fetch_walk`, `gve_dec_sfifo`, `gve_inv_recon`, `gve_inv_rob`, `gve_xfm_line`,
+  `gve_intra_presel_sched` and `gve_inv_front`, each with no DRC error and positive setup and hold slack at both corners
   (`syn/README.rst`, section Layouts, with every figure). The smallest slack is the hold slack of
   `gve_dec_sfifo` at the fast corner, 0.2 ps. Its 2,820 ports do not fit the die edge of
   `gve_fetch_walk` at 35 % utilization, so the configuration gives that piece 18 %. With it, every piece of
-  `gve_fetch` has been laid out, but not the rest of the unit. The other pieces of `gve_dec`, `gve_inv`, `gve_rate`,
+  `gve_fetch` has been laid out, but not the rest of the unit. `gve_inv_tbuf` and `gve_xfm_tpose` fail in the final
+  report of `make pnr`, because the power connectivity check finds the VDD pins of their `fakeram_64x20`
+  macros unconnected to the power grid. The other pieces of `gve_dec`, `gve_inv`, `gve_rate`,
   `gve_xfm` and `gve_intra` (`syn/README.rst`, section Layout pieces) have not been laid out, and the rest
   of each split unit is no module and so has no layout top, so the whole-design synthesis is its only
   timing. `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are near the 65,000 cells of a piece
