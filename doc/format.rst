@@ -731,8 +731,8 @@ its inter candidates follow in stream order:
      - 3 kept modes, ranked by luma cost
      - 3 kept modes and the inter candidates, ranked by luma cost
    * - 16x16, 32x32
-     - first 2 kept modes, ranked by luma cost
-     - first 2 kept modes and the inter candidates, ranked by luma cost
+     - 2 kept modes, ranked by luma cost
+     - 2 kept modes and the inter candidates, ranked by luma cost
 
 The candidate of lowest luma cost wins, and on equal cost the earlier one.
 Only the winner's chroma is then costed, against the same bank as its luma,
