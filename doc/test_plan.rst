@@ -1484,10 +1484,10 @@ Tests
 -----
 
 ``make test`` runs every test of the Makefile's ``TESTS`` on fixed seeds and then ``coverage_units``. The
-status column gives each test's state on the sources of commit 9bdb85e, whose RTL, testbench and Makefile
-are those of commit d3d35db. A test that ``make test`` runs and ``dv/known_issues.txt`` does not list passed
-in the CI run (``.ci/run``) of commit 9bdb85e, because ``make test`` fails on any other failing test. A
-listed test fails without failing ``make test``, and its row gives the reason. A test that measures a target
+status column gives each test's state and the commit of the run that gave it. The CI runs (``.ci/run``) of
+commit 9bdb85e, whose RTL, testbench and Makefile are those of commit d3d35db, and of commit dffe546 passed,
+so every test that ``make test`` ran there and the known-issues list of that commit did not name passed,
+because ``make test`` fails on any other failing test. A listed test fails without failing ``make test``, and its row gives the reason. A test that measures a target
 reports each figure on a line of its own (``MET`` or ``MISS``, with a name such as
 ``top_cycles_inter.cycles``), and a missed figure alone does not fail the test. ``make test`` fails on a
 missed figure that the list does not name, and on a listed figure that a test of the run does not report. A
@@ -1641,7 +1641,7 @@ built, and the tests that run part of its case where there are any.
        with ``o_apb_pslverr`` high, and ``ERR_PUSH`` must read 0x407 (``WIDTH``, ``HEIGHT``, ``COUNT`` and
        ``RING``, the checks that the reset values fail), with ``PUSH_INVALID`` and the error interrupt bit
        set and the queue empty. The same push set up in the first cycle after a reset must give the same.
-     - passes in ``make test-top_push_at_reset_edge``, not yet run in CI
+     - passes in ``make test`` (CI of commit dffe546)
    * - ``top_reset_mid_traffic``
      - A reset with a job in flight, with the memory port reset with the block, then a new job encodes
        bit-exactly.
@@ -1968,15 +1968,15 @@ built, and the tests that run part of its case where there are any.
        stalls, and the test fails when a CTU without stalls takes more cycles than the budget of section Intra
        pre-selection of the architecture document. It prints the SATD blocks, the cycles and the cycles
        without an issued row of every CTU.
-     - passes in ``make test-unit_presel`` (seed 1, at most 3,654 cycles per CTU at QP 22 without stalls);
-       not yet run in CI with the two-round issue of 16x16 and 32x32 CUs
+     - passes in ``make test`` (CI of commit dffe546). ``make test-unit_presel`` (seed 1, commit 1e9257b) gives
+       at most 3,654 cycles per CTU at QP 22 without stalls
    * - ``unit_presel_worst``
      - The same testbench with ``+worst``. The two lower CTUs of a 96x64 picture are filled, quadrant by
        quadrant, with 8x8 blocks that the model predicts by angular modes three apart, until the model
        evaluates every mode of every list (480 SATD blocks). The test fails if the content does not reach 480
        blocks or on any check of ``unit_presel``. The slowest CTU is judged against the 3,840 cycles of the
        budget as the figure ``unit_presel_worst.cycles``.
-     - passes in ``make test-unit_presel_worst`` (seed 1, commit 26310bd) with its figure missed, which
+     - passes in ``make test-unit_presel_worst`` (seed 1, commit 1e9257b) with its figure missed, which
        ``dv/known_issues.txt`` lists as ``unit_presel_worst.cycles``: 4,007 cycles per CTU at 480 blocks
    * - ``unit_bin``
      - The ``gve_bin`` testbench against the model's binarization, with its bins per cycle without
