@@ -557,11 +557,7 @@ the SATD accumulators (64 values of 15 bits), the saved column and corner, the w
 ``presel_t`` (two times 376 bits), and an 8-beat prediction queue. Each of the two CU slots also holds a
 12-bit mask of the modes still to issue, its three kept modes with their costs and the two modes of an 8x8
 refinement round. ``make synth SYN_TOP=gve_intra_presel`` gives 5,473 flip-flops and 10,122.5 um2 of cell
-area (83,210 cells, commit 9fd35c8). Keeping three modes at 16x16 and 32x32 took 60 more flip-flops (5,533,
-9,976.5 um2 and 81,850 cells on commit 9e6841f), and the area differs by less than the spread between runs
-of the mapping. The two rounds of the larger CUs and the loader's separate counts of 8x8 and larger CUs
-added 10 flip-flops to the 5,523 of a core that loaded the larger CUs after every 8x8 CU and issued each in
-one round, which also kept three modes (10,025.7 um2, 82,104 cells).
+area (83,210 cells, commit 9fd35c8).
 
 The core issues one row of 8 samples per cycle, so an 8x8 SATD block takes 8 cycles, and a 16x16 mode or a
 subsampled 32x32 mode is four blocks. The worst case of a CTU is 16 x 15 + 4 x 12 x 4 + 12 x 4 = 480 blocks,
@@ -582,7 +578,7 @@ test-unit_presel_worst``.
 
 ``make test-unit_presel`` measures these figures on 128x64 pictures (eight CTUs) at QP 22 with a source port
 that never stalls, and ``make test-unit_presel_worst`` on the two lower CTUs of a 96x64 picture whose content
-fills every 16x16 and 32x32 list:
+fills every 16x16 and 32x32 list (seed 1, commit 1e9257b):
 
 .. list-table::
    :header-rows: 1
