@@ -601,10 +601,10 @@ the I frame, so their ratios also move with the I-slice rule.
 Three-candidate I-slice rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An earlier I-slice rule kept three modes at 16x16 and 32x32, costed each of them with its chroma and
-ranked them by full cost. As the variant ``I:keep16=3,I:keep32=3,I:rank16=1,I:rank32=1`` it gives 1.0304
-on I frames at 256x144 and 1.0388 at 200x120, with 56.40 luma and 27.60 chroma cost jobs per CTU of the
-I frames at 256x144 against 52.00 and 18.80 (``make rd-check RD_ARGS="--variant
+The variant ``I:keep16=3,I:keep32=3,I:rank16=1,I:rank32=1`` keeps three modes at 16x16 and 32x32 in I
+slices, costs each of them with its chroma and ranks them by full cost. It gives 1.0304 on I frames at
+256x144 and 1.0388 at 200x120, with 56.40 luma and 27.60 chroma cost jobs per CTU of the I frames at
+256x144 against 52.00 and 18.80 (``make rd-check RD_ARGS="--variant
 I:keep16=3,I:keep32=3,I:rank16=1,I:rank32=1"`` and the same with ``--size 200x120 --hold-out``, commit
 787dc26). It keeps more candidates at 16x16 and 32x32 than the requirements allow and costs chroma for
 modes that are not chosen, so the decision does not use it.
@@ -705,7 +705,7 @@ chosen mode only, and the last column names the rule that a variant breaks. Ever
      - Luma jobs
      - Chroma jobs
      - Outside the requirements
-   * - ``children16=1,children32=1`` (previous release)
+   * - ``children16=1,children32=1`` (an earlier default)
      - 1.0884
      - 1.0811
      - 254.7
@@ -1882,10 +1882,7 @@ built, and the tests that run part of its case where there are any.
      - passes in ``make test-top_cycles_qp_sweep`` (seed 1, commit 6eaaf2c) with its figure
        ``top_cycles_qp_sweep.cycles`` met, with slices equal to the model's
        and 3,872 (scroll, QP 27) to 5,144 (noise, QP 22) cycles per CTU at 256x160, and 3,358 to 4,574 at
-       256x144. Commit 58808e5, whose I slices costed three intra candidates at 16x16 and 32x32, each with its
-       chroma, gave 5,266 to 6,215 at 256x160, above 5,200 on every clip and QP. Earlier figures at 256x144
-       only: 4,743 on commit 648e6fb, 4,907 on commit 8815f63 and 4,781 on commit b3374ee. Section Cycle
-       profile gives the profiles
+       256x144. Section Cycle profile of the I-slice rule gives the profile
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 with two candidates on every CU, at QP 22, 27, 32 and
        37, judged at 256x160, and with ``+cycle_report_size`` printed at 256x144 as in
@@ -1899,15 +1896,7 @@ built, and the tests that run part of its case where there are any.
        commit 6eaaf2c ``make test-top_cycles_inter`` (seed 1)
        gives P slices equal to the model's but 5,100 (testsrc2, QP 37) to 5,440 (scroll, QP 32) cycles per
        CTU at 256x160, above 5,200 in 7 of 8 slices, and 4,485 to 4,784 at 256x144. The model alone codes
-       the intra pictures that these P frames reference, so the I-slice rule changes their references. With the last
-       32x32 candidate issued from the last quadrant's decision wait and the earlier I-slice rule, it gave
-       5,150 to 5,436 at 256x160 and 4,489 to 4,736 at 256x144. With the early stop on the merged sources it gave 5,221
-       (testsrc2, QP 37) to 5,531 (testsrc2, QP 22) at 256x160 and 4,541 to 4,835 at 256x144. Before the stop, with the
-       pre-selection of modes 10 and 26 and the early 16x16 issue, it gave 5,735 to 6,053 cycles per CTU at 256x160 (worst scroll at QP 32) and 4,975 to 5,308 at
-       256x144. With the early 16x16 issue and the earlier pre-selection it gave 5,710 to 6,066 and 5,032 to
-       5,310. At 256x144 commit 8a90878 gave 5,225 to 5,495, commit 648e6fb 5,261 to 5,540, commit b3374ee
-       5,302 to 5,581, commit 8815f63 5,441 to 5,710 and commit 3882cc3 5,681 to 5,953. Section Cycle profile
-       gives where the cycles go
+       the intra pictures that these P frames reference. Section Cycle profile gives where the cycles go
    * - ``rd_check``
      - The rate-distortion check of section Rate-distortion check (``make rd-check``). The limit is a mean
        ratio of 1.04 on each frame type, over the pooled clip and QP pairs of the second and third sets.
