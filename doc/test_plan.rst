@@ -2496,169 +2496,6 @@ state some unit of the pipe has no room for 1,762 (scroll) and 1,804 (testsrc2) 
 about 800 in intra slices. Which unit's descriptor or level queue fills behind the candidates issued
 ahead is not counted.
 
-Cycle profile of the early 16x16 issue and the three I-slice candidates
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The table gives the ``+cycle_profile`` output at QP 22 of ``top_cycles_qp_sweep`` (run with
-``+sweep_qp=22``) and of ``top_cycles_inter``, at seed 1. Before is commit 45bd02f, whose testbench ran
-256x144 only. After is commit 77865f2, whose RTL issued a P-slice quadrant's 16x16 candidates after its first CU and
-costed three intra candidates with their chroma at 16x16 and 32x32 in I slices (an earlier rule, since
-replaced), with the pre-selection that adds modes 10 and 26. Every slice was bit-exact
-with the model. Every figure is in cycles per CTU except the 8x8 CU chain, which is the mean per CU as in
-the tables above. The last four columns are the cycles that the decision sequencer spends issuing the
-candidates of an 8x8 CU, waiting for an 8x8 decision, waiting for a quadrant's decision after its last CU,
-and waiting for the CTU's decision after its last quadrant.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Slice
-     - Cycles per CTU
-     - 8x8 CU: issue to decision / decision to next issue
-     - 8x8 issue state
-     - 8x8 wait state
-     - Quadrant decision wait
-     - CTU decision wait
-   * - testsrc2, before
-     - 3,959
-     - 224.6 / 6.8
-     - 1,077
-     - 2,182
-     - 286
-     - 1
-   * - testsrc2, after, 256x144
-     - 4,776
-     - 224.1 / 6.0
-     - 1,657
-     - 1,584
-     - 1,109
-     - 1
-   * - testsrc2, after, 256x160
-     - 5,505
-     - 227.6 / 6.0
-     - 1,886
-     - 1,771
-     - 1,360
-     - 1
-   * - gradient, before
-     - 4,604
-     - 239.8 / 6.7
-     - 1,251
-     - 2,226
-     - 282
-     - 1
-   * - gradient, after, 256x144
-     - 5,383
-     - 236.7 / 6.0
-     - 1,818
-     - 1,604
-     - 1,128
-     - 1
-   * - gradient, after, 256x160
-     - 6,167
-     - 239.5 / 6.0
-     - 2,058
-     - 1,789
-     - 1,361
-     - 1
-   * - noise, before
-     - 4,718
-     - 271.3 / 7.0
-     - 1,574
-     - 2,360
-     - 324
-     - 1
-   * - noise, after, 256x144
-     - 5,471
-     - 267.9 / 6.0
-     - 2,175
-     - 1,696
-     - 1,139
-     - 1
-   * - noise, after, 256x160
-     - 6,203
-     - 270.9 / 6.0
-     - 2,449
-     - 1,901
-     - 1,380
-     - 1
-   * - scroll, before
-     - 3,837
-     - 220.5 / 6.8
-     - 1,047
-     - 2,154
-     - 283
-     - 1
-   * - scroll, after, 256x144
-     - 4,634
-     - 219.7 / 6.0
-     - 1,613
-     - 1,563
-     - 1,104
-     - 1
-   * - scroll, after, 256x160
-     - 5,366
-     - 222.7 / 6.0
-     - 1,809
-     - 1,770
-     - 1,310
-     - 1
-   * - scroll P, before
-     - 5,258
-     - 176.8 / 51.6
-     - 1,499
-     - 1,342
-     - 1,295
-     - 634
-   * - scroll P, after, 256x144
-     - 4,975
-     - 196.1 / 64.8
-     - 1,872
-     - 1,228
-     - 602
-     - 625
-   * - scroll P, after, 256x160
-     - 5,772
-     - 199.0 / 64.6
-     - 2,154
-     - 1,334
-     - 740
-     - 786
-   * - testsrc2 P, before
-     - 5,290
-     - 176.5 / 50.6
-     - 1,514
-     - 1,342
-     - 1,326
-     - 632
-   * - testsrc2 P, after, 256x144
-     - 5,103
-     - 201.0 / 63.1
-     - 1,882
-     - 1,285
-     - 631
-     - 620
-   * - testsrc2 P, after, 256x160
-     - 5,889
-     - 203.0 / 64.0
-     - 2,157
-     - 1,399
-     - 768
-     - 785
-
-In those I slices the 8x8 chain was as long as before: the issue and wait states of the 8x8 CUs added up to
-the same cycles, and only their split moved, because the 16x16 jobs filled the waits of the first three CUs.
-What grew was the wait for the quadrant's decision, by about 200 cycles per quadrant. The 32x32 luma job
-issued in the wait of the quadrant's last CU took 192 transform cycles and went into the pipe ahead of
-that CU's chroma job, on which the quadrant's decision waited. The profile does not count that wait
-separately, so this cause is inferred, not measured. The 256x160 figures are about 15%
-above the 256x144 ones because 8 of the 40 CTUs at 256x144 are 16 lines high.
-
-In P slices the quadrant no longer waits for its 16x16 costs (1,295 to 602 cycles per CTU on scroll at
-256x144), but the 16x16 jobs now sit in the pipe in front of the second CU's candidates, so the 8x8 issue
-state grows by about 370 cycles per CTU. The CTU still waits about 620 cycles for its last 32x32 inter
-candidate, and the next CU's first issue still comes about 64 cycles after a decision.
-
 Cycle profile of the fifth slot and the deferred quadrant mark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2842,73 +2679,6 @@ Few CUs are skipped in P slices, because the stop mostly comes while the quadran
 decision. The saving comes from the dropped candidates of that CU and from the 16x16 regeneration that
 starts without waiting for its decision.
 
-Cycle profile of the merged early stop and three I-slice candidates
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The table gives the ``+cycle_profile`` output at QP 22 at 256x160, seed 1, on the merged sources of the
-early stop, the earlier rule of three costed I-slice candidates and the early 16x16 issue (the testbench of commit
-83e24f3, run as ``top_cycles_qp_sweep`` with ``+sweep_qp=22`` and as ``top_cycles_inter``). Every slice was
-bit-exact with the model. The states are those of the decision sequencer in cycles per CTU: the issue of
-an 8x8 CU's candidates, the wait for its decision, the wait for the quadrant bank snapshot, the wait for a
-quadrant's decision, the drain of a stopped or decided quadrant, and the wait for the CTU's decision.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Slice
-     - Cycles per CTU
-     - Stops / skipped CUs per CTU
-     - 8x8 issue
-     - 8x8 wait
-     - Quadrant snapshot
-     - Quadrant wait
-     - Quadrant drain
-     - CTU wait
-   * - testsrc2 I
-     - 5,431
-     - 2.15 / 0.00
-     - 2,179
-     - 1,695
-     - 334
-     - 663
-     - 82
-     - 1
-   * - gradient I
-     - 6,070
-     - 2.80 / 0.00
-     - 2,555
-     - 1,672
-     - 505
-     - 281
-     - 115
-     - 1
-   * - noise I
-     - 6,215
-     - 0.00 / 0.00
-     - 2,451
-     - 1,911
-     - 4
-     - 1,380
-     - 20
-     - 1
-   * - scroll P
-     - 5,355
-     - 2.58 / 0.00
-     - 2,105
-     - 1,001
-     - 4
-     - 276
-     - 171
-     - 1,063
-
-In those I slices no stop skipped a CU, because a quadrant's three 16x16 luma and chroma pairs went one into
-the wait of each of its first three CUs, so the 16x16 winner's full J was known only while the last CU was
-in decision. The stop then saved the dropped candidates of that CU. On noise the split always won and no
-quadrant stopped, and the quadrant waited for the 32x32 jobs that were issued into its last CU's wait. In P
-slices the CTU waits about 1,000 cycles per CTU at this size for its last 32x32 inter candidate. The
-snapshot wait of I slices is the quadrant bank's load, which waits for the chroma replay of the quadrant
-before.
-
 Cycle profile of the earlier last 32x32 candidate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2951,54 +2721,17 @@ the job FIFO of ``gve_rate`` full for 426 cycles and that of ``gve_inv`` for 355
 ahead fill these four-entry FIFOs while they wait for the decision's luma replay, so the next CU's first
 issue comes about 75 cycles after each decision. A first job issued on the decision would find the same
 full FIFOs. In I slices some unit has no room during 141 to 199 cycles of each 8x8 CU's issue at
-256x160 (the profile's count of pipe-full issue waits), and with the first of the I-slice placements below
-the same copy found ``gve_rate`` without room for 1,754 cycles per CTU of ``ST_CU_ISSUE`` on testsrc2 and
-2,124 on gradient at QP 22.
-
-Under the earlier rule of three I-slice candidates, two other placements of its 32x32 jobs were measured on
-a copy of the RTL with ``top_cycles_qp_sweep`` (seed 1, ``+sweep_qp=22``), bit-exact in every slice. In the
-first, the wait of the last CU of quadrants 1 to 3 took a chroma job and the close of quadrants 0 to 2 a
-luma job, so the longer luma jobs went where the next quadrant's bank snapshot waited. The second was the
-same with each close job issued only after the quadrant's regeneration. Neither lowered every clip, so
-neither was adopted.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Clip at 256x160, QP 22
-     - Three candidates
-     - Chroma in the last wait
-     - The same, after the regeneration
-   * - testsrc2
-     - 5,431
-     - 5,451
-     - 5,513
-   * - gradient
-     - 6,070
-     - 6,113
-     - 6,059
-   * - noise
-     - 6,214
-     - 6,058
-     - 6,276
-   * - scroll
-     - 5,274
-     - 5,283
-     - 5,338
-
-The first placement was also run over all four QPs on the same copy (``top_cycles_qp_sweep``, seed 1,
-bit-exact in every slice). It gave 5,283 to 6,113 cycles per CTU at 256x160 (worst gradient at QP 22)
-against 5,266 to 6,215, lowering noise by 19 to 158 cycles per CTU and raising testsrc2, gradient and
-scroll by 9 to 43.
+256x160 (the profile's count of pipe-full issue waits).
 
 Cycle profile of the I-slice rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-I slices keep two intra candidates at 16x16 and 32x32, ranked by luma J, and cost the chroma of the winner
-only (format specification, section Candidates and decision). The table gives the ``+cycle_profile`` output
-at QP 22 at 256x160 of ``make test-top_cycles_qp_sweep TB_PLUSARGS="+cycle_report_size +cycle_profile"``
-(seed 1, commit 6eaaf2c). Every slice was bit-exact with the model. The states are those of the decision
-sequencer in cycles per CTU, as in the table above, with the drain at the end of the CTU added.
+The table gives the ``+cycle_profile`` output at QP 22 at 256x160 of ``make test-top_cycles_qp_sweep
+TB_PLUSARGS="+cycle_report_size +cycle_profile"`` (seed 1, commit 6eaaf2c) for the I-slice decision of the
+format specification, section Candidates and decision. Every slice was bit-exact with the model. The
+states are those of the decision sequencer in cycles per CTU: the issue of an 8x8 CU's candidates, the
+wait for its decision, the wait for the quadrant bank snapshot, the wait for a quadrant's decision, the
+drain of a stopped or decided quadrant, and the drain at the end of the CTU.
 
 .. list-table::
    :header-rows: 1
