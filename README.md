@@ -129,8 +129,8 @@ fail the target.
 | `make mutants-top` | the mutant rows of `gve_dec`, `gve_regs`, `gve_bin` and `gve_pack` against `top_partial_ctu`, outside `make test` |
 | `make mutant-eqy MUTANT_ID=<id>` | the eqy equivalence check of one mutant row |
 | `make mutant-seq MUTANT_ID=<id>` | the sequential equivalence check of one mutant row from equal initial states, for a changed reset value |
-| `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see `syn/README.rst`) |
-| `make gls` | outside CI: the netlist of `make synth SYN_TOP=gve_top` started from X in Icarus, with reads of ID and STATUS after reset and the reset levels of the handshake and interrupt outputs (`gls-xcheck`), and an intra picture and an intra plus P picture on the netlist in Verilator (`gls-top`), see `syn/README.rst` |
+| `make synth`, `make synth-timing`, `make synth-flops`, `make pnr` | the OpenROAD flow on ASAP7, outside CI (see the synthesis and layout notes) |
+| `make gls` | outside CI: the netlist of `make synth SYN_TOP=gve_top` started from X in Icarus, with reads of ID and STATUS after reset and the reset levels of the handshake and interrupt outputs (`gls-xcheck`), and an intra picture and an intra plus P picture on the netlist in Verilator (`gls-top`), see the synthesis and layout notes, section Gate-level simulation |
 | `make sweep` | outside CI: every test of `SWEEP_TESTS` at every seed of `SWEEP_SEEDS` on one build, `SWEEP_JOBS` (2) runs at a time, one line per run; fails on any failing run |
 | `make format-check` | Verible `--verify` on every `.sv`, `.svh` and `.v` file under `rtl/` and `dv/` |
 
@@ -178,8 +178,8 @@ the two intra prediction cores multiply the angle once a beat and weigh each lan
 pre-selection predictor takes its window base from a known lane, the transform datapaths fold the even half
 twice and the inverse datapath takes two cycles with a reorder buffer of 12 beats, the rate estimator keeps
 narrower beats and fewer level groups, and the level FIFO of `gve_dec` keeps two groups. The flip-flops and
-cell area of each unit are in `syn/README.rst`, section Measured results, and the area by submodule of
-`gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the sections after it.
+cell area of each unit are in the synthesis and layout notes, section Measured results, and the area by
+submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the sections after it.
 
 ## Known issues
 
@@ -246,7 +246,7 @@ cell area of each unit are in `syn/README.rst`, section Measured results, and th
   sums of the two transform datapaths (about 5,570 um2 in `gve_xfm` and 6,600 um2 in `gve_inv`), the
   pre-selection predictor (4,344.0 um2), each intra core's predictor (about 3,240 um2), the pre-selection
   SATD (3,273.8 um2) and the cost engine of `gve_rate` (3,512.1 um2), all from unit runs with kept
-  submodules (`syn/README.rst`). The inverse datapath lost 308 flip-flops in its two-cycle form but its area
+  submodules (synthesis and layout notes). The inverse datapath lost 308 flip-flops in its two-cycle form but its area
   grew by about 160 um2, and why was not found.
 - The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
   word and rebuilds the others from the record order, so it relies on the order in which `gve_dec` writes
@@ -363,4 +363,4 @@ cell area of each unit are in `syn/README.rst`, section Measured results, and th
 | `dv/tests/cases/` | the clip generator (clips are made at test time) |
 | `doc/` | format, interface and architecture specifications, design review, verification plan |
 | `sw/include/` | register header |
-| `syn/` | synthesis and layout configuration |
+| `syn/` | synthesis and layout configuration and notes |
