@@ -173,13 +173,9 @@ full decision wherever the two are bit-exact, which `make test-top_full_decision
 
 `make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area
 script. On commit 9558f6e, whose RTL is that of this README, it took 25 min 32 s and 3.6 GB on three
-processors beside layouts and testbench builds. Against commit 648e6fb (100,260.8 um2, 72,625 flip-flops),
-the two intra prediction cores multiply the angle once a beat and weigh each lane with two multipliers, the
-pre-selection predictor takes its window base from a known lane, the transform datapaths fold the even half
-twice and the inverse datapath takes two cycles with a reorder buffer of 12 beats, the rate estimator keeps
-narrower beats and fewer level groups, and the level FIFO of `gve_dec` keeps two groups. The flip-flops and
-cell area of each unit are in the synthesis and layout notes, section Measured results, and the area by
-submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the sections after it.
+processors beside layouts and testbench builds. The flip-flops and cell area of each unit are in the
+synthesis and layout notes, section Measured results, and the area by submodule of `gve_intra`, `gve_xfm`,
+`gve_inv` and `gve_rate` in the sections after it.
 
 ## Known issues
 
@@ -196,9 +192,9 @@ submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the sections af
   but none stops early, the luma replay of about 3,500 context bins per CTU keeps the 8x8 chain at about
   254 cycles per CU, the quadrants wait 687 cycles per CTU for their decisions, by reasoning mostly the
   first one behind the 32x32 luma jobs, and the last quadrant's regeneration adds about 300 cycles at the
-  end of the CTU (verification plan, section Cycle profile of the I-slice rule). One 1920x1080 I frame of
-  the flat clip took 5,426 cycles per CTU in `make sweep` on commit 24be919, with the earlier I-slice rule
-  of three candidates, and has not been run since.
+  end of the CTU (verification plan, section Cycle profile of the I-slice rule). The seed sweep, in which a
+  1920x1080 I frame of the flat clip took 5,426 cycles per CTU, ran on commit 24be919 and has not been run
+  on the current decision.
 - With candidates drawn around a base vector (`make test-top_cycles_inter_motion`), P slices take 5,252 to
   6,705 cycles per CTU between recon writes (commit dffe546), worst on the dense_text clip at QP 22 with both candidates within 3 samples of (-9, 3),
   where every CU is intra, and 5,787 on the same clip with candidates at its motion.
