@@ -220,12 +220,13 @@ synthesis and layout notes, section Measured results, and the area by submodule 
   to 1.30, smptehdbars 1.13 at QP 32). No pre-selection variant within that rule reached 1.04 on the I
   frames of the tuning clips (best 1.0464). The verification plan, section Rate-distortion check, gives
   every set with its ratios and cost jobs per CTU.
-- Synthesis. `make synth-timing SYN_TOP=gve_xfm_mac` alone gave -223.9 ps before the second fold, on paths
-  from its input port `i_row_meta`, which carries the 937.5 ps input delay of the constraints when the
-  module stands alone. Inside `gve_xfm` (`make synth-timing SYN_TOP=gve_xfm SYN_KEEP_SIZE=2000`, 588.6 ps,
-  commit c3de7e2) and inside `gve_top` (562.9 ps, commit d3d35db) no path fails. Areas of repeated runs of
-  one module differ by up to about 200 um2 between runs of the mapping, so smaller differences between
-  submodule figures show no change.
+- Synthesis. A module synthesized alone carries the 937.5 ps port delays of the constraints on ports that
+  are internal to its unit, so its slack is not that of the design. `make synth-timing SYN_TOP=gve_xfm_mac`
+  gave -223.9 ps on paths from `i_row_meta` on an RTL whose even half was folded once, and it has not been
+  run on the current RTL. `gve_xfm` with its submodules kept (`make synth-timing SYN_TOP=gve_xfm
+  SYN_KEEP_SIZE=2000`, 588.6 ps, commit c3de7e2) and `gve_top` (433.6 ps, commit 9558f6e) have no failing
+  path. Areas of repeated runs of one module differ by up to about 200 um2 between runs of the mapping, so
+  smaller differences between submodule figures show no change.
 - Area. Storage beyond the microarchitecture's list remains in `gve_dec` (the motion vectors of all 21
   candidate entries, 672 flip-flops, kept so that early entries never stall the candidate stream, and the
   level FIFO above) and in `gve_nbr` (the right and left CTU columns, 1,024 flip-flops, whose reasons the
@@ -236,24 +237,19 @@ synthesis and layout notes, section Measured results, and the area by submodule 
   pre-selection port three. In `gve_rate` the job FIFO keeps 4 entries, the gate FIFO 4 and the two bank
   operation FIFOs 3 each, the least that lose no cycle in `make test-top_cycles_qp_sweep` and `make
   test-top_cycles_inter` on the decision of commit 45bd02f, and the microarchitecture gives each depth's
-  reason and why it cannot deadlock. `make synth SYN_TOP=gve_rate` gives 8,686 flip-flops and 10,706.5 um2
-  (8,758 and 10,611.6 um2 with the earlier depths of 4, 8, 4 and 4). The level FIFO stores no job tag in
-  synthesis, which had already removed those bits. The largest logic left is the product
-  sums of the two transform datapaths (about 5,570 um2 in `gve_xfm` and 6,600 um2 in `gve_inv`), the
+  reason and why it cannot deadlock. `make synth SYN_TOP=gve_rate` gives 8,686 flip-flops and 10,706.5 um2.
+  The level FIFO stores no job tag. The largest logic left is the product sums of the two transform
+  datapaths (about 5,570 um2 in `gve_xfm` and 6,600 um2 in `gve_inv`), the
   pre-selection predictor (4,344.0 um2), each intra core's predictor (about 3,240 um2), the pre-selection
   SATD (3,273.8 um2) and the cost engine of `gve_rate` (3,512.1 um2), all from unit runs with kept
-  submodules (synthesis and layout notes). The inverse datapath lost 308 flip-flops in its two-cycle form but its area
-  grew by about 160 um2, and why was not found.
+  submodules (synthesis and layout notes). The two-cycle inverse datapath has 308 fewer flip-flops than a
+  four-cycle one but about 160 um2 more area, for a reason that was not found.
 - The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
   word and rebuilds the others from the record order, so it relies on the order in which `gve_dec` writes
   records. Its assertions check that order on every write in simulation, and its formal check assumes it.
   Its CTU and quadrant marks stay between the commit and write positions, because a CTU rollback takes the
   quadrant mark back with it and a commit moves both marks, and `sfifo:regions` checks this with region
-  operations in any order. It reaches depth 12 in 61 s in `make test-formal` (commit 2e463fd), against 55 s
-  before the marks followed rollbacks and commits.
-- The neighbor store's columns in RAM and the shorter reorder buffer of `gve_inv` came with 1 to 4 more
-  cycles per CTU in `top_cycles_qp_sweep` and `top_full_decision`. Which of the two costs them was not
-  found.
+  operations in any order. It reaches depth 12 in 61 s in `make test-formal` (commit 2e463fd).
 - Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
   about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 63.96 and
   192.07 cycles, and `gve_inv` loses cycles when its recon output stalls.
@@ -279,19 +275,16 @@ synthesis and layout notes, section Measured results, and the area by submodule 
   lone 8x8 CU.
 - Coverage. `.ci/run` runs `make test COVERAGE=1`, which builds every testbench with line, branch and user
   coverage and ends with the whole check of `make coverage`: 90% of the RTL's lines and of its branches
-  and every cover point of the verification plan. On a clean clone of commit 8ad27aa it passed with 99.3%
-  of lines (7,277 of 7,331), 98.9% of branches (2,378 of 2,404) and 243 of 243 cover points, none waived,
-  in a `.ci/run` of 52 min 52 s and 6,723 s of processor time on four processors (`taskset -c 4-7`) that
-  it shared with a netlist simulation and a layout. The only exclusion is `rtl/macros/`, with its reason.
+  and every cover point of the verification plan (figures in the table above). A `.ci/run` of commit
+  8ad27aa with coverage took 52 min 52 s and 6,723 s of processor time on four processors (`taskset -c
+  4-7`) that it shared with a netlist simulation and a layout. The only exclusion is `rtl/macros/`, with
+  its reason.
   A coverage build of the one-instance testbench took 11 min 12 s and 445 s of processor time, and of the
   two-instance testbench 21 min 50 s and 818 s, each alone under `taskset -c 2-5` with `BUILD_JOBS=2`
   and an empty ccache (commit 1143ad0). No two-processor time of `.ci/run` with coverage was measured.
   From the processor times of the two runs (5,374 s without coverage on two processors, 6,723 s with it
-  on four) it would take about an hour on two processors, an estimate, not a measurement. The four tests
-  aimed at the 12 formerly waived cover points (`top_intra32_modes`, `top_carry_chain_mid`,
-  `top_abort_owed_beats` and `top_abort_owed_response`) hit every one of them, so
-  `dv/coverage/cover_waivers.txt` lists none. The
-  abort tests bound the return to idle at 16 cycles after the last owed transfer, a figure of the test,
+  on four) it would take about an hour on two processors, an estimate, not a measurement. No cover point
+  is waived. The abort tests bound the return to idle at 16 cycles after the last owed transfer, a figure of the test,
   not of the interface specification.
 - Formal. The candidate buffer check reaches only the first allocations within its depth of 24, so its
   frees, the 32x32 chroma hold and the cut sections are checked in simulation only, and it runs in
@@ -299,25 +292,19 @@ synthesis and layout notes, section Measured results, and the area by submodule 
   have no proof, and the abort chain through `gve_top` is left to the top-level tests.
 - Mutants. All 30 rows are in `make test`: the rows of units with a testbench run against it, and M07 of
   `gve_dec` against `top_partial_ctu`. The three listed survivors (M16, M17 and M25) have their lines
-  checked and are not run again there. The landing CI of commit d3d35db failed in this step after 803 s,
-  on a row that gave no result or survived unlisted, and its summary did not say which. The same step
-  alone on a clean clone of that commit passed (27 rows killed), so the cause is not known. Each copy
-  then compiled with one job per processor, and a compile killed for memory beside other builds is one
-  possible cause, which the shared machine showed twice with copies of the pre-selection testbench. Each
-  copy now compiles with one job, a row that gives no result runs once more alone, and every failing row
-  is named in the summary. M16 (`make mutant-eqy`), M17 and M25 (`make mutant-seq`) are proved equivalent, and no row
-  is waived. M17 was proved again on the sequencer (`gve_dec_seq`), where its line moved when the
-  decision tree was split.
+  checked and are not run again there. Each mutant copy compiles with one job, a row that gives no result
+  runs once more alone, and the summary names every failing row. The CI of commit d3d35db failed in this
+  step on a row that gave no result or survived unlisted, and the same step alone on a clean clone of that
+  commit passed (27 rows killed), so the cause of that failure is not known. M16 (`make mutant-eqy`), M17
+  and M25 (`make mutant-seq`) are proved equivalent, M17 on the sequencer (`gve_dec_seq`), and no row is
+  waived.
 - CI time. The half-hour aim and the aim of well under two hours on two processors are missed. On a clean
   clone of commit 302c5f4, `.ci/run` passed in 40 min 51 s on six processors beside other builds, and its
   tests took 8,392 s of processor time (70 passed and the 3 listed known issues failed). Confined to two
   processors (`taskset -c 0,1`, every other process kept off them), commit d387066 passed in 1 h 44 min 47 s
   with 11,473 s of processor time in the tests. The largest items there were the mutant step (3,207 s), the
-  two top-level coverage builds (2,205 s) and the I-slice cycle test (1,148 s). Since then the mutant step
-  fell to 1,692 s, once the pre-selection testbench was compiled from one call of its picture task and each
-  mutant copy with one job, the cycle tests run the reported 256x144 size only with `+cycle_report_size`
-  (the I-slice test took 600 s), and `top_regen_cost_check` became a case of its own (134 s). No check was
-  moved out of CI. On a clean clone of commit dffe546, `.ci/run` passed in 1 h 5 min on eight processors
+  two top-level coverage builds (2,205 s) and the I-slice cycle test (1,148 s). On a clean clone of commit
+  dffe546, `.ci/run` passed in 1 h 5 min on eight processors
   beside layouts and netlist simulations, with 78 tests passed, 6,425 s of processor time in the tests and
   the four listed figure misses; its two-processor time was not measured.
 - Layout and netlist simulation. With the minimum port delays of 32 ps at the inputs and -32 ps at the outputs
