@@ -1,14 +1,14 @@
 Design review
 =============
 
-The plan of this block was reviewed before design work began, by reviewers who had not written it. They
-worked concrete cases through it step by step, recomputed its budgets, and reported only faults they could
+The plan of this block was reviewed before design work began, by reviewers who had not written it. They worked
+concrete cases through it step by step, recomputed its budgets, and reported only faults they could
 demonstrate with a failing case. The plan was then fixed, and the microarchitecture document describes the
 fixed design. The tables below keep the result. The test names are those of the verification plan. The last
-column gives the state of each case on the sources of commit 9bdb85e, whose RTL and tests are those of
-commit d3d35db: the unit that holds the fix and the tests that check it, or the README known issue that
-keeps the case open. A test said to pass is registered in ``make test`` and not listed in
-``dv/known_issues.txt``, so it passed in the CI run of commit 9bdb85e.
+column gives the state of each case on the sources of commit 9bdb85e, whose RTL and tests are those of commit
+d3d35db, unless the row or its section names another run: the unit that holds the fix and the tests that check
+it, or the README known issue that keeps the case open. A test said to pass is registered in ``make test`` and
+not listed in ``dv/known_issues.txt``, so it passed in the CI run of commit 9bdb85e.
 
 Findings
 --------
@@ -415,7 +415,7 @@ unless a row names another.
 Two I-slice candidates at 16x16 and 32x32
 -----------------------------------------
 
-I slices now keep two intra candidates at 16x16 and 32x32, rank them by luma cost and cost the chroma of
+I slices keep two intra candidates at 16x16 and 32x32, rank them by luma cost and cost the chroma of
 the winner only, as P slices do, so the decision of an I slice is that of a P slice with no inter
 candidates. A reviewer who had no part in this change read it against the requirements, with the
 documents only. It found no case that makes a decision or the bitstream wrong. The cases below are open,
