@@ -1839,12 +1839,10 @@ built, and the tests that run part of its case where there are any.
        pre-selection ended by the commit, and the test fails if no job boundary has that case. A result ready
        before the commit is handed over two edges after it, and ``pre_done`` is seen then. The test prints
        every job boundary with its edges, the boundaries of each kind and the longest gap.
-     - passes in ``make test`` (CI of commit 9bdb85e). On commit d3d35db ``make test-top_job_gap`` (seed 1)
-       passed in 260,216 cycles. All 54 checked starts came at the edge of the rule. Of the 14 job
-       boundaries, 8 had the pre-selection done by the commit and a gap of exactly 3 cycles, and 6 waited
-       1,599 to 3,709 cycles for it. On the merged sources of commit 925205c, 8 of 14 boundaries also had
-       a gap of 3 cycles, and the other 6, each behind a partial CTU of 72x40 or 40x24, waited 1,488 to 3,562
-       cycles
+     - passes in ``make test`` (CI of commit dffe546). On commit 1e9257b ``make test-top_job_gap`` (seed 1)
+       passes. All 54 checked starts came at the edge of the rule. Of the 14 job boundaries, 8 had the
+       pre-selection done by the commit and a gap of exactly 3 cycles, and the other 6, each behind a partial
+       CTU of 72x40 or 40x24, waited 1,598 to 3,728 cycles for it
    * - ``top_intra_candidate_rule``
      - I slices coded one at a time: testsrc2 at 64x64 (QP 27), the flat clip at 64x64 (QP 37), whose
        16x16 and 32x32 CUs win and are regenerated, scroll at 72x40 (QP 32) with partial CTUs, and gradient

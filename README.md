@@ -147,12 +147,12 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU in decision of P slices with the two candidates of the testbench's motion search on every CU, no memory or stream stalls, 256x160, counted as for I slices. The worst of two clips at four QPs is judged as `top_cycles_inter.cycles` | at most 5,200 | missed: 5,100 to 5,440, worst scroll at QP 32; scroll 5,307, 5,260, 5,440, 5,315 and testsrc2 5,438, 5,266, 5,231, 5,100 at QP 22, 27, 32 and 37 (commit 6eaaf2c) | `make test-top_cycles_inter` |
 | The same at 256x144 | none | 4,485 to 4,784 (commit 6eaaf2c) | `make test-top_cycles_inter TB_PLUSARGS=+cycle_report_size` |
 | Cycles per CTU of P slices with two candidates on every CU drawn within 3 samples of a base vector (the first at the base in 3 CUs of 4 where the case says so), no memory or stream stalls, 256x160: the spacing of the first recon write of consecutive CTUs at the AXI port (AW handshakes, first CTU to last, over the CTU count less one). The worst of five cases is judged as `top_cycles_inter_motion.cycles` | at most 5,200 | missed: 5,252 to 6,705, worst the dense_text clip at QP 22 with both candidates within 3 of (-9, 3), where no inter CU wins. At QP 22, scroll 5,252 with candidates at its motion (+4, 0) and 5,314 away from it, dense_text 5,787 and 6,705; testsrc2 at QP 37 with candidates around (-3, -2), which mostly miss its still content, 5,589. The decision span of each slice is within 22 cycles of these (commit dffe546) | `make test-top_cycles_inter_motion` |
-| Pre-selection cycles of the slowest CTU of the worst case of 480 SATD blocks, from the CTU's handshake to its result, source never stalls, judged as `unit_presel_worst.cycles` | at most 3,840 (microarchitecture specification, section Intra pre-selection) | missed: 4,007 | `make test-unit_presel_worst` |
-| Gap from the final commit of a job's last CTU to the next queued job's first start of decision | 3 cycles once that CTU's pre-selection has ended (microarchitecture specification, section CTU pipeline) | 3 cycles at 8 of 14 job boundaries, and every start of decision at the rule's edge | `make test-top_job_gap` |
+| Pre-selection cycles of the slowest CTU of the worst case of 480 SATD blocks, from the CTU's handshake to its result, source never stalls, judged as `unit_presel_worst.cycles` | at most 3,840 (microarchitecture specification, section Intra pre-selection) | missed: 4,007 (commit 1e9257b) | `make test-unit_presel_worst` |
+| Gap from the final commit of a job's last CTU to the next queued job's first start of decision | 3 cycles once that CTU's pre-selection has ended (microarchitecture specification, section CTU pipeline) | 3 cycles at 8 of 14 job boundaries, and every start of decision at the rule's edge (commit 1e9257b) | `make test-top_job_gap` |
 | Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
 | Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.522, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly (commit 3addf65) | `make test-top_coder_rate` |
-| Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 | `make test-top_carry_chain` |
+| Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 (commit 1e9257b) | `make test-top_carry_chain` |
 | Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
 | Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
 | Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
