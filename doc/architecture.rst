@@ -810,20 +810,10 @@ snapshot before this chroma job, because the next one needs the new quadrant's d
 and the quadrant's first intra candidate is issued only after that chroma job. At most one queued operation
 thus waits for an unissued job, and any depth of two or more leaves room to push it.
 
-With these depths ``make synth SYN_TOP=gve_rate`` gives 8,686 flip-flops and 10,706.5 um2 of cell area, of
-which 3,166.0 um2 are sequential. With the earlier depths (8 gates and 4 operations per half) it gave 8,758
-flip-flops and 10,611.6 um2, of which 3,192.3 um2 were sequential. The gate FIFO went from 98 to 51
-flip-flops and each operation FIFO from 51 to 39. The total area differs by less than the spread of about
-200 um2 between mapping runs. Synthesis had already removed the level FIFO's tag bits, which no logic read,
-so that FIFO keeps 422 flip-flops.
-
-The hold of regenerated records adds 8 flip-flops, the two counts of frozen regeneration jobs and the CU size
-that each lane keeps of its header. ``make synth SYN_TOP=gve_rate`` gives 8,702 flip-flops and 10,724.4 um2
-of cell area with it, against 8,694 and 10,679.5 um2 without it.
-
-Keeping the level FIFO's groups as ``level_body_t`` changes no flip-flop. ``make synth SYN_TOP=gve_rate``
-gives 8,702 flip-flops and 3,171.9 um2 of sequential area both before and after the change, with 422
-flip-flops in the level FIFO, and 10,712.4 um2 of cell area against 10,724.4 um2 before.
+With these depths ``make synth SYN_TOP=gve_rate`` gives 8,702 flip-flops and 10,712.4 um2 of cell area, of
+which 3,171.9 um2 are sequential (commit 78e34b3). The gate FIFO holds 51 flip-flops, each operation FIFO
+39 and the level FIFO 422. The hold of regenerated records takes 8 flip-flops, the two counts of frozen
+regeneration jobs and the CU size that each lane keeps of its header.
 
 A beat FIFO keeps only what a lane walks. A level is kept as its magnitude saturated at 3, which gives the
 same significance and greater-than flags, and the motion vector difference of a header as its nonzero and

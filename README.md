@@ -237,7 +237,8 @@ synthesis and layout notes, section Measured results, and the area by submodule 
   pre-selection port three. In `gve_rate` the job FIFO keeps 4 entries, the gate FIFO 4 and the two bank
   operation FIFOs 3 each, the least that lose no cycle in `make test-top_cycles_qp_sweep` and `make
   test-top_cycles_inter` on the decision of commit 45bd02f, and the microarchitecture gives each depth's
-  reason and why it cannot deadlock. `make synth SYN_TOP=gve_rate` gives 8,686 flip-flops and 10,706.5 um2.
+  reason and why it cannot deadlock. `make synth SYN_TOP=gve_rate` gives 8,702 flip-flops and 10,712.4 um2
+  (commit 78e34b3).
   The level FIFO stores no job tag. The largest logic left is the product sums of the two transform
   datapaths (about 5,570 um2 in `gve_xfm` and 6,600 um2 in `gve_inv`), the
   pre-selection predictor (4,344.0 um2), each intra core's predictor (about 3,240 um2), the pre-selection
