@@ -100,7 +100,8 @@ Findings
        CTUs, with 16x16 and 32x32 regenerations, against the model. In I and P slices under random memory
        and stream timing, ``top_regen_cost_check`` checks that every regenerated 16x16 and 32x32 winner
        costs exactly what its cost-only run cost, which a snapshot overwritten before the regeneration is
-       costed breaks. ``make test-top_regen_cost_check`` (seed 5) passes with 454 regenerations checked
+       costed breaks. ``make test-top_regen_cost_check`` (seed 5, commit 1e9257b) passes with 358
+       regenerations checked
    * - Pre-selection references replaced
      - On noisy intra content at QP 22, pre-selection of CTU n+1 is still running when CTU n is decided. CTU
        n+2 is then fetched into CTU n's source slot, and CTU n's recon goes into the top line, so the left

@@ -1725,17 +1725,12 @@ built, and the tests that run part of its case where there are any.
        stream timing drawn from the seed. The test runs at seed 5, set for it in ``dv/tb/tb.mk`` and
        overridden by ``TB_SEED`` on the command line. It counts the regenerated winners that reach the two
        assertions by slice type and node size, prints the counts, and fails if any of the four is zero.
-     - ``make test-top_regen_cost_check`` (seed 5) passes, with 30 slices equal to the model's and 454
-       regenerated winners checked, each on its luma and its chroma J: 110 at 16x16 and 17 at 32x32 in I
-       slices, and 203 and 24 in P slices. Its simulation took 93 s and 140 s in two runs on the shared
-       machine, without the testbench build. A deliberate test bug in a copy of the RTL, which tied open the
-       hold of regenerated records in both lanes of ``gve_rate`` and kept its counts of frozen regeneration
-       jobs at zero, made the test fail in its first round, where ``a_regen_luma_cost`` found a regenerated
-       16x16 luma cost of 5,494,663 against 5,550,691 in its cost-only run. Before each lane held a
-       regenerated record after its header, the first regeneration that differed in ``top_full_decision``'s
-       content (noise at 64x96, frame 1, QP 32, quadrant 1) had the cost-only run's distortion (0) but a rate
-       of 127 against 137, because it was costed against the quadrant bank after the next quadrant's snapshot
-       had overwritten it (section Rate estimator)
+     - ``make test-top_regen_cost_check`` (seed 5, commit 1e9257b) passes, with 30 slices equal to the
+       model's and 358 regenerated winners checked, each on its luma and its chroma J: 109 at 16x16 and 18 at
+       32x32 in I slices, and 205 and 26 in P slices. A deliberate test bug in a copy of the RTL, which tied
+       open the hold of regenerated records in both lanes of ``gve_rate`` and kept its counts of frozen
+       regeneration jobs at zero, made the test fail in its first round, where ``a_regen_luma_cost`` found a
+       regenerated 16x16 luma cost of 5,494,663 against 5,550,691 in its cost-only run
    * - ``top_slow_fetch_preselect``
      - The noise clip as an intra frame at QP 22 with reads of 120 to 400 cycles, so that decision of CTU n
        ends before CTU n+1 is fetched. The bytes equal the model's, and the test fails if that wait is
