@@ -163,7 +163,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 433.6 ps, no failing endpoint, commit 9558f6e, on a path from the luma replay lane of `gve_rate` into its working bank | `make synth-timing` |
 | Seed sweep of the randomized top-level tests | none | 250 runs with no fault of the block (2 testbench failures, fixed), one of them a 1920x1080 I frame of the flat clip at 5,426 cycles per CTU; commit 24be919 and the build before it | `make sweep` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
-| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | 23 min 8 s with top-level coverage on eight processors, commit 83cda7d, with 5,247 s of processor time in the tests (71 passed and the 3 listed known issues failed), beside two layouts (40 min 51 s on six processors for commit 302c5f4) | `make lint elab test COVERAGE=1` in `.ci/run` |
+| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 1 h 5 min with top-level coverage on eight processors beside layouts and netlist simulations, commit dffe546, with 6,425 s of processor time in the tests (78 passed, with the four listed figure misses) | `make lint elab test COVERAGE=1` in `.ci/run` |
 | `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | missed: 1 h 44 min 47 s (`taskset -c 0,1`, other processes kept off those two processors), commit d387066, with 11,473 s of processor time in the tests. Commit 302c5f4 took 3,081 s less processor time on six processors, which has not been measured on two | `make lint elab test COVERAGE=1` in `.ci/run` |
 | Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` without `COVERAGE=1`, where the whole check below takes its place | `make test-coverage_units` |
 | Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,450 of 7,504) and 99.0% of branches (2,443 of 2,468), all 258 cover points hit and none waived, commit 302c5f4 | `make test COVERAGE=1` in `.ci/run` |
