@@ -218,10 +218,10 @@ or, if an early stop drops it, once the last dropped job has come back (section 
 winner returns its luma half once its luma commit has been accepted and the luma part of its record is
 written, and its chroma half once the same holds for the chroma commit and the chroma part. An 8x8 CU with
 two inter candidates has five luma store jobs, one for each luma half, so the candidates of the CU in
-decision no longer wait for a slot when the CU before it still holds its winner: with four slots they
-waited about 470 cycles per CTU in P slices (verification plan, section Cycle profile). The inter
-candidates of the next CU, issued ahead, still wait until enough of the current CU's candidates have lost,
-but their cost waits for the current CU's decision in any case.
+decision do not wait for a slot when the CU before it still holds its winner. With four slots they would
+wait about 470 cycles per CTU in P slices (verification plan, section Cycle profile of the fifth slot and
+the deferred quadrant mark). The inter candidates of the next CU, issued ahead, wait until enough of the
+current CU's candidates have lost, but their cost waits for the current CU's decision in any case.
 
 The levels reach the slots through a FIFO of two level groups, which gives the broadcast a registered ready.
 Only the groups of a regeneration job wait there, for the replay lane of the rate estimator. Two more

@@ -1683,10 +1683,9 @@ built, and the tests that run part of its case where there are any.
        the case's own jobs. Every slice must equal the model's bytes and decode to the recon in memory,
        the early stop checks apply, and every candidate block and slot must be free at the end. The watchdog allows 20,000 cycles per CTU of all four cases plus 100,000. The
        ``top_sweep`` plusargs pin every case alike.
-     - passed in ``make test-top_random_traffic`` (seed 1) on commit c59d808 with the test added, not yet
-       in a CI run of ``make test``. The four cases (flat 264x160, gradient 136x152 with two P frames,
-       scroll 8x104 and scroll 64x80) gave 15 slices and 130 CTUs, all matched and decoded, in 800,242
-       cycles. Three runs took 45 to 56 s of simulation each, beside other builds
+     - passes in ``make test`` (CI of commit dffe546). On commit c59d808 ``make test-top_random_traffic``
+       (seed 1) gave 15 slices and 130 CTUs in its four cases (flat 264x160, gradient 136x152 with two P
+       frames, scroll 8x104 and scroll 64x80), all matched and decoded, in 800,242 cycles
    * - ``top_inter_latency_sweep``
      - P frames of scroll at 64x64, where 16x16 wins in some quadrants, under each of the five stream
        timings and four memory profiles (zero stall, random, write heavy, slow reads), with the watchdog
@@ -2939,7 +2938,7 @@ while the other four ran a second CI run, a netlist simulation and a layout, ``.
 of commit 8ad27aa passed in 32 min 33 s and 5,518 s of processor time, so the aim of about half an hour on
 this machine is met within a few minutes, but no run on all 8 processors was made.
 
-With ``make test COVERAGE=1``, which ``.ci/run`` now runs, a clean clone of the same commit passed in 52 min
+With ``make test COVERAGE=1``, which ``.ci/run`` runs, a clean clone of the same commit passed in 52 min
 52 s and 6,723 s of processor time on the other four processors (``taskset -c 4-7``) at the same time, with
 99.3% of lines, 98.9% of branches and 243 of 243 cover points. No two-processor run with coverage was made.
 
