@@ -149,13 +149,13 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Cycles per CTU of P slices with two candidates on every CU drawn within 3 samples of a base vector (the first at the base in 3 CUs of 4 where the case says so), no memory or stream stalls, 256x160: the spacing of the first recon write of consecutive CTUs at the AXI port (AW handshakes, first CTU to last, over the CTU count less one). The worst of five cases is judged as `top_cycles_inter_motion.cycles` | at most 5,200 | missed: 5,252 to 6,705, worst the dense_text clip at QP 22 with both candidates within 3 of (-9, 3), where no inter CU wins. At QP 22, scroll 5,252 with candidates at its motion (+4, 0) and 5,314 away from it, dense_text 5,787 and 6,705; testsrc2 at QP 37 with candidates around (-3, -2), which mostly miss its still content, 5,589. The decision span of each slice is within 22 cycles of these (commit dffe546) | `make test-top_cycles_inter_motion` |
 | Pre-selection cycles of the slowest CTU of the worst case of 480 SATD blocks, from the CTU's handshake to its result, source never stalls, judged as `unit_presel_worst.cycles` | at most 3,840 (microarchitecture specification, section Intra pre-selection) | missed: 4,007 (commit 1e9257b) | `make test-unit_presel_worst` |
 | Gap from the final commit of a job's last CTU to the next queued job's first start of decision | 3 cycles once that CTU's pre-selection has ended (microarchitecture specification, section CTU pipeline) | 3 cycles at 8 of 14 job boundaries, and every start of decision at the rule's edge (commit 1e9257b) | `make test-top_job_gap` |
-| Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 | `make test-unit_cabac` |
-| Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices | `make test-unit_bin` |
+| Context bins coded per cycle by the coder with bins always offered | 1 | 1.000 (commit 1e9257b) | `make test-unit_cabac` |
+| Bin beats per cycle from the binarizer, syntax always offered and bins always taken | 1 | 1.000, with 2.64 bins and 0.40 context bins per cycle on dense, sparse and large-level slices (commit 1e9257b) | `make test-unit_bin` |
 | Context bins per cycle over a slice's coding time, noise 200x120, QP 22 | none | 0.522, with 0 cycles in which the coder held a context bin; decision supplies the syntax more slowly (commit 3addf65) | `make test-top_coder_rate` |
 | Longest run of 0xFF bytes resolved by a carry, bit-exact and decoded | at least 16 | 33 (commit 1e9257b) | `make test-top_carry_chain` |
-| Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_xfm` |
-| Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles | `make test-unit_inv` |
-| Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles | `make test-unit_intra` |
+| Back-to-back 8x8, 16x16 and 32x32 forward transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles (commit 1e9257b) | `make test-unit_xfm` |
+| Back-to-back 8x8, 16x16 and 32x32 inverse transforms | 16, 64 and 192 cycles each | 16.00, 64.00 and 192.00 cycles (commit 1e9257b) | `make test-unit_inv` |
+| Back-to-back 8x8 intra candidates of one CU, from one prediction core | 8 cycles each | 8.0 cycles (commit 1e9257b) | `make test-unit_intra` |
 | Context bins per busy cycle of the luma replay lane of `gve_rate` | 2 per cycle at most | 1.83 (sparse) to 1.96 (dense), 1.92 on runs of one context, commit ba10b5e | `make test-unit_rate_lane` |
 | Mean J of the full decision against the exhaustive search, reference model, over the 32 clip and QP pairs at 256x144 on which no decision variant was chosen (second and third sets) | at most 1.04 | I frames 1.0613, missed, and P frames 1.0198, met (commit 32c9506). Second set 1.0470 and 1.0160, third set 1.0755 and 1.0237, worst ramp at QP 27 (1.3038) and bars at QP 37 (1.0705). Not judged, because the decision was chosen on them: the tuning clips give 1.0724 and 1.0268, and 1.0564 and 1.0254 at 200x120. Per clip and QP in the verification plan | `make rd-check` (`rd_check` in `make test`) |
 | SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 9558f6e | `make synth` |
@@ -251,9 +251,10 @@ synthesis and layout notes, section Measured results, and the area by submodule 
   Its CTU and quadrant marks stay between the commit and write positions, because a CTU rollback takes the
   quadrant mark back with it and a commit moves both marks, and `sfifo:regions` checks this with region
   operations in any order. It reaches depth 12 in 61 s in `make test-formal` (commit 2e463fd).
-- Back-to-back 16x16 and 32x32 blocks meet 64 and 192 cycles only while the level consumers take a group
-  about every cycle. With 10% random stalls on the level port, `make test-unit_xfm` reports 63.96 and
-  192.07 cycles, and `gve_inv` loses cycles when its recon output stalls.
+- Back-to-back 16x16 and 32x32 blocks of `gve_inv` lose cycles when its recon output stalls. With 10%
+  random stalls there, `make test-unit_inv` reports 64.50 and 204.80 cycles per block, while 30% stalls on
+  its level input and 10% on the level port of `gve_xfm` (`make test-unit_xfm`) keep 64.00 and 192.00
+  (commit 1e9257b).
 - A prediction core sends a reference request while its line is still in use only if the whole reply fits
   in the neighbor store's output queue and the core's skid buffer (6 beats). The references of 16x16 and
   32x32 luma and of 16x16 chroma are requested once the line is free. Nothing checks the 6-beat figure if
