@@ -358,17 +358,15 @@ resolution (``fine``), the mode above costed as a most probable mode (``above``)
 (``distinct``), and the oracle variants ``oracle``, ``refs`` and ``late``. The format specification,
 section Pre-selection variants, gives the rules from ``search`` on. A field sets both slice types, and the
 prefix ``I:`` or ``P:`` sets one of them (``--variant I:keep16=3``). Fields that a variant does not name
-keep their default, which is ``keep8=3,keep16=2,keep32=2,children16=2,children32=2,axes16=1,axes32=1`` in
-both slice types. For each variant the check
+keep the default decision, which that section gives in the same syntax. For each variant the check
 also prints, per CTU, the 8x8 SATD blocks of pre-selection (eight core cycles each), the luma and chroma
 cost jobs, and the forward transform cycles of those jobs without regenerations.
 
 Measured ratios
 ~~~~~~~~~~~~~~~
 
-The default decision keeps three intra candidates at 8x8 and two at 16x16 and 32x32 in both slice types,
-ranked by luma cost with the chroma of the winner only (format specification, section Candidates and
-decision). With it ``make rd-check`` gives these mean ratios on commit 32c9506:
+With the default decision (format specification, section Candidates and decision), ``make rd-check`` gives
+these mean ratios on commit 32c9506:
 
 .. list-table::
    :header-rows: 1
@@ -3209,7 +3207,7 @@ and DC first when they are the first two modes of its pre-selection list, in eit
 than the candidate of lowest luma J breaks the chosen-cost invariant, which the model counts in every
 encode, so it is no cover point.
 
-These points are sampled from matched I slices only, so they can be hit only once the block follows the
+These points are sampled from matched I slices only, so they are hit only while the block follows the
 I-slice rule of the format specification, section Candidates and decision. On commit f76a987, coverage
 builds of two tests alone (``make test-top_intra_dc8 COVERAGE=1`` and ``make test-top_full_decision
 COVERAGE=1``, seed 1, each with its own data) hit all 9 points of both groups:
@@ -3234,8 +3232,8 @@ COVERAGE=1``, seed 1, each with its own data) hit all 9 points of both groups:
      - 92
      - 542
 
-The whole coverage check of ``make coverage`` was not run on this commit. The CI run of commit 9bdb85e, whose I slices matched the earlier
-three-candidate rule, hit every point of the groups as they were then (258 points in all, none waived).
+The CI run of commit dffe546 ends with the whole coverage check of ``make coverage`` and passed, so the
+whole test set hit every cover point of the plan on that commit, none waived.
 
 Mutants
 ~~~~~~~
