@@ -100,8 +100,8 @@ export MACRO_PLACE_HALO = 2 2
 
 # Power grid
 # The platform's grid with M5 straps of their own over fakeram_64x20, whose
-# supply pins are too short to meet the platform's M5 stripes wherever it is
-# placed.
+# supply pins are too short to reach a VDD stripe of the platform's M5 where
+# the macro sits between two of them.
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 
 # Reset timing during floorplan
