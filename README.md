@@ -244,7 +244,11 @@ synthesis and layout notes, section Measured results, and the area by submodule 
   pre-selection predictor (4,344.0 um2), each intra core's predictor (about 3,240 um2), the pre-selection
   SATD (3,273.8 um2) and the cost engine of `gve_rate` (3,512.1 um2), all from unit runs with kept
   submodules (synthesis and layout notes). The two-cycle inverse datapath has 308 fewer flip-flops than a
-  four-cycle one but about 160 um2 more area, for a reason that was not found.
+  four-cycle one but about 160 um2 more area, for a reason that was not found. Synthesis maps every
+  flip-flop to `DFFHQx4_ASAP7_75t_R` (0.3645 um2), the one flip-flop type in the netlists of the layouts
+  and of `gve_top`, where the library's `DFFHQNx1_ASAP7_75t_R` takes 0.2916 um2. Over the 69,232
+  flip-flops of commit 9558f6e that is about 5,000 um2, less the inverters that the inverted output of the
+  smaller cell would need. Why the flow's mapping chooses the larger cell has not been looked into.
 - The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
   word and rebuilds the others from the record order, so it relies on the order in which `gve_dec` writes
   records. Its assertions check that order on every write in simulation, and its formal check assumes it.
