@@ -453,7 +453,7 @@ package gve_bin_pkg;
       suffix = CODE_W'(escape) - (32'd1 << (extra + 4'd1));
       code.length = 6'(extra) * 6'd2 + 6'd3;
       // Widen the sign bit by concatenation. Slang types a bit-select of a signed typedef as signed, so
-      // synthesis would sign-extend a size cast of it where the language and Verilator zero-extend.
+      // synthesis sign-extends it wherever it is widened, where the language and Verilator zero-extend.
       code.bits = ones | (suffix << (CODE_W - 32'(extra) * 2 - 2)) |
           ({{(CODE_W - 1) {1'b0}}, mvd[MVD_W-1]} << (CODE_W - 32'(extra) * 2 - 3));
     end else begin

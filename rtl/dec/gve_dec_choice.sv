@@ -369,8 +369,7 @@ module gve_dec_choice
 
   // Assertions
 `ifndef SYNTHESIS
-  // The winner's luma J is never above an evaluated candidate's, in every
-  // CU of both slice types
+  // Winner's luma J never above an evaluated candidate's
   a_chosen_cost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       take_luma8 || take_luma16 || take_luma32 |-> winner_cost <= cost &&
@@ -378,7 +377,7 @@ module gve_dec_choice
       i_result.kind == RESULT_LUMA_16 ? best16_cost_r : best32_cost_r)))
   else $error("chosen cost above an evaluated candidate");
 
-  // Only the luma winner of a 16x16 or 32x32 CU has its chroma costed
+  // One chroma cost per 16x16 and 32x32 CU
   a_chroma16_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) take_chroma16 |-> !done16_r)
   else $error("second chroma cost of a 16x16 CU");

@@ -96,12 +96,6 @@ module gve_dec_request
     return request;
   endfunction
 
-  // A 16x16 or 32x32 job takes its kind of candidate from issued[1] and its
-  // mode or inter candidate from issued[0], which names two modes at most
-  if (PRESEL_16 != 2 || PRESEL_32 != 2) begin : g_kept_check
-    $error("gve_dec_request: a 16x16 or 32x32 CU must keep two intra modes");
-  end
-
   logic [2:0] total16;
   logic [2:0] total32;
   logic [ZIDX_W-1:0] zidx16;
@@ -231,6 +225,12 @@ module gve_dec_request
                          i_ctu_cands.known, i_ctu_cands.count};
 
   // Assertions
+  // A 16x16 or 32x32 job takes its kind of candidate from issued[1] and its
+  // mode or inter candidate from issued[0], which names two modes at most
+  if (PRESEL_16 != 2 || PRESEL_32 != 2) begin : g_kept_check
+    $error("gve_dec_request: a 16x16 or 32x32 CU must keep two intra modes");
+  end
+
 `ifndef SYNTHESIS
   a_ahead_in_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

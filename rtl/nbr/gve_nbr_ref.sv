@@ -149,7 +149,7 @@ module gve_nbr_ref
     logic [PIC_BLOCK_W-1:0] pic_by;
 
     // Widen the offsets by concatenation. Slang types a part-select of a signed typedef as signed, so
-    // synthesis would sign-extend a size cast of it where the language and Verilator zero-extend.
+    // synthesis sign-extends it wherever it is widened, where the language and Verilator zero-extend.
     pic_bx = geo.ctu_bx + {{(PIC_BLOCK_W - BLOCK_W + 1) {1'b0}}, dx[BLOCK_W-2:0]};
     pic_by = geo.ctu_by + {{(PIC_BLOCK_W - BLOCK_W + 1) {1'b0}}, dy[BLOCK_W-2:0]};
     inside_ok = (dx[BLOCK_W-1] || (pic_bx < geo.width_blocks))

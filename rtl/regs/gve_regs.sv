@@ -536,7 +536,7 @@ module gve_regs
       ring_rdptr_r <= '0;
       ring_restart_r <= 1'b0;
       // A push whose access edge ends the reset reads this register before its first load, so it
-      // resets to the checks of the reset values, not to zero.
+      // resets to the checks of the reset values.
       static_check_r <= RESET_CHECK;
     end else begin
       enable_r <= enable_nxt;
