@@ -252,8 +252,8 @@ awk -v waivers="$waivers" '
         }
         continue
       }
-      if (hier in waived) { printf "MISS %s, waived\n", hier; waived_misses++; continue }
-      printf "MISS %s\n", hier
+      if (hier in waived) { printf "cover point %s not hit, waived\n", hier; waived_misses++; continue }
+      printf "cover point %s not hit\n", hier
       misses++
     }
     for (hier in waived) if (!(hier in seen)) { printf "FAIL coverage: waiver for unknown point %s\n", hier; bad = 1 }

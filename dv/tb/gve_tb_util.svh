@@ -31,8 +31,12 @@ class gve_tb_log;
   // does not fail the test, because the known-issues list judges each figure
   // by its name (test.figure).
   static function void figure(string name, bit met, string text);
-    figure_lines.push_back($sformatf("%s %s.%s: %s", met ? "MET" : "MISS", test_name, name, text));
-    info($sformatf("figure %s.%s %s: %s", test_name, name, met ? "met" : "missed", text));
+    // Hold the words in strings, because a ternary of two literals pads the
+    // shorter one on the left with null bytes, which print as spaces
+    string verdict = met ? "MET" : "MISS";
+    string outcome = met ? "met" : "missed";
+    figure_lines.push_back($sformatf("%s %s.%s: %s", verdict, test_name, name, text));
+    info($sformatf("figure %s.%s %s: %s", test_name, name, outcome, text));
   endfunction
 
   // Print the figures and the result line, and stop

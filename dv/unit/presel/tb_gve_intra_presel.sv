@@ -803,10 +803,11 @@ module tb_gve_intra_presel;
 
   initial begin
     real mean;
-    int  most;
-    int  worst;
-    int  blocks_most;
-    bit  worst_case;
+    int most;
+    int worst;
+    int blocks_most;
+    bit worst_case;
+    string verdict;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     worst_case = $test$plusargs("worst");
     budget_figure = worst_case;
@@ -880,18 +881,13 @@ module tb_gve_intra_presel;
              checked_ctus, errors);
     $display("presel: at most %0d cycles per CTU without stalls, budget %0d for %0d SATD blocks",
              worst, BUDGET, BLOCKS_MAX);
-    if (budget_figure && worst > 0)
-      $display(
-          "%s unit_presel_worst.cycles: %s cycles per CTU at %0d SATD blocks, budget %s",
-          (budget_misses == 0 && worst <= BUDGET) ? "MET" : "MISS",
-          count_text(
-              worst
-          ),
-          BLOCKS_MAX,
-          count_text(
-              BUDGET
-          )
-      );
+    // Report the budget figure. The verdict goes through a string, because a
+    // ternary of the two literals would pad MET with a null byte that prints as a space.
+    if (budget_figure && worst > 0) begin
+      verdict = (budget_misses == 0 && worst <= BUDGET) ? "MET" : "MISS";
+      $display("%s unit_presel_worst.cycles: %s cycles per CTU at %0d SATD blocks, budget %s",
+               verdict, count_text(worst), BLOCKS_MAX, count_text(BUDGET));
+    end
     if (errors == 0 && checked_ctus > 0) $display("PASS presel");
     else $display("FAIL presel");
     $finish;
