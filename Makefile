@@ -65,6 +65,7 @@ common_ram_1r1w_SOURCES := $(COMMON_SOURCES) dv/unit/common/tb_gve_ram_1r1w.sv
 
 UNIT_TESTS := common_fifo_d5 common_fifo_d8 common_skid common_ram_sp common_ram_1r1w unit_dec_sfifo
 MODEL_TESTS := model xfm_scipy_check rd_check
+SCRIPT_TESTS := runner_check
 HARD_UNIT_TESTS := unit_xfm unit_xfm_scan unit_inv unit_cabac unit_cabac_ff_carry unit_nbr unit_intra unit_presel \
 	unit_presel_worst unit_bin unit_regs unit_regs_push_range unit_fetch unit_fetch_cand_seed4 unit_rate \
 	unit_rate_inter_ahead unit_rate_lane unit_pack
@@ -86,8 +87,8 @@ COVERAGE_UNIT_TESTS := $(UNIT_TESTS) $(HARD_UNIT_TESTS)
 FORMAL_TESTS := formal
 TB_BUILD_TESTS := tb_build
 # Every registered test, which the test scripts also read, and the set that make test runs
-export REGISTERED_TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(HARD_UNIT_TESTS) $(FORMAL_TESTS) \
-	$(TB_BUILD_TESTS) $(TOP_TESTS)
+export REGISTERED_TESTS := $(MUTANT_TESTS) $(UNIT_TESTS) $(MODEL_TESTS) $(SCRIPT_TESTS) $(HARD_UNIT_TESTS) \
+	$(FORMAL_TESTS) $(TB_BUILD_TESTS) $(TOP_TESTS)
 TESTS := $(REGISTERED_TESTS)
 # Start order of make test, longest first: the mutant step, then the top-level
 # builds with the unit tests beside them, then the top-level tests. The tests
@@ -173,7 +174,7 @@ test-coverage:
 
 # Merge the coverage of the simulated tests, running them first if needed
 COVERAGE_STAMP := $(BUILD)/coverage/complete
-COVERAGE_TESTS := $(filter-out $(MUTANT_TESTS) $(MODEL_TESTS) $(FORMAL_TESTS) $(TB_BUILD_TESTS),$(TESTS))
+COVERAGE_TESTS := $(filter-out $(MUTANT_TESTS) $(MODEL_TESTS) $(SCRIPT_TESTS) $(FORMAL_TESTS) $(TB_BUILD_TESTS),$(TESTS))
 
 coverage:
 	@BUILD=$(BUILD) MAKE="$(MAKE)" COVERAGE=1 dv/scripts/coverage.sh $(KNOWN_ISSUES) $(COVERAGE_TESTS)
@@ -194,6 +195,11 @@ include dv/model/model.mk
 test-model: model-test
 test-xfm_scipy_check: xfm-scipy-check
 test-rd_check: rd-check
+
+# Check the test runner's reading of figure lines on made-up logs
+.PHONY: test-runner_check
+test-runner_check:
+	@BUILD=$(BUILD) dv/scripts/run_tests_check.sh
 
 # Top-level testbench, which links the reference model library
 include dv/tb/tb.mk

@@ -1490,7 +1490,9 @@ in the CI run (``.ci/run``) of commit 9bdb85e, because ``make test`` fails on an
 listed test fails without failing ``make test``, and its row gives the reason. A test that measures a target
 reports each figure on a line of its own (``MET`` or ``MISS``, with a name such as
 ``top_cycles_inter.cycles``), and a missed figure alone does not fail the test. ``make test`` fails on a
-missed figure that the list does not name, and on a listed figure that a test of the run does not report. A
+missed figure that the list does not name, on a listed figure that a test of the run does not report, and on
+a line that begins with ``MET`` or ``MISS`` but is not exactly ``MET test.figure: text`` or
+``MISS test.figure: text`` with the test's own name (README, section Running the checks). A
 test outside ``make test`` gives the result of its own run, or says that it was not run. A row marked planned names a test that is not
 built, and the tests that run part of its case where there are any.
 

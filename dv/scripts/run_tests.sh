@@ -107,7 +107,11 @@ figures_met=0
 figures_missed=0
 figures_unlisted=0
 figures_unmeasured=0
+figures_unparsed=0
 total_cpu=0
+# The start of a line that reports a figure, and the one form that it must have
+figure_start='^[[:space:][:cntrl:]]*(MET|MISS)([^[:alnum:]_]|$)'
+figure_form='^(MET|MISS) ([a-z0-9_]+)\.([a-z][a-z0-9_]*): ([^[:space:][:cntrl:]][^[:cntrl:]]*)$'
 declare -A ran
 declare -A reported
 for test in "$@"; do
@@ -141,9 +145,31 @@ for test in "$@"; do
     fi
   fi
 
-  # Judge each figure by its own name; a test listed as a whole covers its figures
-  while read -r verdict figure text; do
-    figure=${figure%:}
+  # Judge each figure by its own name; a test listed as a whole covers its figures.
+  # Every line whose first word is MET or MISS is a figure line, and it must be
+  # exactly "MET test.figure: text" or "MISS test.figure: text" with this test's
+  # name. Null bytes become control characters first, so that a line that a
+  # simulator padded with them is caught rather than read as a clean one.
+  while IFS= read -r line; do
+    shown=${line//[[:cntrl:]]/?}
+    if [[ ! $line =~ $figure_form ]]; then
+      echo "UNPARSED $test: \"$shown\" is not of the form \"MET|MISS test.figure: text\""
+      figures_unparsed=$((figures_unparsed + 1))
+      continue
+    fi
+    verdict=${BASH_REMATCH[1]}
+    figure=${BASH_REMATCH[2]}.${BASH_REMATCH[3]}
+    text=${BASH_REMATCH[4]}
+    if [[ ${BASH_REMATCH[2]} != "$test" ]]; then
+      echo "UNPARSED $test: \"$shown\" names a figure of another test"
+      figures_unparsed=$((figures_unparsed + 1))
+      continue
+    fi
+    if [[ -n ${reported[$figure]+set} ]]; then
+      echo "UNPARSED $test: \"$shown\" reports $figure a second time"
+      figures_unparsed=$((figures_unparsed + 1))
+      continue
+    fi
     reported[$figure]=1
     if [[ $verdict == MET ]]; then
       figures_met=$((figures_met + 1))
@@ -163,7 +189,7 @@ for test in "$@"; do
       echo "MISS $figure: $text, not a known issue"
       figures_unlisted=$((figures_unlisted + 1))
     fi
-  done < <(grep -E '^(MET|MISS) [^ ]+:' "$log" 2>/dev/null)
+  done < <(tr '\000' '\001' 2> /dev/null < "$log" | grep -aE "$figure_start")
 done
 
 # A listed figure of a test that ran must have been reported. REGISTERED_TESTS,
@@ -186,6 +212,6 @@ done
 
 echo "tests: $total_cpu s of processor time in all"
 echo "figures: $figures_met met, $figures_missed missed ($figures_unlisted not listed)," \
-  "$figures_unmeasured listed but not measured"
+  "$figures_unmeasured listed but not measured, $figures_unparsed unparsed"
 echo "$passed passed, $failed failed"
-[[ $unexpected -eq 0 && $figures_unlisted -eq 0 && $figures_unmeasured -eq 0 ]]
+[[ $unexpected -eq 0 && $figures_unlisted -eq 0 && $figures_unmeasured -eq 0 && $figures_unparsed -eq 0 ]]

@@ -106,15 +106,18 @@ make lint elab test COVERAGE=1
 clips), then runs the tests side by side, half as many at a time as the machine has processors (set
 `TEST_JOBS` to change it). It ends with one `N passed, N failed` line.
 
-A test that measures a target prints one line per figure, `MET name: value` or `MISS name: value`. The name
-is the test's own followed by the figure's (for example `top_cycles_inter.cycles`). A missed figure alone
-does not fail its test, because every other check of the test must still pass. `make test` fails on a test
-that reports `FAIL`, a simulator error or a failed assertion, exits with an error or prints no `PASS`, and
-on a missed figure that `dv/known_issues.txt` does not name. That list holds one name and its reason per
-line, where the name is a test, a figure or an item outside `make test` (`pnr`, `gls`). A listed figure that
-misses is reported as a known issue. A listed figure that a test of the run does not report fails the
-target as not measured. A failing test that is listed by its own name is counted as failed but does not
-fail the target.
+A test that measures a target prints one line per figure, exactly `MET name: value` or `MISS name: value` from
+the first character of the line. The name is the test's own, a dot and the figure's in lower case (for example
+`top_cycles_inter.cycles`), and a test reports each figure once. Every other line whose first word is `MET` or
+`MISS`, for example one with a leading space or a null byte, one without the colon or the value, one named for
+another test, or a second report of a figure, is counted as unparsed and fails `make test`.
+`make test-runner_check` runs the runner on made-up logs of these forms. A missed figure alone does not fail
+its test, because every other check of the test must still pass. `make test` fails on a test that reports
+`FAIL`, a simulator error or a failed assertion, exits with an error or prints no `PASS`, and on a missed
+figure that `dv/known_issues.txt` does not name. That list holds one name and its reason per line, where the
+name is a test, a figure or an item outside `make test` (`pnr`, `gls`). A listed figure that misses is
+reported as a known issue. A listed figure that a test of the run does not report fails the target as not
+measured. A failing test that is listed by its own name is counted as failed but does not fail the target.
 
 | Target | What it does |
 | --- | --- |
