@@ -2131,6 +2131,13 @@ built, and the tests that run part of its case where there are any.
      - Builds the one-instance and the two-instance top-level testbenches beside the unit tests, so that
        the top-level tests that follow find them built (section CI time). It fails on a build error.
      - passes in ``make test`` (CI of commit 9bdb85e)
+   * - ``runner_check``
+     - Runs the test runner with a stand-in for make on made-up logs and checks the exit status and the
+       figures summary of each. A met figure and a listed miss must pass and an unlisted miss must fail.
+       A line with a leading space, a null byte, a tab, a carriage return, upper case, a missing colon,
+       value or test name, a figure of another test or a second report of a figure must count as unparsed
+       and fail. Lines that only begin like one (``METRIC``, ``MISSING``) must not count.
+     - passes in ``make test-runner_check`` (commit f5115ed)
    * - ``make synth`` (SRAM total)
      - ``make synth SYN_TOP=gve_top`` sums the macro bits per instance and fails above the specification's
        limit of 160 Kbit. It is a make target outside ``make test``, not a registered test.
