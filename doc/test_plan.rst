@@ -1488,7 +1488,9 @@ so every test that ``make test`` ran there and the known-issues list of that com
 because ``make test`` fails on any other failing test. A listed test fails without failing ``make test``, and its row gives the reason. A test that measures a target
 reports each figure on a line of its own (``MET`` or ``MISS``, with a name such as
 ``top_cycles_inter.cycles``), and a missed figure alone does not fail the test. ``make test`` fails on a
-missed figure that the list does not name, and on a listed figure that a test of the run does not report. A
+missed figure that the list does not name, on a listed figure that a test of the run does not report, and on
+a line that begins with ``MET`` or ``MISS`` but is not exactly ``MET test.figure: text`` or
+``MISS test.figure: text`` with the test's own name (README, section Running the checks). A
 test outside ``make test`` gives the result of its own run, or says that it was not run. A row marked planned names a test that is not
 built, and the tests that run part of its case where there are any.
 
@@ -2108,6 +2110,13 @@ built, and the tests that run part of its case where there are any.
      - Builds the one-instance and the two-instance top-level testbenches beside the unit tests, so that
        the top-level tests that follow find them built (section CI time). It fails on a build error.
      - passes in ``make test`` (CI of commit 9bdb85e)
+   * - ``runner_check``
+     - Runs the test runner with a stand-in for make on made-up logs and checks the exit status and the
+       figures summary of each. A met figure and a listed miss must pass and an unlisted miss must fail.
+       A line with a leading space, a null byte, a tab, a carriage return, upper case, a missing colon,
+       value or test name, a figure of another test or a second report of a figure must count as unparsed
+       and fail. Lines that only begin like one (``METRIC``, ``MISSING``) must not count.
+     - passes in ``make test-runner_check`` (commit f5115ed)
    * - ``make synth`` (SRAM total)
      - ``make synth SYN_TOP=gve_top`` sums the macro bits per instance and fails above the specification's
        limit of 160 Kbit. It is a make target outside ``make test``, not a registered test.
