@@ -174,11 +174,12 @@ YUV files, so you can reproduce a test result outside the simulator.
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
-`make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area
-script. On commit 9558f6e, whose RTL is that of this README, it took 25 min 32 s and 3.6 GB on three
-processors beside layouts and testbench builds. The flip-flops and cell area of each unit are in the
-synthesis and layout notes, section Measured results, and the area by submodule of `gve_intra`, `gve_xfm`,
-`gve_inv` and `gve_rate` in the sections after it.
+`make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area script.
+On commit 9558f6e, whose RTL differs from that of this README in comments and in the place of one
+elaboration check only, it took 25 min 32 s and 3.6 GB on three processors beside layouts and testbench
+builds. The flip-flops and cell area of each unit are in the synthesis and layout notes, section Measured
+results, and the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the sections after
+it.
 
 ## Known issues
 
