@@ -166,10 +166,10 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 433.6 ps, no failing endpoint, commit 9558f6e, on a path from the luma replay lane of `gve_rate` into its working bank | `make synth-timing` |
 | Seed sweep of the randomized top-level tests | none | 250 runs with no fault of the block (2 testbench failures, fixed), one of them a 1920x1080 I frame of the flat clip at 5,426 cycles per CTU; commit 24be919 and the build before it | `make sweep` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
-| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 1 h 5 min with top-level coverage on eight processors beside layouts and netlist simulations, commit dffe546, with 6,425 s of processor time in the tests (78 passed, with the four listed figure misses) | `make lint elab test COVERAGE=1` in `.ci/run` |
-| `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | missed: 1 h 44 min 47 s (`taskset -c 0,1`, other processes kept off those two processors), commit d387066, with 11,473 s of processor time in the tests. Commit 302c5f4 took 3,081 s less processor time on six processors, which has not been measured on two | `make lint elab test COVERAGE=1` in `.ci/run` |
+| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 43 min 12 s confined to two processors (row below), commit 4799f68; not run on all eight processors without other work beside it | `make lint elab test COVERAGE=1` in `.ci/run` |
+| `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | 43 min 12 s (`taskset -c 0,1`, every other process kept off those two processors, layouts on the other six), commit 4799f68, with 4,856 s of processor time in the tests (79 passed, with the four listed figure misses) | `make lint elab test COVERAGE=1` in `.ci/run` |
 | Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` without `COVERAGE=1`, where the whole check below takes its place | `make test-coverage_units` |
-| Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,450 of 7,504) and 99.0% of branches (2,443 of 2,468), all 258 cover points hit and none waived, commit 302c5f4 | `make test COVERAGE=1` in `.ci/run` |
+| Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,414 of 7,468) and 99.0% of branches (2,417 of 2,442), all 252 cover points hit and none waived, commit 4799f68 | `make test COVERAGE=1` in `.ci/run` |
 
 The rate-distortion figure compares two runs of the reference model. The block's J equals the model's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
@@ -285,17 +285,9 @@ it.
   lone 8x8 CU.
 - Coverage. `.ci/run` runs `make test COVERAGE=1`, which builds every testbench with line, branch and user
   coverage and ends with the whole check of `make coverage`: 90% of the RTL's lines and of its branches
-  and every cover point of the verification plan (figures in the table above). A `.ci/run` of commit
-  8ad27aa with coverage took 52 min 52 s and 6,723 s of processor time on four processors (`taskset -c
-  4-7`) that it shared with a netlist simulation and a layout. The only exclusion is `rtl/macros/`, with
-  its reason.
-  A coverage build of the one-instance testbench took 11 min 12 s and 445 s of processor time, and of the
-  two-instance testbench 21 min 50 s and 818 s, each alone under `taskset -c 2-5` with `BUILD_JOBS=2`
-  and an empty ccache (commit 1143ad0). No two-processor time of `.ci/run` with coverage was measured.
-  From the processor times of the two runs (5,374 s without coverage on two processors, 6,723 s with it
-  on four) it would take about an hour on two processors, an estimate, not a measurement. No cover point
-  is waived. The abort tests bound the return to idle at 16 cycles after the last owed transfer, a figure of the test,
-  not of the interface specification.
+  and every cover point of the verification plan (figures in the table above). The only exclusion is
+  `rtl/macros/`, with its reason. No cover point is waived. The abort tests bound the return to idle at 16
+  cycles after the last owed transfer, a figure of the test, not of the interface specification.
 - Formal. The candidate buffer check reaches only the first allocations within its depth of 24, so its
   frees, the 32x32 chroma hold and the cut sections are checked in simulation only, and it runs in
   `make formal` only. The syntax FIFO is checked to depth 12. Slot ownership and tag order in `gve_dec`
@@ -308,15 +300,10 @@ it.
   commit passed (27 rows killed), so the cause of that failure is not known. M16 (`make mutant-eqy`), M17
   and M25 (`make mutant-seq`) are proved equivalent, M17 on the sequencer (`gve_dec_seq`), and no row is
   waived.
-- CI time. The half-hour aim and the aim of well under two hours on two processors are missed. On a clean
-  clone of commit 302c5f4, `.ci/run` passed in 40 min 51 s on six processors beside other builds, and its
-  tests took 8,392 s of processor time (70 passed and the 3 listed known issues failed). Confined to two
-  processors (`taskset -c 0,1`, every other process kept off them), commit d387066 passed in 1 h 44 min 47 s
-  with 11,473 s of processor time in the tests. The largest items there were the mutant step (3,207 s), the
-  two top-level coverage builds (2,205 s) and the I-slice cycle test (1,148 s). On a clean clone of commit
-  dffe546, `.ci/run` passed in 1 h 5 min on eight processors
-  beside layouts and netlist simulations, with 78 tests passed, 6,425 s of processor time in the tests and
-  the four listed figure misses; its two-processor time was not measured.
+- CI time. The half-hour aim is missed. Confined to two processors (`taskset -c 0,1`, every other process
+  kept off them), `.ci/run` on a clean clone of commit 4799f68 passed in 43 min 12 s, with 79 tests passed,
+  4,856 s of processor time in the tests and the four listed figure misses, while layouts ran on the other
+  six processors. It has not been timed on all eight processors without other work beside it.
 - Layout and netlist simulation. With the minimum port delays of 32 ps at the inputs and -32 ps at the outputs
   and the power straps of `fakeram_64x20` (`syn/README.rst`, sections Constraints and Macros and corners),
   `make pnr` has laid out `gve_cabac` (commit ae69ad7), `gve_nbr` (commit ea36078), `gve_fetch_axi` (commit
