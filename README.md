@@ -252,7 +252,13 @@ it.
   flip-flop to `DFFHQx4_ASAP7_75t_R` (0.3645 um2), the one flip-flop type in the netlists of the layouts
   and of `gve_top`, where the library's `DFFHQNx1_ASAP7_75t_R` takes 0.2916 um2. Over the 69,232
   flip-flops of commit 9558f6e that is about 5,000 um2, less the inverters that the inverted output of the
-  smaller cell would need. Why the flow's mapping chooses the larger cell has not been looked into.
+  smaller cell would need. Yosys `dfflibmap`, which the flow calls, takes a cell with a true output
+  whenever one exists, whatever its area, and `DFFHQx4` is the only such flip-flop in the library. A
+  techmap file that maps every flip-flop to `DFFHQNx1` with an inverter at its input, tried outside the
+  tree on the sources of commit 4f32d6f, gave 697.0 against 734.3 um2 for `gve_inv_rob` and 1,077.9
+  against 1,128.2 um2 for `gve_bin` in `make synth` with the speed script, and a hold slack of -3.0 ps
+  before layout at an output of `gve_bin` at the fast corner, which hold repair would have to buffer. It
+  is not used, because every layout would have to be run again.
 - The syntax FIFO of `gve_dec` stores the fields shared by a block's groups once per block in the header
   word and rebuilds the others from the record order, so it relies on the order in which `gve_dec` writes
   records. Its assertions check that order on every write in simulation, and its formal check assumes it.
