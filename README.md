@@ -232,8 +232,9 @@ it.
   path. Areas of repeated runs of one module differ by up to about 200 um2 between runs of the mapping, so
   smaller differences between submodule figures show no change. The whole design is mapped with the area
   script, but `make synth` of `gve_inv_rob` and `gve_bin` alone gave more area with it than with the speed
-  script (898.0 against 734.3 um2 and 1,134.5 against 1,128.2 um2, sources of commit 4f32d6f), and the
-  whole design has not been mapped with the speed script to compare.
+  script (898.0 against 734.3 um2 and 1,134.5 against 1,128.2 um2, sources of commit 4f32d6f). Both
+  differences are within the spread of repeated runs, and the whole design has not been mapped with the
+  speed script, so whether the area script gives the smaller design is not known.
 - Area. Storage beyond the microarchitecture's list remains in `gve_dec` (the motion vectors of all 21
   candidate entries, 672 flip-flops, kept so that early entries never stall the candidate stream, and the
   level FIFO above) and in `gve_nbr` (the right and left CTU columns, 1,024 flip-flops, whose reasons the
