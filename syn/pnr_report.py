@@ -10,18 +10,20 @@ CORNERS = ("WC", "BC")
 
 # Required metrics
 # The flow itself stops at detailed routing when a net is left unrouted. The
-# slack of each corner comes from syn/corner_report.tcl.
+# slack of each corner comes from syn/corner_report.tcl, which reads the
+# parasitics for each corner, never from the flow's own slack metrics.
 REQUIRED = {
     "6_report.json": [
-        "finish__timing__setup__ws",
-        "finish__timing__setup__tns",
-        "finish__timing__hold__ws",
-        "finish__timing__hold__tns",
         "finish__design__instance__count",
         "finish__design__instance__area",
         "finish__design__instance__utilization",
     ]
-    + [f"finish__timing__{check}__ws__corner:{corner}" for check in ("setup", "hold") for corner in CORNERS],
+    + [
+        f"finish__timing__{check}__{figure}__corner:{corner}"
+        for check in ("setup", "hold")
+        for figure in ("ws", "tns")
+        for corner in CORNERS
+    ],
     "5_2_route.json": [
         "detailedroute__route__drc_errors",
     ],
@@ -89,18 +91,19 @@ def main():
     # Show the slack of each corner, then the worst over both
     problems = []
     for check in ("setup", "hold"):
+        worst = None
+        total = 0.0
         for corner in CORNERS:
             slack = metrics[f"finish__timing__{check}__ws__corner:{corner}"]
+            corner_total = metrics[f"finish__timing__{check}__tns__corner:{corner}"]
             if abs(slack) >= UNCONSTRAINED:
                 fail(f"{top} has no constrained {check} path at corner {corner}")
-            print(f"  {check:<5} slack at {corner}      {slack:.1f} ps")
+            print(f"  {check:<5} slack at {corner}      {slack:.1f} ps (total {corner_total:.1f} ps)")
             if slack < 0:
                 problems.append(f"negative {check} slack at {corner}")
-        worst = metrics[f"finish__timing__{check}__ws"]
-        total = metrics[f"finish__timing__{check}__tns"]
-        print(f"  {check:<5} worst slack      {worst:.1f} ps (total {total:.1f} ps)")
-        if worst < 0:
-            problems.append(f"negative worst {check} slack")
+            worst = slack if worst is None else min(worst, slack)
+            total = min(total, corner_total)
+        print(f"  {check:<5} worst slack      {worst:.1f} ps (total {total:.1f} ps, worst corner)")
 
     if drc_errors != 0:
         problems.append("router DRC errors")
