@@ -1424,12 +1424,9 @@ stream gaps, so you can run one case alone with ``make sweep SWEEP_TESTS=top_swe
 Results
 ~~~~~~~
 
-The sweep below ran on commit 24be919, apart from the first 62 ``top_sweep`` runs. They used a build made
-just before commit cb3119d, which differs from it only in how the case line prints the candidate count, and
-which does not have the slice fix described after the table. Runs were made two at a time on the shared
-machine, beside other builds, so the wall times are only a guide. At these times the default
-``make sweep`` (18 tests at 10 seeds) would take about an hour and a half, an estimate from the table and
-not a measurement.
+The sweep below ran on commit d02c08f, whose RTL, testbench, model and scripts are those of this document,
+with two runs at a time beside two layouts. The first command built the one-instance testbench, the model
+library and the clips in about 300 s and then ran for 1,352 s, and the second reused that build.
 
 .. list-table::
    :header-rows: 1
@@ -1439,40 +1436,28 @@ not a measurement.
      - Runs
      - Failed
      - Wall time
-   * - ``make sweep SWEEP_TESTS=top_sweep``, seeds 2 to 63
-     - 62
-     - 2, of the testbench
-     - about 21 min
-   * - ``make sweep SWEEP_TESTS=top_sweep SWEEP_SEEDS="12 44"``, after the fix
-     - 2
+   * - ``make sweep``, 18 tests at seeds 2 to 11
+     - 180
      - 0
-     - 1 s
-   * - ``make sweep``, the 17 default tests other than ``top_sweep``, seeds 2 to 6
-     - 85
-     - 0
-     - 2,626 s
-   * - ``make sweep SWEEP_TESTS=top_sweep SWEEP_JOBS=1``, seeds 122 to 221
+     - 1,654 s
+   * - ``make sweep SWEEP_TESTS=top_sweep SWEEP_SEEDS="$(seq -s ' ' 12 111)"``
      - 100
      - 0
-     - 1,782 s
-   * - ``make sweep SWEEP_TESTS=top_sweep SWEEP_SEEDS=1001 SWEEP_JOBS=1`` with ``+sweep_width=1920
-       +sweep_height=1080 +sweep_frames=1``
-     - 1
-     - 0
-     - 2,530 s
+     - 485 s
 
-No run found a fault of the block. The run at 1920x1080 drew the ``flat`` clip at QP 22 under write-heavy
-memory, one slice of 2,040 CTUs at 5,426 cycles per CTU, so it shows the largest picture size and its
-bottom CTU row of 24 lines, but not dense content at that size.
+No run failed and ``failures.txt`` stayed empty. The 110 ``top_sweep`` cases pushed 85 I frames and 124 P
+frames to the block, and the model alone coded 25 more I frames. Every QP from 0 to 51 but 23 was drawn. The
+largest picture was a 312x192 I frame of ``testsrc2`` in one slice of 60 CTUs (seed 76, 4,075 cycles per
+CTU). The most cycles per CTU, 11,654, came from seed 6, a 32x64 window of ``gradient`` with slow memory
+reads, four CTUs and random stream gaps. That figure counts from the first push to the last record over
+the CTUs coded, with memory and stream stalls, so it says nothing about the cycle target. Seeds 12 and 44,
+whose three-CTU pictures the mid-row cut of ``top_sweep`` once split into an empty slice, pass.
 
-The two failures were of the testbench. A picture of three CTUs in one or two rows was cut into slices of 1, 2 and 0 CTUs by the mid-row cut that ``top_sweep`` shares with
-``top_full_decision`` and ``top_inter_decision``, and the model refused the empty slice. The cut now keeps
-such a picture whole. No test of ``make test`` has a picture of three CTUs, so their cases are unchanged.
+Note that ``SWEEP_SEEDS`` must be one line. A value with newlines, as ``$(seq 12 111)`` gives, breaks the
+recipe with a shell syntax error before any run starts.
 
-The 162 ``top_sweep`` cases that passed pushed 120 I frames and 184 P frames to the block, and the model alone coded 42 more I frames. Their widths were 8 in 22 cases
-and odd multiples of 8 in 80, their heights 8 in 29 and odd multiples of 8 in 96, and 4 cases were 8x8.
-The width was not a multiple of 32 in 120 cases and the height in 129. Among all of their frames, every
-QP from 0 to 51 was drawn.
+An earlier sweep on commit 24be919, before the two-candidate I-slice rule, ran one 1920x1080 I frame of the
+``flat`` clip (5,426 cycles per CTU). No sweep on the current decision has run a picture of that size.
 
 The sweep has not run the two-instance tests, the carry, ring and coverage tests, or ``top_sweep`` with
 more than one instance. A run of ``top_sweep`` codes one case, so a fault that needs two cases in one queue
@@ -1852,7 +1837,7 @@ built, and the tests that run part of its case where there are any.
      - One case drawn from the seed (section Seed sweep): a window of a clip at a size from 8x8 to 320x192,
        one to three I and P frames at QPs from 0 to 51, cut into slices, under drawn memory and stream
        timing. The bytes equal the model's and decode to the recon, with the early stop checks.
-     - outside ``make test``, run by ``make sweep`` at 162 seeds and once at 1920x1080 without a failure of the block
+     - outside ``make test``, run by ``make sweep`` at 110 seeds on commit d02c08f without a failure
    * - ``top_cycles_qp_sweep``
      - Cycles per CTU of every clip at QP 22, 27, 32 and 37 separately, with AXI ready in every cycle, reads
        at the memory model's minimum latency and a ring that never fills. The limit of 5,200 is judged on
@@ -1948,7 +1933,9 @@ built, and the tests that run part of its case where there are any.
        distinct modes. Five pictures, one per content, run at QP 22 without
        stalls, and the test fails when a CTU without stalls takes more cycles than the budget of section Intra
        pre-selection of the architecture document. It prints the SATD blocks, the cycles and the cycles
-       without an issued row of every CTU.
+       without an issued row of every CTU. The testbench reads only the first two kept modes of a 16x16 or
+       32x32 CU from the RTL, so a core that keeps a third mode there passes this test. On a copy of commit
+       d02c08f with three kept modes at those sizes it passed, and ``top_intra_candidate_rule`` failed.
      - passes in ``make test`` (CI of commit dffe546). ``make test-unit_presel`` (seed 1, commit 1e9257b) gives
        at most 3,654 cycles per CTU at QP 22 without stalls
    * - ``unit_presel_worst``
