@@ -115,7 +115,7 @@ another test, or a second report of a figure, is counted as unparsed and fails `
 its test, because every other check of the test must still pass. `make test` fails on a test that reports
 `FAIL`, a simulator error or a failed assertion, exits with an error or prints no `PASS`, and on a missed
 figure that `dv/known_issues.txt` does not name. That list holds one name and its reason per line, where the
-name is a test, a figure or an item outside `make test` (`pnr`, `gls`). A listed figure that misses is
+name is a test, a figure or an item outside `make test` (for example `pnr`). A listed figure that misses is
 reported as a known issue. A listed figure that a test of the run does not report fails the target as not
 measured. A failing test that is listed by its own name is counted as failed but does not fail the target.
 
@@ -164,7 +164,7 @@ YUV files, so you can reproduce a test result outside the simulator.
 | SRAM per instance | at most 160 Kbit | 154.25 Kbit in 31 macros, commit 9558f6e | `make synth` |
 | Cell area of `gve_top` at the slow corner, macros included | none | 94,436.6 um2 (86,362.4 without macros), 697,236 cells, 69,232 flip-flops, commit 9558f6e | `make synth` |
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 433.6 ps, no failing endpoint, commit 9558f6e, on a path from the luma replay lane of `gve_rate` into its working bank | `make synth-timing` |
-| Seed sweep of the randomized top-level tests | none | 250 runs with no fault of the block (2 testbench failures, fixed), one of them a 1920x1080 I frame of the flat clip at 5,426 cycles per CTU; commit 24be919 and the build before it | `make sweep` |
+| Seed sweep of the randomized top-level tests | none | 280 runs with no failure, the 18 default tests at seeds 2 to 11 and `top_sweep` at seeds 12 to 111, the largest a 312x192 I frame of testsrc2 in one slice of 60 CTUs; commit d02c08f | `make sweep` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
 | `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 43 min 12 s confined to two processors (row below), commit 4799f68; not run on all eight processors without other work beside it | `make lint elab test COVERAGE=1` in `.ci/run` |
 | `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | 43 min 12 s (`taskset -c 0,1`, every other process kept off those two processors, layouts on the other six), commit 4799f68, with 4,856 s of processor time in the tests (79 passed, with the four listed figure misses) | `make lint elab test COVERAGE=1` in `.ci/run` |
@@ -196,9 +196,8 @@ it.
   but none stops early, the luma replay of about 3,500 context bins per CTU keeps the 8x8 chain at about
   254 cycles per CU, the quadrants wait 687 cycles per CTU for their decisions, by reasoning mostly the
   first one behind the 32x32 luma jobs, and the last quadrant's regeneration adds about 300 cycles at the
-  end of the CTU (verification plan, section Cycle profile of the I-slice rule). The seed sweep, in which a
-  1920x1080 I frame of the flat clip took 5,426 cycles per CTU, ran on commit 24be919 and has not been run
-  on the current decision.
+  end of the CTU (verification plan, section Cycle profile of the I-slice rule). The seed sweep on the current
+  decision (commit d02c08f) ran pictures up to 312x192, and no 1920x1080 picture has been coded on it.
 - With candidates drawn around a base vector (`make test-top_cycles_inter_motion`), P slices take 5,252 to
   6,705 cycles per CTU between recon writes (commit dffe546), worst on the dense_text clip at QP 22 with both candidates within 3 samples of (-9, 3),
   where every CU is intra, and 5,787 on the same clip with candidates at its motion.
@@ -314,31 +313,35 @@ it.
   kept off them), `.ci/run` on a clean clone of commit 4799f68 passed in 43 min 12 s, with 79 tests passed,
   4,856 s of processor time in the tests and the four listed figure misses, while layouts ran on the other
   six processors. It has not been timed on all eight processors without other work beside it.
-- Layout and netlist simulation. With the minimum port delays of 32 ps at the inputs and -32 ps at the outputs
-  and the power straps of `fakeram_64x20` (`syn/README.rst`, sections Constraints and Macros and corners),
-  `make pnr` has laid out `gve_cabac` (commit ae69ad7), `gve_nbr` (commit ea36078), `gve_fetch_axi` (commit
-  1e2efc7) and `gve_dec_sfifo`, `gve_inv_recon`, `gve_xfm_line` and `gve_intra_presel_sched` (commit 22f3c5e),
-  each with no DRC error and no negative setup or hold slack at either corner (`syn/README.rst`, section
-  Layouts, with every figure). The layouts of `gve_regs`, `gve_fetch_src_port`, `gve_fetch_walk`,
-  `gve_inv_tbuf`, `gve_inv_rob` and `gve_xfm_quant` were stopped in detailed routing, so they have no result
-  with the new delays. Of these,
-  `gve_xfm_quant` has no earlier layout. `gve_bin`, `gve_pack`, `gve_inv_front` and `gve_xfm_tpose` have not
-  been laid out again. `gve_fetch_cand` was stopped before its layout finished. The other pieces named here
-  have only layouts with the former minimum delays and RTL (commits 648e6fb, c59d808 and d3d35db), whose hold
-  slack counts time that no driver promises. `gve_inv_tbuf` and `gve_xfm_tpose`, the pieces with
-  `fakeram_64x20` macros, have not yet passed a layout with the new power straps. `gve_dec_tree`,
-  `gve_dec_slots`, `gve_inv_dp`, `gve_rate_cost`, `gve_rate_banks`, `gve_xfm_mac`, `gve_xfm_scan`,
-  `gve_intra_core`, `gve_intra_presel_pred`, `gve_intra_presel_satd` and `gve_intra_presel_load` have never
-  been laid out, and the rest of each split unit is no module and so has no layout top, so the whole-design
-  synthesis is its only timing. `gve_xfm_mac` (63,205 cells) and `gve_inv_dp` (58,983 cells) are near the
-  65,000 cells of a piece that can be laid out whole while nothing else large runs. `make gls` passes at seed
-  1 on the netlist of `make synth SYN_TOP=gve_top` of commit 9558f6e, the current RTL. The X check,
-  `gls_intra` (15,632 cycles) and `gls_inter` (32,689 cycles, both pictures equal to the model's) passed
-  (`syn/README.rst`, section Gate-level results). Yosys `read_slang` sign-extends a size cast of a bit-select
-  or part-select of a signed typedef, which the language and Verilator zero-extend, so the RTL widens such
-  selects by concatenation. The testbench build waives Verilator's circular-logic warning between the unit
-  libraries, which would also hide a real loop between units, so only `make elab` checks for such loops, on
-  the RTL.
+- `unit_presel` reads only the first two kept modes of a 16x16 or 32x32 CU from the RTL, so it passes a
+  core that keeps a third mode there. Only `top_intra_candidate_rule`, which counts the cost jobs of each
+  CU, fails on such a core (verification plan, row `unit_presel`).
+- Layout and netlist simulation. With the minimum port delays of 32 ps at the inputs and -32 ps at the
+  outputs and the power straps of `fakeram_64x20`, `make pnr` has laid out `gve_bin`, `gve_cabac`,
+  `gve_regs`, `gve_pack`, `gve_nbr`, `gve_fetch_cand`, `gve_fetch_src_port`, `gve_fetch_walk`,
+  `gve_fetch_axi`, `gve_dec_sfifo`, `gve_inv_tbuf`, `gve_inv_front`, `gve_inv_recon`, `gve_inv_rob`,
+  `gve_xfm_quant`, `gve_xfm_tpose`, `gve_xfm_line`, `gve_intra_presel_load` and `gve_intra_presel_sched`,
+  each with every net routed, no DRC error and no negative setup or hold slack at either corner (synthesis
+  and layout notes, section Layouts, with the commit and figures of each). The fast-corner slack of
+  `gve_nbr`, `gve_fetch_cand` and `gve_inv_tbuf` comes from an earlier report that read the parasitics once
+  without a corner, which left many nets of that corner without wire capacitance, and they have not been
+  timed again (synthesis and layout notes, section Layouts). The rest of the block has no
+  layout. `gve_dec_tree`, `gve_dec_slots`, `gve_rate_banks`, `gve_intra_core` and `gve_intra_presel_satd`
+  have never been laid out. `gve_xfm_mac`, `gve_inv_dp`, `gve_rate_cost` and `gve_intra_presel_pred` are
+  above the 40,000 cells of a piece when synthesized alone, and `gve_xfm_scan`, which was not synthesized
+  alone, has 46,517 cells in its unit's synthesis. The instances `u_pre_port` and `u_column_line`, whose
+  parameters differ from the defaults, have no layout top. The rest of each split unit, its own logic with
+  the submodules that are not pieces (for example `gve_fetch_src_buf`, `gve_xfm_resid`, `gve_inv_sched` and
+  the replay lanes of `gve_rate`), is not one module and has no layout top. The whole-design synthesis is
+  the only timing of these parts, and the setup of paths between pieces is checked only by `make
+  synth-timing SYN_TOP=gve_top`, with ideal clocks and wires. `make gls` passes at seed 1 on the netlist of
+  `make synth SYN_TOP=gve_top` of commit 9558f6e, whose RTL differs from that of this README in comments and
+  in the place of one elaboration check only. The X check, `gls_intra` (15,632 cycles) and `gls_inter`
+  (32,689 cycles, both pictures equal to the model's) passed (synthesis and layout notes, section Gate-level
+  results). Yosys `read_slang` sign-extends a bit-select or part-select of a signed typedef wherever it is
+  widened, where the language and Verilator zero-extend, so the RTL widens such selects by concatenation.
+  The testbench build waives Verilator's circular-logic warning between the unit libraries, which would also
+  hide a real loop between units, so only `make elab` checks for such loops, on the RTL.
 
 ## Layout
 
