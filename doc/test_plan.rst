@@ -1453,9 +1453,6 @@ reads, four CTUs and random stream gaps. That figure counts from the first push 
 the CTUs coded, with memory and stream stalls, so it says nothing about the cycle target. Seeds 12 and 44,
 whose three-CTU pictures the mid-row cut of ``top_sweep`` once split into an empty slice, pass.
 
-Note that ``SWEEP_SEEDS`` must be one line. A value with newlines, as ``$(seq 12 111)`` gives, breaks the
-recipe with a shell syntax error before any run starts.
-
 An earlier sweep on commit 24be919, before the two-candidate I-slice rule, ran one 1920x1080 I frame of the
 ``flat`` clip (5,426 cycles per CTU). No sweep on the current decision has run a picture of that size.
 
