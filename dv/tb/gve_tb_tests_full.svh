@@ -484,6 +484,7 @@ endfunction
 
 task automatic test_cycles_qp_sweep();
   gve_tb_env env = envs[0];
+  string cycle_clips[$] = {clips, "uniform", "waves", "binary"};
   int unsigned best = 0;
   int unsigned worst = 0;
   string worst_label = "";
@@ -498,30 +499,30 @@ task automatic test_cycles_qp_sweep();
       "top_cycles_qp_sweep: to the CTU_FINAL commit of its last CTU; whole slice from push to record");
   if (!$value$plusargs("sweep_clip=%s", only_clip)) only_clip = "";
   if (!$value$plusargs("sweep_qp=%d", only_qp)) only_qp = 0;
-  foreach (clips[c]) begin
+  foreach (cycle_clips[c]) begin
     foreach (qps[q]) begin
       gve_tb_cycles_t cycles[2];
-      if ((only_clip != "" && only_clip != clips[c]) || (only_qp != 0 && only_qp != qps[q]))
+      if ((only_clip != "" && only_clip != cycle_clips[c]) || (only_qp != 0 && only_qp != qps[q]))
         continue;
       foreach (CYCLE_SIZES[s]) begin
         gve_tb_picture picture;
         string label;
         if (cycle_size_skipped(s)) continue;
-        picture = env.new_picture(clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 0, FRAME_I);
-        label =
-            $sformatf("%s %0dx%0d QP %0d", clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], qps[q]);
+        picture = env.new_picture(cycle_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1], 0, FRAME_I);
+        label = $sformatf("%s %0dx%0d QP %0d", cycle_clips[c], CYCLE_SIZES[s][0], CYCLE_SIZES[s][1],
+                          qps[q]);
         cycles_slice(env, picture, qps[q], label, cycles[s]);
       end
       if (cycles[0].decision > worst) begin
         worst = cycles[0].decision;
-        worst_label = $sformatf("%s at QP %0d", clips[c], qps[q]);
+        worst_label = $sformatf("%s at QP %0d", cycle_clips[c], qps[q]);
       end
       if (best == 0 || cycles[0].decision < best) best = cycles[0].decision;
       summary = {
         summary,
         $sformatf(
             "\n  %-9s QP %0d: %5d cycles/CTU in decision, %5d whole slice, %5d between recon writes",
-            clips[c],
+            cycle_clips[c],
             qps[q],
             cycles[0].decision,
             cycles[0].whole,

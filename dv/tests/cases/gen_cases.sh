@@ -150,12 +150,35 @@ make_clip text "$held_size" \
 # precision and takes no random state, so no thread count of geq changes it.
 hash_prime=67108859
 hash_round="st(0,mod(ld(0)*ld(0)+12345,$hash_prime))"
+sample_hash() {
+  echo "st(0,mod((X+256*Y+65536*N+$1)*7919+104729,$hash_prime));$hash_round;$hash_round;$hash_round"
+}
 uniform_expr() {
-  echo "st(0,mod((X+256*Y+65536*N+$1)*7919+104729,$hash_prime));$hash_round;$hash_round;$hash_round;floor(ld(0)*256/$hash_prime)"
+  echo "$(sample_hash "$1");floor(ld(0)*256/$hash_prime)"
 }
 make_clip uniform "$held_size" \
   "nullsrc=size=$held_size:rate=$rate,format=yuv420p,geq=lum='$(uniform_expr 0)':cb='$(uniform_expr 1048576)':cr='$(uniform_expr 2097152)'" \
   2
+
+# Cycle test contents at both cycle test sizes: uniform and binary noise from
+# the same hash, and waves of period 59 that are the same in every frame
+binary_expr() {
+  echo "$(sample_hash "$1");255*gte(2*ld(0),$hash_prime)"
+}
+make_clip uniform 256x160 \
+  "nullsrc=size=256x160:rate=$rate,format=yuv420p,geq=lum='$(uniform_expr 0)':cb='$(uniform_expr 1048576)':cr='$(uniform_expr 2097152)'"
+
+# Take chroma at the luma position of its sample, and truncate toward zero
+wave_angle='(4*PI/70+0.02)'
+wave_expr() {
+  echo "128+trunc($1*sin(2*PI*($2*cos($wave_angle)+$3*sin($wave_angle)+1)/59))"
+}
+for size in 256x160 256x144; do
+  make_clip binary "$size" \
+    "nullsrc=size=$size:rate=$rate,format=yuv420p,geq=lum='$(binary_expr 3145728)':cb='$(binary_expr 4194304)':cr='$(binary_expr 5242880)'"
+  make_clip waves "$size" \
+    "nullsrc=size=$size:rate=$rate,format=yuv420p,geq=lum='$(wave_expr 90 X Y)':cb='$(wave_expr 30 X/SW Y/SH)':cr='$(wave_expr 30 X/SW Y/SH)'"
+done
 
 # Dense scrolling text: 16 lines of small glyphs that fill the picture and move
 # 4 samples left per frame, from a fixed line generator
