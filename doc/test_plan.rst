@@ -130,7 +130,8 @@ model.
        fixed, uniform random and bursty. Each of AR, R, AW, W and B has a random ready or valid
        backpressure setting. An error response (SLVERR or DECERR) can be injected on a chosen read or write
        burst. It checks the AXI4 rules for every transfer, the IDs the interface specification assigns, and
-       that no burst runs past the buffer it targets.
+       that no burst runs past the buffer it targets. Addresses wrap modulo 2^32, so a buffer can cross the
+       top of the address space.
    * - Memory port per instance
      - Each instance reaches the model through its own port, which is reset together with that instance.
        On that reset the port drops an unfinished write burst and every response and read beat still owed
@@ -1830,6 +1831,21 @@ built, and the tests that run part of its case where there are any.
        chroma costs must follow the same rule, and the bytes must equal the model's.
      - passes in ``make test-top_intra_candidate_rule`` (seed 1, commit 3addf65): all 152 CUs (124 16x16
        and 28 32x32) have 2 intra luma jobs and 1 chroma job, and the 5 slices equal the model
+   * - ``top_plane_wrap``
+     - Buffers across the top of the address space, which the interface specification allows (section
+       Push checks). Each of the six planes (source and recon luma, Cb and Cr) is placed in turn so that its
+       first rows lie below 2^32 and the rest continue from address 0, while the other planes lie low in
+       memory. Seven I pictures of 2 to 6 CTUs at 32x64, 40x24, 64x64 and 72x40 cover the six planes. A P
+       picture follows a reference whose recon crosses and which the block codes first, and three P
+       pictures predicted from the model's intra frame have their own source luma, source Cb or recon Cr
+       across 2^32. The cases put a row end, a CTU segment boundary, a 4-byte segment at the right edge
+       with the read of its whole last word, and the middle of a segment or of a quadrant's part at 2^32,
+       so reads and writes must be split there. The ring is then placed at 0xFFFFF000, first 8 KB across
+       2^32 and then 4 KB ending at 2^32, and slices of noise at 64x64 are pushed until one runs across that
+       point. Memory timing is random and the stream timing is drawn from the seed. Every slice must equal
+       the model's bytes and decode to the recon in memory, and every assertion must hold.
+     - passes in ``make test-top_plane_wrap`` at seeds 1, 2 and 3 (seed 1: 18 slices, 76 CTUs, 415,488
+       cycles in 26 s)
    * - ``top_sweep``
      - One case drawn from the seed (section Seed sweep): a window of a clip at a size from 8x8 to 320x192,
        one to three I and P frames at QPs from 0 to 51, cut into slices, under drawn memory and stream

@@ -340,6 +340,16 @@ class gve_tb_axi_port;
     write_regions.push_back(region);
   endfunction
 
+  function void remove_read_region(bit [31:0] base);
+    for (int i = read_regions.size() - 1; i >= 0; i--)
+    if (read_regions[i].base == base) read_regions.delete(i);
+  endfunction
+
+  function void remove_write_region(bit [31:0] base, int id);
+    for (int i = write_regions.size() - 1; i >= 0; i--)
+    if (write_regions[i].base == base && write_regions[i].id == id) write_regions.delete(i);
+  endfunction
+
   function void set_ring(bit [31:0] base, int unsigned size);
     ring_valid = 1;
     ring_base = base;

@@ -22,6 +22,12 @@ class gve_tb_env;
   int unsigned ring_size;
   bit [31:0] next_free;
 
+  // Planes that the next place_picture puts at a fixed base and stride
+  // instead of allocating them, keyed 0 to 2 for the source planes and 3 to 5
+  // for the recon planes
+  bit [31:0] pinned_base[int];
+  int unsigned pinned_stride[int];
+
   // Host ring model
   int ring_mode = RING_FULL_SPEED;
   int ring_mode_after_hold = RING_FULL_SPEED;
@@ -104,8 +110,10 @@ class gve_tb_env;
     apb.lock.put();
   endtask
 
-  // Program the ring and interrupts, then enable the block
+  // Program the ring and interrupts, then enable the block. The region of the
+  // ring before is dropped, so that a moved ring leaves no stale buffer behind.
   task configure(int unsigned size = 32'h0001_0000);
+    port.remove_write_region(port.ring_base, AXI_ID_BITSTREAM);
     ring_size = size;
     apb.write(REG_RING_BASE, ring_base);
     apb.write(REG_RING_SIZE, ring_size);
@@ -159,25 +167,39 @@ class gve_tb_env;
       int plane_height = picture.source.plane_height(plane);
       int unsigned stride = ((plane_width + 7) & ~7) + 8 * rng.between(0, 3);
       int unsigned segment = (plane == 0) ? CTU_SIZE : CTU_SIZE / 2;
+      int unsigned src_stride = pinned_base.exists(plane) ? pinned_stride[plane] : stride;
+      int unsigned rec_stride = pinned_base.exists(plane + 3) ? pinned_stride[plane+3] : stride;
 
       // Source plane with filler in the stride padding
-      picture.src_stride[plane] = stride;
-      picture.src_base[plane]   = allocate(stride * plane_height);
+      picture.src_stride[plane] = src_stride;
+      if (pinned_base.exists(plane)) picture.src_base[plane] = pinned_base[plane];
+      else picture.src_base[plane] = allocate(src_stride * plane_height);
       for (int y = 0; y < plane_height; y++) begin
-        for (int x = 0; x < int'(stride); x++) begin
+        for (int x = 0; x < int'(src_stride); x++) begin
           bit [7:0] value = (x < plane_width) ? 8'(picture.source.get(plane, x, y)) : 8'h3C;
-          mem.write_byte(picture.src_base[plane] + y * stride + x, value);
+          mem.write_byte(picture.src_base[plane] + y * src_stride + x, value);
         end
       end
       port.add_read_region($sformatf("%s source %0d", picture.clip, plane), picture.src_base[plane],
-                           stride, stride, plane_height, segment);
+                           src_stride, src_stride, plane_height, segment);
 
       // Recon plane filled with a marker so that missing writes show
-      picture.rec_stride[plane] = stride;
-      picture.rec_base[plane]   = allocate(stride * plane_height);
-      mem.fill(picture.rec_base[plane], stride * plane_height, 8'hE7);
+      picture.rec_stride[plane] = rec_stride;
+      if (pinned_base.exists(plane + 3)) picture.rec_base[plane] = pinned_base[plane+3];
+      else picture.rec_base[plane] = allocate(rec_stride * plane_height);
+      mem.fill(picture.rec_base[plane], rec_stride * plane_height, 8'hE7);
       port.add_write_region($sformatf("%s recon %0d", picture.clip, plane), AXI_ID_RECON,
-                            picture.rec_base[plane], stride, plane_width, plane_height, segment);
+                            picture.rec_base[plane], rec_stride, plane_width, plane_height,
+                            segment);
+    end
+  endfunction
+
+  // Drop the regions of a picture whose jobs are done, so that a later
+  // picture can take its addresses
+  function void release_picture(gve_tb_picture picture);
+    for (int plane = 0; plane < 3; plane++) begin
+      port.remove_read_region(picture.src_base[plane]);
+      port.remove_write_region(picture.rec_base[plane], AXI_ID_RECON);
     end
   endfunction
 

@@ -894,6 +894,7 @@ module gve_tb_top;
   `include "gve_tb_tests_gap.svh"
   `include "gve_tb_tests_sweep.svh"
   `include "gve_tb_tests_rule.svh"
+  `include "gve_tb_tests_wrap.svh"
   `include "gve_tb_profile.svh"
   `include "gve_tb_cover.svh"
 
@@ -989,6 +990,7 @@ module gve_tb_top;
       "top_sweep": test_sweep();
       "top_random_traffic": test_random_traffic();
       "top_intra_candidate_rule": test_intra_candidate_rule();
+      "top_plane_wrap": test_plane_wrap();
       default: gve_tb_log::error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -48,7 +48,7 @@ TB_TESTS += top_two_instances_inter top_ring_full_inter
 TB_TESTS += top_presel_slow_two top_abort_repeat_two
 TB_TESTS += top_intra32_modes top_carry_chain_mid top_abort_owed_beats top_abort_owed_response
 TB_TESTS += top_stop_quadrant top_stop_many_inter32 top_stop_equal_cost top_stop_abort top_flat_intra
-TB_TESTS += top_job_gap top_random_traffic top_push_at_reset_edge top_intra_candidate_rule
+TB_TESTS += top_job_gap top_random_traffic top_push_at_reset_edge top_intra_candidate_rule top_plane_wrap
 TB_TARGETS := $(subst _,-,$(TB_TESTS))
 
 .PHONY: tb-build tb-cases $(TB_TARGETS)

@@ -431,6 +431,7 @@ module gve_fetch
   logic [28:0] burst_plane_base;
   logic [12:0] burst_plane_stride;
   logic [10:0] burst_plane_rows;
+  logic [28:0] burst_word_offset;
   logic [31:0] burst_first_offset;
   logic [31:0] burst_last_offset;
   logic [31:0] burst_plane_words;
@@ -456,9 +457,11 @@ module gve_fetch
     endcase
   end
 
-  // Check the first and last beat. An address below the plane base wraps to a
+  // Check the first and last beat. The offset wraps modulo the 29-bit word
+  // address as the plane does, and an address below the plane base wraps to a
   // large offset, so it fails as well.
-  assign burst_first_offset = 32'(burst_addr - burst_plane_base);
+  assign burst_word_offset  = burst_addr - burst_plane_base;
+  assign burst_first_offset = 32'(burst_word_offset);
   assign burst_last_offset  = burst_first_offset + 32'(burst.len);
   assign burst_plane_words  = 32'(burst_plane_rows) * 32'(burst_plane_stride);
 
