@@ -226,8 +226,7 @@ current CU's candidates have lost, but their cost waits for the current CU's dec
 The levels reach the slots through a FIFO of two level groups, which gives the broadcast a registered ready.
 Only the groups of a regeneration job wait there, for the replay lane of the rate estimator. Two more
 groups saved up to about 70 cycles per CTU on the noisiest intra clip (noise at QP 22, commit a63d5f6
-against commit 8a90878), and every intra clip of ``top_cycles_qp_sweep`` meets the cycle target with two,
-so the FIFO keeps two groups.
+against commit 8a90878), and that clip meets the cycle target with two, so the FIFO keeps two groups.
 
 Split-path schedule
 -------------------
@@ -1554,12 +1553,16 @@ otherwise. Transform figures include both passes at 8 samples per cycle.
      - context bins of all chroma records written
      - 2,700 dense
    * - Coder
-     - context bins of the committed CTU
-     - 1 per bin
+     - bin beats of the committed CTU, each a context bin, up to four bypass bins or a terminate bin
+     - 1 per beat
 
-No single resource exceeds the budget. The CTU period is set instead by the chain of dependent steps. Within
-a quadrant the four 8x8 CUs run one after the other, and each adds 48 cycles of intra candidates, less than
-80 cycles from first prediction sample to cost, and whatever remains of its luma replay after the 40 or so
+On most content no single resource exceeds the budget. The coder is the exception on content whose every
+sample is 0 or 255. At QP 22 such a picture of 256x160 takes 5,911 bin beats per CTU (``make
+test-top_coder_rate TB_PLUSARGS="+coder_clip=binary +coder_width=256 +coder_height=160"``, commit
+a8dc06b), so at one beat per cycle the coder alone exceeds 5,200 cycles.
+
+The CTU period is otherwise set by the chain of dependent steps. Within a quadrant the four 8x8 CUs run
+one after the other, and each adds 48 cycles of intra candidates, less than 80 cycles from first prediction sample to cost, and whatever remains of its luma replay after the 40 or so
 cycles until the next CU's first candidate arrives at ``gve_rate``. A quadrant then adds its decision and,
 if 16x16 wins, a regeneration followed by its luma replay. At the end of the CTU, the 32x32 decision and a
 possible regeneration come on top. An 8x8 CU with inter candidates adds them to its chain, and cost-only
@@ -1569,7 +1572,8 @@ QP 22 to 37 only.
 The luma part of a record is written and replayed at the luma decision, not after the chroma cost, and in a
 P slice the next CU's inter candidates are costed as soon as that replay is done, so neither the chroma job
 nor the inter candidates of the next CU add to the chain. The luma replay lane applies two context bins per
-cycle. With both, intra slices stay within the period at QP 22 to 37. In P slices the wait of the next CU's
+cycle. With both, I slices stay within the period on most content at QP 22 to 37, but not on binary noise
+or smooth waves at QP 22 (section Split-path schedule). In P slices the wait of the next CU's
 intra candidates for a free luma half and for room in the pipe behind the candidates issued ahead stays on
 the chain. The verification plan, section Cycle profile, gives the measured split. A fifth level and recon
 slot pair and the deferred quadrant mark take the slot wait and the mark wait off the 8x8 chain (about 130
@@ -1582,14 +1586,17 @@ costs, but in P slices the 16x16 jobs then delay the second CU's candidates in t
 candidate of a P slice from the last quadrant's decision wait takes another 46 to 130 cycles per CTU off P
 slices. The target is judged at 256x160, where every CTU is of full height. There P slices take 5,100 to
 5,440 cycles per CTU (``make test-top_cycles_inter``, commit 6eaaf2c), above 5,200 in every slice but
-testsrc2 at QP 37, and I slices 3,872 to 5,144 (``make test-top_cycles_qp_sweep``), within it in every
-slice. At 256x144 they take 4,485 to 4,784 and 3,358 to 4,574.
+testsrc2 at QP 37, and I slices 3,872 to 5,834 (``make test-top_cycles_qp_sweep``, commit 9046912), above
+5,200 on binary noise (every sample 0 or 255, 5,834) and smooth waves (5,246), both at QP 22. At 256x144
+they take 4,485 to 4,784 and 3,358 to 5,244.
 
 What remains in P slices is mostly the in-order pipe. The job FIFOs of ``gve_rate`` and ``gve_inv`` hold
 four jobs each, and the inter candidates issued ahead fill them while they wait for the decision's luma
 replay, so a decided CU's chroma job, and behind it the next CU's first candidate, waits about 67 to 87
 cycles after each decision. The CTU of a P slice still waits about 720 to 990 cycles per CTU for its 32x32
-costs. I slices come closest to the target on noise, where every quadrant regenerates its 16x16 winner
-without an early stop. There the quadrants wait 687 cycles per CTU for their decisions, by reasoning mostly
-the first one behind the 32x32 luma jobs, and the last quadrant's regeneration takes about 300 cycles at
-the end of each CTU (verification plan, section Cycle profile of the I-slice rule).
+costs. In I slices, binary noise at QP 22 never stops early and keeps the luma replay lane busy 3,341
+cycles per CTU, so the 8x8 CU chain averages 303 cycles per CU. Smooth waves at QP 22 regenerate 3.73
+quadrants per CTU, and their 8x8 issue waits 1,132 cycles per CTU for room in the pipe. On the noise clip
+every quadrant regenerates its 16x16 winner without an early stop, and the quadrants wait 687 cycles per
+CTU for their decisions, by reasoning mostly the first one behind the 32x32 luma jobs (verification plan,
+section Cycle profile of the I-slice rule).

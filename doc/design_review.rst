@@ -133,7 +133,8 @@ Findings
        two-bin luma lane and early stop as remedies.
      - Fixed in ``gve_rate``: separate luma and chroma lanes (``gve_rate_lane``), the luma lane at two bins per
        cycle, and the early stop (``gve_dec_stop``). ``top_cycles_qp_sweep`` meets 5,200 cycles per CTU at
-       256x160 on every clip and QP (worst 5,144, noise at QP 22, commit 6eaaf2c). Its ``+cycle_profile``
+       256x160 on 26 of its 28 clip and QP pairs and misses it on binary noise (5,834) and waves (5,246),
+       both at QP 22 (commit 9046912), a listed known issue. Its ``+cycle_profile``
        option counts replay lane busy cycles and gate waits
    * - Transpose in one macro
      - Built as one 128x64 single-port macro, a transpose would need two accesses each cycle for the row it
@@ -403,7 +404,7 @@ unless a row names another.
        quadrant's last CU and the second at the quadrant's close.
      - Fixed. ``top_cycles_qp_sweep`` measures every clip at QP 22, 27, 32 and 37, and with
        ``+cycle_profile`` it prints the profile of each slice, with its stops. It meets 5,200 cycles per CTU
-       at 256x160 on every clip and QP (3,872 to 5,144)
+       at 256x160 on 26 of 28 clip and QP pairs (3,872 to 5,834, worst binary noise at QP 22)
    * - Stop on equal costs
      - If the stop fired on equal costs while the final comparison let the split win ties, the block and
        the model would decide differently.
@@ -452,7 +453,8 @@ and each names the run that would show its effect.
    * - I-slice cycle target
      - Per full I CTU the transform work falls to 1,664 luma, 384 chroma and 704 regeneration cycles
        (2,752 each way), far below the period, so the dependency chain of the decision sets the period.
-       Noise never stops early, so its CTUs take the longest.
+       Noise and binary noise never stop early. Binary noise at QP 22 takes the longest, and there the
+       coder alone needs 5,911 bin beats per CTU.
      - medium
      - None in the plan. The figure is measured and judged as ``top_cycles_qp_sweep.cycles``.
      - See the README's cycle rows, which give the measured figures of this decision

@@ -1547,7 +1547,11 @@ built, and the tests that run part of its case where there are any.
        fails if the coder holds a context bin when the packer has not held back its output in that cycle
        or the one before, or if ``gve_bin`` idles with syntax waiting in more than two cycles per refill
        of the syntax FIFO after it ran empty. The bytes must equal the model's and decode to the recon.
-     - passes in ``make test`` (CI of commit 9bdb85e)
+       It also prints the bin beats per CTU. ``+coder_clip``, ``+coder_width`` and ``+coder_height`` code
+       another clip of the generated set instead.
+     - passes in ``make test`` (CI of commit 9bdb85e). With ``TB_PLUSARGS="+coder_clip=binary
+       +coder_width=256 +coder_height=160"`` it passes with 5,911 bin beats per CTU and no coder stall
+       (commit a8dc06b)
    * - ``top_carry_chain``
      - The ``carry`` input, with the QP that the search chose for the decision mode in use. The model's
        coder must resolve a run of at least 16 pending 0xFF bytes with a carry in this slice, and the
@@ -1852,8 +1856,13 @@ built, and the tests that run part of its case where there are any.
        timing. The bytes equal the model's and decode to the recon, with the early stop checks.
      - outside ``make test``, run by ``make sweep`` at 110 seeds on commit d02c08f without a failure
    * - ``top_cycles_qp_sweep``
-     - Cycles per CTU of every clip at QP 22, 27, 32 and 37 separately, with AXI ready in every cycle, reads
-       at the memory model's minimum latency and a ring that never fills. The limit of 5,200 is judged on
+     - Cycles per CTU of I slices of seven clips at QP 22, 27, 32 and 37 separately, with AXI ready in every
+       cycle, reads at the memory model's minimum latency and a ring that never fills. The clips are
+       testsrc2, gradient, noise and scroll, uniform noise (every sample of each component drawn from a
+       hash, as in the rate-distortion check's uniform clip), binary noise (every sample 0 or 255 from the
+       same hash) and smooth waves (luma ``128 + trunc(90 sin p)`` and chroma ``128 + trunc(30 sin p)`` at
+       the luma position of each chroma sample, with ``p = 2 pi (X cos t + Y sin t + 1) / 59`` and ``t = 4
+       pi / 70 + 0.02``). The limit of 5,200 is judged on
        the worst clip and QP at 256x160, where every CTU is of full height, as the figure
        ``top_cycles_qp_sweep.cycles``. With ``+cycle_report_size`` (``make
        test-top_cycles_qp_sweep TB_PLUSARGS=+cycle_report_size``) it also codes every slice at 256x144, whose
@@ -1869,10 +1878,11 @@ built, and the tests that run part of its case where there are any.
        counted through ``u_dec.quad_stop``, in total and per CTU, or a note that the stop nets are not in
        the build. At the end of the run it prints the early stops of the whole run by slice type.
        ``+sweep_clip`` and ``+sweep_qp`` restrict the run to one clip or QP.
-     - passes in ``make test-top_cycles_qp_sweep`` (seed 1, commit 6eaaf2c) with its figure
-       ``top_cycles_qp_sweep.cycles`` met, with slices equal to the model's
-       and 3,872 (scroll, QP 27) to 5,144 (noise, QP 22) cycles per CTU at 256x160, and 3,358 to 4,574 at
-       256x144. Section Cycle profile of the I-slice rule gives the profile
+     - passes in ``make test-top_cycles_qp_sweep`` (seed 1, commit 9046912) with every slice equal to the
+       model's, and its figure ``top_cycles_qp_sweep.cycles`` missed, a listed known issue: 3,872 (scroll,
+       QP 27) to 5,834 (binary noise, QP 22) cycles per CTU at 256x160, with waves at QP 22 also above
+       5,200 (5,246), and 3,358 to 5,244 at 256x144. Section Cycle profile of the I-slice rule gives the
+       profile
    * - ``top_cycles_inter``
      - Cycles per CTU of P frames of scroll and testsrc2 with two candidates on every CU, at QP 22, 27, 32 and
        37, judged at 256x160, and with ``+cycle_report_size`` printed at 256x144 as in
@@ -2786,7 +2796,7 @@ drain of a stopped or decided quadrant, and the drain at the end of the CTU.
      - 149
      - 256
 
-Noise is the slice closest to the limit. Its 16x16 CU wins every quadrant (4.00 regenerations per CTU), but
+Of these four clips, noise comes closest to the limit. Its 16x16 CU wins every quadrant (4.00 regenerations per CTU), but
 only after the last 8x8 CU, so no quadrant stops. The luma replay of 3,527 context bins per CTU keeps the
 luma lane busy for 2,231 cycles per CTU, and some pipe unit has no room for 1,431 cycles of the 8x8 issue
 state. A copy of the RTL with a six-entry job FIFO in ``gve_rate`` took the same cycles on noise, with
@@ -2795,6 +2805,15 @@ profile does not split the quadrant wait by quadrant. By reasoning most of it is
 CU's chroma job, on which the quadrant's decision waits, enters the pipe behind the first 32x32 luma job.
 The CTU drain follows the regeneration of the last quadrant, because the final commit waits for its chroma
 cost and its record.
+
+Binary noise and waves miss the limit at QP 22 (``make test-top_cycles_qp_sweep TB_PLUSARGS="+cycle_profile
++sweep_clip=binary +sweep_qp=22"`` and the same with ``+sweep_clip=waves``, seed 1, commit 9046912). Binary
+noise takes 5,834 cycles per CTU with no early stop and no regeneration. Its 8x8 CU takes 303.0 cycles
+from first issue to decision, the luma lane is busy 3,341 cycles per CTU and the chroma lane 1,772, and
+the levels wait 2,581 cycles per CTU for the rate estimator. The coder needs 5,911 bin beats per CTU on the
+same picture (``top_coder_rate``), more than the limit by itself. Waves take 5,246 cycles per CTU with 1.73
+quadrant stops, 3.73 quadrant and 1.00 CTU regenerations per CTU, 253.4 cycles per 8x8 CU, and 1,132
+cycles per CTU in which the 8x8 issue waits for a full pipe.
 
 The placements of the I-slice 16x16 and 32x32 jobs below were measured at QP 22 with ``make
 test-top_cycles_qp_sweep TB_PLUSARGS=+sweep_qp=22`` (seed 1) on copies of the RTL of commit 9fd35c8, linked

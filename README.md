@@ -144,8 +144,8 @@ YUV files, so you can reproduce a test result outside the simulator.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per CTU in decision of I slices, no memory stalls, 256x160 (every CTU of full height): from the start of decision of the slice's first CTU to the commit of its last, over the CTU count. The worst of four clips at four QPs is judged as `top_cycles_qp_sweep.cycles` | at most 5,200 | met: 3,872 to 5,144, worst noise at QP 22. At QP 22, 27, 32 and 37: testsrc2 4,078, 4,055, 4,110, 4,076; gradient 4,886, 4,551, 4,326, 4,350; noise 5,144, 5,138, 5,067, 4,981; scroll 3,885, 3,872, 3,936, 3,901 (commit 6eaaf2c) | `make test-top_cycles_qp_sweep` |
-| The same at 256x144, whose last CTU row is 16 lines high | none | 3,358 to 4,574: testsrc2 3,564 to 3,677, gradient 3,776 to 4,262, noise 4,421 to 4,574, scroll 3,358 to 3,441 (commit 6eaaf2c) | `make test-top_cycles_qp_sweep TB_PLUSARGS=+cycle_report_size` |
+| Cycles per CTU in decision of I slices, no memory stalls, 256x160 (every CTU of full height): from the start of decision of the slice's first CTU to the commit of its last, over the CTU count. The worst of seven clips at four QPs is judged as `top_cycles_qp_sweep.cycles` | at most 5,200 | missed: 3,872 to 5,834, worst binary noise (every sample 0 or 255) at QP 22, and smooth waves at QP 22 take 5,246. At QP 22, 27, 32 and 37: testsrc2 4,078, 4,055, 4,110, 4,076; gradient 4,886, 4,551, 4,326, 4,350; noise 5,144, 5,138, 5,067, 4,981; scroll 3,885, 3,872, 3,936, 3,901; uniform noise 5,196, 4,651, 4,217, 5,143; waves 5,246, 5,150, 4,998, 4,815; binary noise 5,834, 5,161, 4,631, 4,215. Between recon writes at the AXI port, uniform noise at QP 22 takes 5,228, waves 5,253 and binary noise 5,883 (commit 9046912) | `make test-top_cycles_qp_sweep` |
+| The same at 256x144, whose last CTU row is 16 lines high | none | 3,358 to 5,244: testsrc2 3,564 to 3,677, gradient 3,776 to 4,262, noise 4,421 to 4,574, scroll 3,358 to 3,441, uniform noise 3,791 to 4,671, waves 4,218 to 4,619, binary noise 3,791 to 5,244 (commit 9046912) | `make test-top_cycles_qp_sweep TB_PLUSARGS=+cycle_report_size` |
 | Cycles per CTU, 908 CTUs of 64x64 to 200x120 clips, default memory timing | none | 3,733 (commit 3addf65) | `make test-top_intra_dc8` |
 | Cycles per CTU in decision of P slices with the two candidates of the testbench's motion search on every CU, no memory or stream stalls, 256x160, counted as for I slices. The worst of two clips at four QPs is judged as `top_cycles_inter.cycles` | at most 5,200 | missed: 5,100 to 5,440, worst scroll at QP 32; scroll 5,307, 5,260, 5,440, 5,315 and testsrc2 5,438, 5,266, 5,231, 5,100 at QP 22, 27, 32 and 37 (commit 6eaaf2c) | `make test-top_cycles_inter` |
 | The same at 256x144 | none | 4,485 to 4,784 (commit 6eaaf2c) | `make test-top_cycles_inter TB_PLUSARGS=+cycle_report_size` |
@@ -191,13 +191,17 @@ it.
   look-ahead candidates that wait for the luma replay, which makes the gap of about 67 to 87 cycles from a
   decision to the next CU's first issue. The early stop (microarchitecture specification, section Early
   stop) takes about 300 to 650 cycles per CTU off P slices.
-- I frames meet the cycle target at 256x160 (`make test-top_cycles_qp_sweep`, at most 5,144 cycles per
-  CTU, noise at QP 22), by only 56 cycles on that clip. There every quadrant regenerates its 16x16 winner
-  but none stops early, the luma replay of about 3,500 context bins per CTU keeps the 8x8 chain at about
-  254 cycles per CU, the quadrants wait 687 cycles per CTU for their decisions, by reasoning mostly the
-  first one behind the 32x32 luma jobs, and the last quadrant's regeneration adds about 300 cycles at the
-  end of the CTU (verification plan, section Cycle profile of the I-slice rule). The seed sweep on the current
-  decision (commit d02c08f) ran pictures up to 312x192, and no 1920x1080 picture has been coded on it.
+- The cycle target is missed on I frames at 256x160 on two of the 28 clip and QP pairs of `make
+  test-top_cycles_qp_sweep` (commit 9046912). Binary noise, where every sample is 0 or 255, takes 5,834
+  cycles per CTU in decision at QP 22 (5,883 between recon writes). Its 5,911 bin beats per CTU (`make
+  test-top_coder_rate TB_PLUSARGS="+coder_clip=binary +coder_width=256 +coder_height=160"`, commit
+  a8dc06b) take the coder alone past 5,200 cycles at one beat per cycle, no quadrant stops early, the
+  luma replay lane is busy 3,341 cycles per CTU and the 8x8 CU chain averages 303 cycles per CU. Smooth
+  waves take 5,246 at QP 22, with 3.73 quadrant regenerations per CTU and 1,132 cycles per CTU in which
+  the 8x8 issue waits for room in the pipe. Uniform noise at QP 22 takes 5,196 in decision and 5,228
+  between recon writes, and the noise clip 5,144. These are the worst of the seven clips measured, not a bound
+  on legal content. The seed sweep on the current decision (commit d02c08f) ran pictures up to 312x192,
+  and no 1920x1080 picture has been coded on it.
 - With candidates drawn around a base vector (`make test-top_cycles_inter_motion`), P slices take 5,252 to
   6,705 cycles per CTU between recon writes (commit dffe546), worst on the dense_text clip at QP 22 with both candidates within 3 samples of (-9, 3),
   where every CU is intra, and 5,787 on the same clip with candidates at its motion.
