@@ -175,9 +175,9 @@ The rate-distortion figure compares two runs of the reference model. The block's
 full decision wherever the two are bit-exact, which `make test-top_full_decision` checks.
 
 `make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area script.
-On commit 9558f6e, whose RTL differs from that of this README in comments and in the place of one
-elaboration check only, it took 25 min 32 s and 3.6 GB on three processors beside layouts and testbench
-builds. The flip-flops and cell area of each unit are in the synthesis and layout notes, section Measured
+On commit 9558f6e, whose RTL differs from that of this README in comments, in the place of one
+elaboration check and in an assertion of `gve_fetch` that synthesis does not read, it took 25 min 32 s
+and 3.6 GB on three processors beside layouts and testbench builds. The flip-flops and cell area of each unit are in the synthesis and layout notes, section Measured
 results, and the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the sections after
 it.
 
@@ -325,12 +325,9 @@ it.
   `gve_regs`, `gve_pack`, `gve_nbr`, `gve_fetch_cand`, `gve_fetch_src_port`, `gve_fetch_walk`,
   `gve_fetch_axi`, `gve_dec_sfifo`, `gve_inv_tbuf`, `gve_inv_front`, `gve_inv_recon`, `gve_inv_rob`,
   `gve_xfm_quant`, `gve_xfm_tpose`, `gve_xfm_line`, `gve_intra_presel_load` and `gve_intra_presel_sched`,
-  each with every net routed, no DRC error and no negative setup or hold slack at either corner (synthesis
-  and layout notes, section Layouts, with the commit and figures of each). The fast-corner slack of
-  `gve_nbr`, `gve_fetch_cand` and `gve_inv_tbuf` comes from an earlier report that read the parasitics once
-  without a corner, which left many nets of that corner without wire capacitance, and they have not been
-  timed again (synthesis and layout notes, section Layouts). The rest of the block has no
-  layout. `gve_dec_tree`, `gve_dec_slots`, `gve_rate_banks`, `gve_intra_core` and `gve_intra_presel_satd`
+  each with every net routed, no DRC error and no negative setup or hold slack at either corner, with the
+  parasitics read for each corner (synthesis and layout notes, section Layouts, with the commit and figures
+  of each). The rest of the block has no layout. `gve_dec_tree`, `gve_dec_slots`, `gve_rate_banks`, `gve_intra_core` and `gve_intra_presel_satd`
   have never been laid out. `gve_xfm_mac`, `gve_inv_dp`, `gve_rate_cost` and `gve_intra_presel_pred` are
   above the 40,000 cells of a piece when synthesized alone, and `gve_xfm_scan`, which was not synthesized
   alone, has 46,517 cells in its unit's synthesis. The instances `u_pre_port` and `u_column_line`, whose
@@ -339,8 +336,9 @@ it.
   the replay lanes of `gve_rate`), is not one module and has no layout top. The whole-design synthesis is
   the only timing of these parts, and the setup of paths between pieces is checked only by `make
   synth-timing SYN_TOP=gve_top`, with ideal clocks and wires. `make gls` passes at seed 1 on the netlist of
-  `make synth SYN_TOP=gve_top` of commit 9558f6e, whose RTL differs from that of this README in comments and
-  in the place of one elaboration check only. The X check, `gls_intra` (15,632 cycles) and `gls_inter`
+  `make synth SYN_TOP=gve_top` of commit 9558f6e, whose RTL differs from that of this README in comments,
+  in the place of one elaboration check and in an assertion of `gve_fetch` that synthesis does not read.
+  The X check, `gls_intra` (15,632 cycles) and `gls_inter`
   (32,689 cycles, both pictures equal to the model's) passed (synthesis and layout notes, section Gate-level
   results). Yosys `read_slang` sign-extends a bit-select or part-select of a signed typedef wherever it is
   widened, where the language and Verilator zero-extend, so the RTL widens such selects by concatenation.
