@@ -1848,8 +1848,8 @@ built, and the tests that run part of its case where there are any.
        2^32 and then 4 KB ending at 2^32, and slices of noise at 64x64 are pushed until one runs across that
        point. Memory timing is random and the stream timing is drawn from the seed. Every slice must equal
        the model's bytes and decode to the recon in memory, and every assertion must hold.
-     - passes in ``make test-top_plane_wrap`` at seeds 1, 2 and 3 (seed 1: 18 slices, 76 CTUs, 415,488
-       cycles in 26 s)
+     - passes in ``make test-top_plane_wrap`` at seeds 1, 2 and 3 (commit 082c5b0; seed 1: 18 slices, 76
+       CTUs, 415,488 cycles in 26 s)
    * - ``top_sweep``
      - One case drawn from the seed (section Seed sweep): a window of a clip at a size from 8x8 to 320x192,
        one to three I and P frames at QPs from 0 to 51, cut into slices, under drawn memory and stream

@@ -166,8 +166,8 @@ YUV files, so you can reproduce a test result outside the simulator.
 | Worst setup slack of `gve_top` at the slow corner before layout, 3,125 ps clock | at least 0 | 433.6 ps, no failing endpoint, commit 9558f6e, on a path from the luma replay lane of `gve_rate` into its working bank | `make synth-timing` |
 | Seed sweep of the randomized top-level tests | none | 280 runs with no failure, the 18 default tests at seeds 2 to 11 and `top_sweep` at seeds 12 to 111, the largest a 312x192 I frame of testsrc2 in one slice of 60 CTUs; commit d02c08f | `make sweep` |
 | Formal proofs at small sizes | none | 11 proved and the syntax FIFO checked to depth 12 with no failure in `make test` (commit 8ad27aa), and the candidate buffer checked to depth 24 with no failure in `make formal` (commit 648e6fb, 644 s) | `make formal` |
-| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 43 min 12 s confined to two processors (row below), commit 4799f68; not run on all eight processors without other work beside it | `make lint elab test COVERAGE=1` in `.ci/run` |
-| `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | 43 min 12 s (`taskset -c 0,1`, every other process kept off those two processors, layouts on the other six), commit 4799f68, with 4,856 s of processor time in the tests (79 passed, with the four listed figure misses) | `make lint elab test COVERAGE=1` in `.ci/run` |
+| `.ci/run` on this machine, clean clone, empty HOME | about 30 minutes | missed: 38 min 10 s confined to four processors (`taskset -c 0-3`, beside layouts), commit 4491a5b, and 52 min 48 s confined to two (row below); not run on all eight processors without other work beside it | `make lint elab test COVERAGE=1` in `.ci/run` |
+| `.ci/run` confined to two processors, clean clone, empty HOME | well under two hours | 52 min 48 s (`taskset -c 0,1`, every other process kept off those two processors, layouts on the other six), commit 2d1a893, with 5,993 s of processor time in the tests (80 passed, with the five listed figure misses) | `make lint elab test COVERAGE=1` in `.ci/run` |
 | Line and branch coverage of the RTL compiled by the unit tests, unit tests only | at least 90% each | checked in every `make test` without `COVERAGE=1`, where the whole check below takes its place | `make test-coverage_units` |
 | Line and branch coverage of the RTL, all tests | at least 90% each | 99.3% of lines (7,414 of 7,468) and 99.0% of branches (2,417 of 2,442), all 252 cover points hit and none waived, commit 4799f68 | `make test COVERAGE=1` in `.ci/run` |
 
@@ -314,9 +314,10 @@ it.
   and M25 (`make mutant-seq`) are proved equivalent, M17 on the sequencer (`gve_dec_seq`), and no row is
   waived.
 - CI time. The half-hour aim is missed. Confined to two processors (`taskset -c 0,1`, every other process
-  kept off them), `.ci/run` on a clean clone of commit 4799f68 passed in 43 min 12 s, with 79 tests passed,
-  4,856 s of processor time in the tests and the four listed figure misses, while layouts ran on the other
-  six processors. It has not been timed on all eight processors without other work beside it.
+  kept off them), `.ci/run` on a clean clone of commit 2d1a893 passed in 52 min 48 s, with 80 tests passed,
+  5,993 s of processor time in the tests and the five listed figure misses, while layouts ran on the other
+  six processors. Confined to four processors beside layouts, it passed in 38 min 10 s on commit 4491a5b. It
+  has not been timed on all eight processors without other work beside it.
 - `unit_presel` reads only the first two kept modes of a 16x16 or 32x32 CU from the RTL, so it passes a
   core that keeps a third mode there. Only `top_intra_candidate_rule`, which counts the cost jobs of each
   CU, fails on such a core (verification plan, row `unit_presel`).
@@ -327,7 +328,12 @@ it.
   `gve_xfm_quant`, `gve_xfm_tpose`, `gve_xfm_line`, `gve_intra_presel_load` and `gve_intra_presel_sched`,
   each with every net routed, no DRC error and no negative setup or hold slack at either corner, with the
   parasitics read for each corner (synthesis and layout notes, section Layouts, with the commit and figures
-  of each). The rest of the block has no layout. `gve_dec_tree`, `gve_dec_slots`, `gve_rate_banks`, `gve_intra_core` and `gve_intra_presel_satd`
+  of each). The layout report loads the Liberty files of both corners in one OpenSTA process, which loses
+  some BC transitions of XOR2, XNOR2 and HAxp5 cells whose arcs differ between the corners. A check outside
+  the repository timed each corner with its own Liberty on the ten pieces of commit f7d54c0 and moved only
+  the BC hold slack of `gve_fetch_cand` (29.6 ps against 30.7 ps) and, by 0.04 ps, the BC setup slack of
+  `gve_intra_presel_sched`. The other nine pieces were not checked that way. The rest of the block has no
+  layout. `gve_dec_tree`, `gve_dec_slots`, `gve_rate_banks`, `gve_intra_core` and `gve_intra_presel_satd`
   have never been laid out. `gve_xfm_mac`, `gve_inv_dp`, `gve_rate_cost` and `gve_intra_presel_pred` are
   above the 40,000 cells of a piece when synthesized alone, and `gve_xfm_scan`, which was not synthesized
   alone, has 46,517 cells in its unit's synthesis. The instances `u_pre_port` and `u_column_line`, whose
