@@ -177,9 +177,9 @@ full decision wherever the two are bit-exact, which `make test-top_full_decision
 `make synth SYN_TOP=gve_top` keeps each unit as a module of its own and maps it with the flow's area script.
 On commit 9558f6e, whose RTL differs from that of this README in comments, in the place of one
 elaboration check and in an assertion of `gve_fetch` that synthesis does not read, it took 25 min 32 s
-and 3.6 GB on three processors beside layouts and testbench builds. The flip-flops and cell area of each unit are in the synthesis and layout notes, section Measured
-results, and the area by submodule of `gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the sections after
-it.
+and 3.6 GB on three processors beside layouts and testbench builds. The flip-flops and cell area of each
+unit are in the synthesis and layout notes, section Measured results, and the area by submodule of
+`gve_intra`, `gve_xfm`, `gve_inv` and `gve_rate` in the sections after it.
 
 ## Known issues
 
@@ -199,8 +199,8 @@ it.
   luma replay lane is busy 3,341 cycles per CTU and the 8x8 CU chain averages 303 cycles per CU. Smooth
   waves take 5,246 at QP 22, with 3.73 quadrant regenerations per CTU and 1,132 cycles per CTU in which
   the 8x8 issue waits for room in the pipe. Uniform noise at QP 22 takes 5,196 in decision and 5,228
-  between recon writes, and the noise clip 5,144. These are the worst of the seven clips measured, not a bound
-  on legal content. The seed sweep on the current decision (commit d02c08f) ran pictures up to 312x192,
+  between recon writes, and the noise clip 5,144. These are the worst of the seven clips measured, not a
+  bound on legal content. The seed sweep on the current decision (commit d02c08f) ran pictures up to 312x192,
   and no 1920x1080 picture has been coded on it.
 - With candidates drawn around a base vector (`make test-top_cycles_inter_motion`), P slices take 5,252 to
   6,705 cycles per CTU between recon writes (commit dffe546), worst on the dense_text clip at QP 22 with both candidates within 3 samples of (-9, 3),
