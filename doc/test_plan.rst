@@ -131,7 +131,8 @@ model.
        backpressure setting. An error response (SLVERR or DECERR) can be injected on a chosen read or write
        burst. It checks the AXI4 rules for every transfer, the IDs the interface specification assigns, and
        that no burst runs past the buffer it targets. Addresses wrap modulo 2^32, so a buffer can cross the
-       top of the address space.
+       top of the address space. The error injection compares plain address ranges, so a rule whose own
+       range crosses 2^32 would not match, and no test uses such a rule.
    * - Memory port per instance
      - Each instance reaches the model through its own port, which is reset together with that instance.
        On that reset the port drops an unfinished write burst and every response and read beat still owed
