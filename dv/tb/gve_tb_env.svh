@@ -4,6 +4,12 @@ localparam int RING_FULL_SPEED = 0;
 localparam int RING_THROTTLED = 1;
 localparam int RING_HOLD = 2;
 
+// Fixed base and stride of one plane
+typedef struct {
+  bit [31:0]   base;
+  int unsigned stride;
+} gve_tb_pin_t;
+
 class gve_tb_env;
   string name;
   int index;
@@ -25,8 +31,7 @@ class gve_tb_env;
   // Planes that the next place_picture puts at a fixed base and stride
   // instead of allocating them, keyed 0 to 2 for the source planes and 3 to 5
   // for the recon planes
-  bit [31:0] pinned_base[int];
-  int unsigned pinned_stride[int];
+  gve_tb_pin_t pinned[int];
 
   // Host ring model
   int ring_mode = RING_FULL_SPEED;
@@ -167,12 +172,12 @@ class gve_tb_env;
       int plane_height = picture.source.plane_height(plane);
       int unsigned stride = ((plane_width + 7) & ~7) + 8 * rng.between(0, 3);
       int unsigned segment = (plane == 0) ? CTU_SIZE : CTU_SIZE / 2;
-      int unsigned src_stride = pinned_base.exists(plane) ? pinned_stride[plane] : stride;
-      int unsigned rec_stride = pinned_base.exists(plane + 3) ? pinned_stride[plane+3] : stride;
+      int unsigned src_stride = pinned.exists(plane) ? pinned[plane].stride : stride;
+      int unsigned rec_stride = pinned.exists(plane + 3) ? pinned[plane+3].stride : stride;
 
       // Source plane with filler in the stride padding
       picture.src_stride[plane] = src_stride;
-      if (pinned_base.exists(plane)) picture.src_base[plane] = pinned_base[plane];
+      if (pinned.exists(plane)) picture.src_base[plane] = pinned[plane].base;
       else picture.src_base[plane] = allocate(src_stride * plane_height);
       for (int y = 0; y < plane_height; y++) begin
         for (int x = 0; x < int'(src_stride); x++) begin
@@ -185,7 +190,7 @@ class gve_tb_env;
 
       // Recon plane filled with a marker so that missing writes show
       picture.rec_stride[plane] = rec_stride;
-      if (pinned_base.exists(plane + 3)) picture.rec_base[plane] = pinned_base[plane+3];
+      if (pinned.exists(plane + 3)) picture.rec_base[plane] = pinned[plane+3].base;
       else picture.rec_base[plane] = allocate(rec_stride * plane_height);
       mem.fill(picture.rec_base[plane], rec_stride * plane_height, 8'hE7);
       port.add_write_region($sformatf("%s recon %0d", picture.clip, plane), AXI_ID_RECON,

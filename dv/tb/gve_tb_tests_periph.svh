@@ -91,14 +91,12 @@ task automatic test_coder_rate();
   string clip;
   int width;
   int height;
-  int ctus;
 
   // Take another clip or size from the plusargs
   if (!$value$plusargs("coder_clip=%s", clip)) clip = "noise";
   if (!$value$plusargs("coder_width=%d", width)) width = 200;
   if (!$value$plusargs("coder_height=%d", height)) height = 120;
   gve_tb_log::info($sformatf("top_coder_rate: %s %0dx%0d at QP 22", clip, width, height));
-  ctus = ((width + 31) / 32) * ((height + 31) / 32);
   env.configure(32'h0004_0000);
   picture = env.new_picture(clip, width, height, 0, FRAME_I);
   coder_monitor_on = 1;
@@ -139,8 +137,8 @@ task automatic test_coder_rate();
            window);
   gve_tb_log::info($sformatf(
                    "%0d bin beats per CTU over %0d CTUs",
-                   (coder_context_bins + coder_bypass_beats + coder_term_bins) / ctus,
-                   ctus
+                   (coder_context_bins + coder_bypass_beats + coder_term_bins) / picture.ctu_total(),
+                   picture.ctu_total()
                    ));
   gve_tb_log::info($sformatf("ring: at most %0d of %0d bytes unread", env.max_unread, env.ring_size
                    ));

@@ -82,18 +82,15 @@ task automatic run_wrap_case(gve_tb_env env, gve_tb_wrap_case_t wrap);
   // Reference, pinned or not
   if (wrap.frame_type == FRAME_P) begin
     if (wrap.on_reference) begin
-      env.pinned_base[wrap.plane]   = wrap.base;
-      env.pinned_stride[wrap.plane] = wrap.stride;
+      env.pinned[wrap.plane] = '{wrap.base, wrap.stride};
     end
     reference = env.new_picture(wrap.clip, wrap.width, wrap.height, 0, FRAME_I);
-    env.pinned_base.delete();
-    env.pinned_stride.delete();
+    env.pinned.delete();
   end
 
   // Coded picture
   if (!wrap.on_reference) begin
-    env.pinned_base[wrap.plane]   = wrap.base;
-    env.pinned_stride[wrap.plane] = wrap.stride;
+    env.pinned[wrap.plane] = '{wrap.base, wrap.stride};
   end
   picture = env.new_picture(
       wrap.clip,
@@ -103,8 +100,7 @@ task automatic run_wrap_case(gve_tb_env env, gve_tb_wrap_case_t wrap);
       wrap.frame_type,
       reference
   );
-  env.pinned_base.delete();
-  env.pinned_stride.delete();
+  env.pinned.delete();
 
   // Jobs
   if (reference != null) begin
